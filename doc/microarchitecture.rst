@@ -1,0 +1,227 @@
+Microarchitecture
+=================
+
+This manual describes the units of Jurmala-FH and the channels between them.
+What is seen at the block's ports is specified in the interface specification
+(``interface.rst``). Type and field names refer to ``rtl/jfh_pkg.sv``, and
+every channel below is a port of ``rtl/jfh_top.sv``.
+
+Conventions
+-----------
+
+All logic runs on ``clk`` and is reset by the synchronized ``rst_n``. A
+``_valid`` signal without a ``_ready`` partner is a one-cycle event that the
+receiver must take. A ``_valid``/``_ready`` pair transfers when both are high
+in the same cycle. Arrays indexed by line use lines ``0 .. NLINES-1`` for the
+live lines and ``REC_LINE`` for the recovery line. Arrays indexed by lane use
+pair lanes ``0 .. NPAIRS-1`` and ``REC_LANE`` for the recovery lane. Every
+sequence comparison uses ``seq_before`` and ``seq_at_or_before`` of the
+package, which implement serial-number order over ``SEQ_W`` bits.
+
+Message area alignment
+----------------------
+
+The message area of a frame starts with the first 2-byte message length.
+Every unit downstream of ``jfh_line_rx`` sees the area in the alignment of an
+untagged frame, so the first area word carries the first length in bytes 6
+and 7 and the first message's payload starts on a word boundary. Byte 0 of a
+word is ``data[7:0]``, the first byte on the wire. An area of ``area_len``
+bytes therefore occupies ``ceil((area_len + 6) / 8)`` words. For a tagged
+frame ``jfh_line_rx`` removes the 4-byte tag offset before the area leaves
+it. Bytes 0 to 5 of the first area word and the bytes after the area in the
+last word are undefined.
+
+Parser to arbitration
+---------------------
+
+``jfh_line_rx`` presents each accepted frame as follows.
+
+=====================  ====================================================
+signal                 meaning
+=====================  ====================================================
+``rx_arb_early_valid`` one cycle before ``rx_arb_hdr_valid``, with
+                       ``rx_arb_early_feed``, so the feed table can be read
+                       ahead of the decision
+``rx_arb_hdr_valid``   one pulse per frame, with ``rx_arb_hdr``
+``rx_arb_word_valid``  one area word per pulse, in order, never before the
+                       frame's header; the last word has ``last`` set and
+                       carries the frame status
+=====================  ====================================================
+
+There is no backpressure. Words of a frame may have idle cycles between them
+when the MAC has them. Every frame whose header was presented ends with a
+word that has ``last`` set, even when the frame ended before its area began
+(the word then carries no data and a framing error). A frame is good when
+neither ``fcs_error`` nor ``framing_error`` is set. The header of the next
+frame never comes before the last word of the previous one.
+
+For an untagged frame the header and the first area word (ingress word 7)
+leave ``jfh_line_rx`` one cycle after word 7 is accepted, and each later area
+word one cycle after its ingress word.
+
+Cut-through channel
+-------------------
+
+Per pair, ``jfh_arb`` sends a cut-through frame to ``jfh_out``.
+``out_arb_idle`` is high when the lane has no frame in progress and will take
+a frame started in this cycle. ``jfh_arb`` may raise ``arb_out_ct_start``
+only in a cycle where ``out_arb_idle`` is high, and ``jfh_out`` then takes
+the frame ahead of any drain header offered in the same cycle. The header
+``arb_out_ct_hdr`` is valid with ``arb_out_ct_start``. Its ``kind`` is
+``SEG_FRAME``, ``trim`` is the number of leading messages to skip, and
+``buffered`` is low. The area words follow on ``arb_out_ct_valid`` and
+``out_arb_ct_ready``, the last with its status. ``jfh_out`` may hold
+``out_arb_ct_ready`` low at any word.
+
+Drain channel
+-------------
+
+Per pair, ``jfh_gapbuf`` sends segments to ``jfh_out`` on two streams.
+``gb_out_hdr`` carries one segment header per transfer. A ``SEG_FRAME``
+header is followed by its area words on ``gb_out_word``, the last with
+``last`` set and a good status, whose ``end_of_session`` comes from the
+stored frame. ``SEG_GAP`` (``seq`` is the first lost sequence, ``value`` the
+count) and ``SEG_SES`` (``value`` is the new session) have no words.
+``out_gb_hdr_ready`` is low whenever ``arb_out_ct_start`` is high or a frame
+is in progress, so a drain segment starts only on an idle lane. Drained
+frames have ``buffered`` set.
+
+Page reservation
+----------------
+
+When a lane decides to buffer a frame or a marker it raises
+``arb_gb_rsv_valid[lane]`` with the feed and the number of pages the frame
+can need, ``ceil(rows / PAGE_ROWS)`` where
+``rows = ceil((16 + ceil((area_len + 6) / 8) * 8) / 32)`` for a frame and 1
+for a marker. ``gb_arb_rsv_ok[lane]`` answers in the next cycle. A refusal
+means the frame is dropped and counted as an overflow of its line, and
+``jfh_gapbuf`` raises ``gb_rec_pressure`` for the feed. Every granted
+reservation is followed, in order, by the frame on the lane's write port
+carrying the same page count in ``pages``. ``jfh_gapbuf`` returns the unused
+part of a reservation when the frame retires.
+
+Reservations of several lanes in one cycle are served in lane order. A
+reservation succeeds when the feed's pages in use or reserved stay within
+its quota (``quota_kib * 4`` pages) and the pages come from the feed's unused
+floor or from the shared pool. The pool is the store less the floors of all
+enabled or busy feeds.
+
+Write ports
+-----------
+
+Each lane has one write port. A frame is a header transfer on
+``arb_gb_wr_hdr`` followed by its area words on ``arb_gb_wr_word``, the last
+with its status. A marker is a header with ``count`` zero and no words. The
+order of frames on a port is the lane's decision order. ``jfh_gapbuf`` may
+hold either ready low at any time.
+
+The stored frame is a sequence of 64-bit words packed into 256-bit rows,
+starting on a row boundary.
+
+======  =============================================================
+word    content
+======  =============================================================
+0       sequence (zero-extended to 64 bits)
+1       timestamp
+2       bytes 0-1 count, bytes 2-3 area length, byte 4 flags (bit 0
+        epoch, bit 1 end of session), byte 5 zero, bytes 6-7 the first
+        two area bytes
+3 ...   area words 1 onwards
+======  =============================================================
+
+A frame of ``n`` area words therefore takes ``2 + n`` words, and a marker
+takes 3. The header row is written last. When the last word retires with a
+good status the frame joins its list. With a bad status the list's tail
+rewinds to where the frame began. Either way ``gb_arb_retire_valid[lane]``
+reports the feed, list and outcome, and ``jfh_arb`` uses it to release the
+feed's fill ownership and to count down the backlog of a rewound frame.
+
+Drain point and drained frames
+------------------------------
+
+``jfh_gapbuf`` owns the drain point D of every feed and exports it with its
+epoch on ``gb_arb_drain_seq`` and ``gb_arb_drain_epoch``. ``jfh_arb`` sets D
+through ``arb_gb_dset`` at a feed's first frame (to s) and at each
+cut-through END good (to e), with the feed's current epoch. When a set and a
+drain advance meet on one feed in the same cycle, the set wins, because a
+lane never drains a feed while the same feed's cut-through frame is in
+progress on it. ``gb_arb_drained_valid[pair]`` reports the feed of every
+buffered frame or marker that leaves its list, output or skipped, and
+``jfh_arb`` counts the backlog down with it.
+
+Loss and close events
+---------------------
+
+``jfh_arb`` sends ``arb_gb_close`` events to ``jfh_gapbuf``, at most one per
+cycle.
+
+=================  ========================================================
+kind               effect in the drain
+=================  ========================================================
+``CLOSE_LOSS``     range [first, last_end) of the feed's epoch is lost. The
+                   drain emits every buffered message below first, then
+                   GAP first count=last_end-first, and sets D to last_end.
+                   ``gb_arb_loss_pending`` is high from the event until the
+                   GAP has been handed to ``jfh_out``, and ``jfh_arb`` sends
+                   no other ``CLOSE_LOSS`` for the feed meanwhile.
+``CLOSE_EPOCH``    the feed's session changed. The old epoch's data drains,
+                   every discontinuity in it becomes a GAP, then SES with
+                   ``session`` goes out, and D becomes 1 in the new epoch.
+``CLOSE_DISABLE``  the feed was disabled. Its lists drain and every
+                   discontinuity becomes a GAP until both lists are empty.
+=================  ========================================================
+
+A list head is ready when it starts at or before D. When both heads are
+ready, the lower sequence goes first. A marker at or before D is skipped. A
+frame that lies wholly before D is skipped, and one that straddles D goes
+out with trim D - s. When no head is ready, no loss is pending and no close
+mode applies, and ``arb_feed_view`` shows an empty hole FIFO with
+``hole_overflow`` set and the head lock free, the drain reports the range
+from D to the lower head's start on ``gb_arb_hole``, and ``jfh_arb`` pushes
+it as the head hole.
+
+Feed view and recovery
+----------------------
+
+``arb_feed_view`` shows every feed's committed state, registered. A field
+moved by a decision whose frame has not yet ended shows the value the lock
+saved, so an aborted frame never appears in the view. ``frontier`` is
+F = max(F_fill, D) in serial order when D is of the current epoch, else
+F_fill. ``hole_valid`` and ``hole_end`` describe the first hole of the FIFO,
+and the head gap is [frontier, hole_end) while ``hole_valid`` is high.
+``arb_rec_gap_open`` pulses when a head gap opens: at the END good of the
+frame that reveals it, or when a hole is pushed into an empty FIFO.
+
+``jfh_recover`` declares a gap lost with ``rec_arb_loss_valid`` and the
+feed. ``jfh_arb`` takes it (``arb_rec_loss_ready``) only when the feed's
+head lock is free and no loss is pending in ``jfh_gapbuf``. It then takes the
+range [F, H) of the head gap, pops the hole, moves F_fill to the next hole's
+start, or to the tail lock's saved N or N when none remains, and sends
+``CLOSE_LOSS``. A later recovery frame for the range is a duplicate.
+
+Feed rules that settle open cases
+---------------------------------
+
+* While a tail lock is held, closing the last hole moves F_fill only to the
+  N that the lock saved. F_fill reaches the tail frame's end at its END good.
+* The hole FIFO holds ``HOLE_DEPTH`` holes. When a hole does not fit,
+  ``hole_overflow`` is set, and F_fill no longer jumps to N when the FIFO
+  empties, so F follows D. The flag clears when the backlog is zero and the
+  FIFO is empty.
+* A feed's fill list has one owner from the decision of a fill until that
+  fill has retired in ``jfh_gapbuf``. A fill of another lane for the same
+  feed is deferred until then.
+* A loss reaches the drain as an explicit range and its GAP is emitted only
+  when D reaches the range's start.
+* Each line buffer holds 512 words, two full-size message areas, so a clean
+  line's deferred copy and its next frame fit together.
+
+Configuration
+-------------
+
+``jfh_csr`` drives ``csr_cfg``, ``csr_feed_cfg`` and ``csr_line_enable`` from
+its registers. ``csr_feed_clear[f]`` pulses for one cycle when feed ``f`` is
+enabled, and every unit then clears all of its state for the feed. A feed is
+busy while ``arb_feed_view[f].busy`` or ``gb_csr_feed_busy[f]`` is high.
+``gb_csr_free_pages`` is the number of pages on the free list and
+``gb_csr_pool_pages`` the number of free pages not backing a floor.

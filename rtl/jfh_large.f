@@ -1,0 +1,14 @@
+rtl/jfh_pkg.sv
+rtl/jfh_reg_pkg.sv
+rtl/jfh_reset_sync.sv
+rtl/jfh_fifo.sv
+rtl/jfh_ram_1p.sv
+rtl/jfh_ram_1r1w.sv
+rtl/jfh_line_rx.sv
+rtl/jfh_arb.sv
+rtl/jfh_gapbuf.sv
+rtl/jfh_out.sv
+rtl/jfh_recover.sv
+rtl/jfh_req_tx.sv
+rtl/jfh_csr.sv
+rtl/jfh_top.sv
