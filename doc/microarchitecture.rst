@@ -189,8 +189,13 @@ saved, so an aborted frame never appears in the view. ``frontier`` is
 F = max(F_fill, D) in serial order when D is of the current epoch, else
 F_fill. ``hole_valid`` and ``hole_end`` describe the first hole of the FIFO,
 and the head gap is [frontier, hole_end) while ``hole_valid`` is high.
-``arb_rec_gap_open`` pulses when a head gap opens: at the END good of the
-frame that reveals it, or when a hole is pushed into an empty FIFO.
+``arb_rec_hole_evt`` reports, per feed and cycle, the committed life of
+holes: ``opened`` when a hole enters the FIFO (at the END good of the frame
+that reveals it, or from ``gb_arb_hole``), ``filled`` when the head hole
+leaves the FIFO because F reached its end by fills, and ``dropped`` with the
+number of holes removed by a session change or a disable. A hole removed by a
+loss that ``jfh_recover`` declared is reported by neither, because
+``jfh_recover`` counts it when ``arb_rec_loss_ready`` takes the declaration.
 
 ``jfh_recover`` declares a gap lost with ``rec_arb_loss_valid`` and the
 feed. ``jfh_arb`` takes it (``arb_rec_loss_ready``) only when the feed's

@@ -45,7 +45,7 @@ module jfh_arb
     input  jfh_hole_t                 gb_arb_hole,
 
     output jfh_feed_view_t [NFEEDS-1:0] arb_feed_view,
-    output logic           [NFEEDS-1:0] arb_rec_gap_open,
+    output jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt,
     input  logic                        rec_arb_loss_valid,
     input  feed_t                       rec_arb_loss_feed,
     output logic                        arb_rec_loss_ready,

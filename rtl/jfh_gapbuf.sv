@@ -4,10 +4,10 @@ module jfh_gapbuf
     input logic clk,
     input logic rst_n,
 
-    input jfh_global_cfg_t                  csr_cfg,
-    input jfh_feed_cfg_t   [NFEEDS-1:0]     csr_feed_cfg,
-    input logic            [NFEEDS-1:0]     csr_feed_clear,
-    input jfh_feed_view_t  [NFEEDS-1:0]     arb_feed_view,
+    input jfh_global_cfg_t              csr_cfg,
+    input jfh_feed_cfg_t   [NFEEDS-1:0] csr_feed_cfg,
+    input logic            [NFEEDS-1:0] csr_feed_clear,
+    input jfh_feed_view_t  [NFEEDS-1:0] arb_feed_view,
 
     input  logic         [NLANES-1:0] arb_gb_rsv_valid,
     input  jfh_rsv_req_t [NLANES-1:0] arb_gb_rsv,

@@ -7,10 +7,10 @@ module jfh_line_rx
     input logic clk,
     input logic rst_n,
 
-    input jfh_global_cfg_t                  csr_cfg,
-    input jfh_feed_cfg_t   [NFEEDS-1:0]     csr_feed_cfg,
-    input logic                             csr_line_enable,
-    input logic            [    TS_W-1:0]   ptp_rx_time,
+    input jfh_global_cfg_t              csr_cfg,
+    input jfh_feed_cfg_t   [NFEEDS-1:0] csr_feed_cfg,
+    input logic                         csr_line_enable,
+    input logic            [  TS_W-1:0] ptp_rx_time,
 
     input  logic [WORD_W-1:0] mac_rx_tdata,
     input  logic [KEEP_W-1:0] mac_rx_tkeep,

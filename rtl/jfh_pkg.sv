@@ -172,8 +172,8 @@ package jfh_pkg;
 
   typedef struct packed {
     feed_t feed;
-    logic epoch;
-    seq_t seq;
+    logic  epoch;
+    seq_t  seq;
   } jfh_dset_t;
 
   typedef enum logic [1:0] {
@@ -193,9 +193,9 @@ package jfh_pkg;
 
   typedef struct packed {
     feed_t feed;
-    logic epoch;
-    seq_t first;
-    seq_t last_end;
+    logic  epoch;
+    seq_t  first;
+    seq_t  last_end;
   } jfh_hole_t;
 
   // committed feed state, as seen by the other units
@@ -216,6 +216,15 @@ package jfh_pkg;
     logic [1:0] progress_valid;
     seq_t [1:0] progress;
   } jfh_feed_view_t;
+
+  // hole life cycle events, per feed and cycle
+  localparam int HOLE_CNT_W = $clog2(HOLE_DEPTH + 2);
+
+  typedef struct packed {
+    logic opened;
+    logic filled;
+    logic [HOLE_CNT_W-1:0] dropped;
+  } jfh_hole_evt_t;
 
   // recovery requests
   typedef struct packed {

@@ -1,6 +1,6 @@
 module jfh_ram_1p #(
-    parameter int DEPTH = 256,
-    parameter int WIDTH = 256,
+    parameter  int DEPTH  = 256,
+    parameter  int WIDTH  = 256,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

@@ -1,6 +1,6 @@
 module jfh_ram_1r1w #(
-    parameter int DEPTH = 128,
-    parameter int WIDTH = 64,
+    parameter  int DEPTH  = 128,
+    parameter  int WIDTH  = 64,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

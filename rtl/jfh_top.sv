@@ -101,7 +101,7 @@ module jfh_top
 
   // feed state and recovery
   jfh_feed_view_t [NFEEDS-1:0] arb_feed_view;
-  logic [NFEEDS-1:0] arb_rec_gap_open;
+  jfh_hole_evt_t [NFEEDS-1:0] arb_rec_hole_evt;
   logic rec_arb_loss_valid;
   feed_t rec_arb_loss_feed;
   logic arb_rec_loss_ready;
@@ -191,7 +191,7 @@ module jfh_top
       .gb_arb_hole_valid(gb_arb_hole_valid),
       .gb_arb_hole(gb_arb_hole),
       .arb_feed_view(arb_feed_view),
-      .arb_rec_gap_open(arb_rec_gap_open),
+      .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
       .rec_arb_loss_feed(rec_arb_loss_feed),
       .arb_rec_loss_ready(arb_rec_loss_ready),
@@ -273,7 +273,7 @@ module jfh_top
       .csr_feed_clear(csr_feed_clear),
       .csr_line_enable(csr_line_enable),
       .arb_feed_view(arb_feed_view),
-      .arb_rec_gap_open(arb_rec_gap_open),
+      .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
       .rec_arb_loss_feed(rec_arb_loss_feed),
       .arb_rec_loss_ready(arb_rec_loss_ready),
