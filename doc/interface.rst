@@ -1,0 +1,443 @@
+Interface specification
+=======================
+
+Jurmala-FH receives sequenced multicast feeds from up to sixteen live lines,
+organized as A/B pairs, and from one recovery line. It hands each pair one
+AXI4-Stream of records in which every feed assigned to the pair appears in
+sequence, each sequence exactly once after its frame's END good, or inside a
+GAP record. Lost ranges are requested from a retransmit server by unicast UDP
+frames, and the responses return on the recovery line. Firmware configures
+the block over APB.
+
+This specification covers what is seen at the ports and registers. The
+internal organization is described in the microarchitecture manual.
+
+Builds
+------
+
+==========================  =========  =========  =========
+parameter                   large      small      proof
+==========================  =========  =========  =========
+live lines ``NLINES``       16         4          2
+pairs ``NPAIRS``            8          2          1
+feeds ``NFEEDS``            32         8          2
+gap buffer                  1 MiB      256 KiB    8 pages
+pages of 256 bytes          4,096      1,024      8
+sequence width ``SEQ_W``    64         64         8
+session width               64         64         8
+==========================  =========  =========  =========
+
+Line ``2p`` is line A of pair ``p`` and line ``2p+1`` is line B. The
+recovery line has index ``NLINES`` in every per-line array and register
+group. The proof build uses pages of 2 rows (64 bytes) and is meant for
+formal proofs and small directed tests.
+
+Sequence numbers are compared in serial-number order over ``SEQ_W`` bits:
+``a`` is before ``b`` when ``b - a``, taken modulo ``2**SEQ_W``, is nonzero
+and below ``2**(SEQ_W-1)``. In the proof build the 64-bit wire sequence and
+session are truncated to their low 8 bits.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, at 390.625 MHz (2.56 ns), and APB runs on
+it. ``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer, so the block leaves reset two rising edges after ``rst_n``
+rises. Reset clears the whole block, including every register and counter.
+Because the block has one clock domain, there is no partial reset.
+
+While the synchronized reset is asserted:
+
+* ``fh_mac_tready`` is low on every ingress,
+* ``fh_app_tvalid`` and ``fh_req_tvalid`` are low,
+* ``fh_apb_pready`` is low, so an APB access waits.
+
+From the first cycle after reset, every ingress has ``fh_mac_tready`` high
+and never lowers it, APB accesses complete without wait states, and the
+register reset values hold. A MAC may be in mid-frame when reset ends, so
+each ingress discards beats up to and including the first ``tlast`` after
+reset. A frame whose first beat comes after that ``tlast`` is handled
+normally, even when it starts in the first cycle after reset.
+
+Ports
+-----
+
+=====================  =====  ===============  ====================================
+port                   dir    width            meaning
+=====================  =====  ===============  ====================================
+``clk``                in     1                clock
+``rst_n``              in     1                asynchronous reset, active low
+``ptp_fh_time``        in     64               PTP time, sampled per frame
+``apb_fh_psel``        in     1                APB4 select
+``apb_fh_penable``     in     1                APB4 enable
+``apb_fh_pwrite``      in     1                APB4 write
+``apb_fh_paddr``       in     14               APB4 byte address
+``apb_fh_pwdata``      in     32               APB4 write data
+``apb_fh_pstrb``       in     4                APB4 write strobes
+``apb_fh_pprot``       in     3                APB4 protection, ignored
+``fh_apb_prdata``      out    32               APB4 read data
+``fh_apb_pready``      out    1                APB4 ready
+``fh_apb_pslverr``     out    1                APB4 error
+``mac_fh_tdata``       in     (NRX) x 64       ingress data, per line
+``mac_fh_tkeep``       in     (NRX) x 8        ingress byte enables
+``mac_fh_tlast``       in     NRX              ingress last beat of a frame
+``mac_fh_tuser``       in     NRX              FCS error, valid with ``tlast``
+``mac_fh_tvalid``      in     NRX              ingress valid
+``fh_mac_tready``      out    NRX              ingress ready
+``fh_app_tdata``       out    (NPAIRS) x 64    record data, per pair
+``fh_app_tkeep``       out    (NPAIRS) x 8     record byte enables
+``fh_app_tlast``       out    NPAIRS           last beat of a record
+``fh_app_tuser``       out    NPAIRS x struct  ``jfh_out_user_t``, see below
+``fh_app_tvalid``      out    NPAIRS           record valid
+``app_fh_tready``      in     NPAIRS           record ready
+``fh_req_tdata``       out    64               request frame data
+``fh_req_tkeep``       out    8                request byte enables
+``fh_req_tlast``       out    1                last beat of a request frame
+``fh_req_tvalid``      out    1                request valid
+``req_fh_tready``      in     1                request ready
+=====================  =====  ===============  ====================================
+
+``NRX`` is ``NLINES + 1``. All streams follow AXI4-Stream: a beat transfers
+when ``tvalid`` and ``tready`` are both high, and a source that raised
+``tvalid`` holds the beat unchanged until it transfers. Byte 0 of a beat is
+``tdata[7:0]`` and is the first byte on the wire. ``tkeep`` is all ones
+except on the last beat of a frame, where its set bits are contiguous from
+bit 0.
+
+Ingress frames
+--------------
+
+A MAC delivers each frame without its FCS and flags a bad FCS in ``tuser``
+on the beat with ``tlast``. The MAC cannot be stalled. The PTP timestamp of
+a frame is the value of ``ptp_fh_time`` in the cycle its first beat
+transfers.
+
+A frame is accepted when it has EtherType 0x0800, directly or after one
+802.1Q tag (TPID 0x8100), IPv4 version 4 with IHL 5, neither the MF flag nor
+a fragment offset, protocol 17, a correct header checksum, an IP total length
+from 48 to 1,500, and a UDP length equal to the IP total length less 20. The
+UDP checksum is not checked. Bytes after the IP total length are padding and
+are ignored. Every multi-byte field is big-endian.
+
+The UDP payload carries the feed framing.
+
+=============  =======  ========================================================
+field          bytes    meaning
+=============  =======  ========================================================
+session        8        the feed's session
+sequence       8        sequence of the first message
+count          2        number of messages, 0 for a heartbeat
+flags          2        bit 0 heartbeat, bit 1 end of session
+messages       rest     each a 2-byte length followed by that many bytes
+=============  =======  ========================================================
+
+A message carries at least one byte. The messages of a frame have sequences
+``s, s+1, ... s+count-1``, and the frame covers the range [s, e) with
+``e = s + count``. A heartbeat carries no messages, and its sequence is the
+next sequence the sender will use.
+
+Matching
+~~~~~~~~
+
+A live line of pair ``p`` matches the destination IP and UDP destination
+port against every feed that is enabled and assigned to pair ``p``. The
+lowest matching feed index wins. The recovery line matches frames whose
+destination IP is ``LOCAL_IP`` and whose destination port lies in
+[``RECOV_PORT_BASE``, ``RECOV_PORT_BASE + NFEEDS``), and the feed is the
+port less ``RECOV_PORT_BASE``. That feed must be enabled. A line whose
+``LINE_CTRL`` enable is clear ignores all traffic.
+
+Traffic that matches no feed, including frames of another EtherType, is
+ignored silently and not counted. A frame that matches a feed and fails an
+IPv4 or UDP check, or ends before its sequence and count are complete, is
+dropped and counted as malformed. A frame that passed these checks is
+counted in the line's frames counter.
+
+Frame status
+~~~~~~~~~~~~
+
+A counted frame ends with a status. It is good when the FCS is good, no
+message length is zero, the ``count`` messages exactly fill the UDP payload
+after the framing fields, and the frame carries all IP total length bytes.
+Otherwise the frame is bad, with an FCS error or a framing error. A frame
+with a framing error is also counted as malformed, and one with an FCS error
+as an FCS abort. A heartbeat is good only when its UDP payload holds exactly
+the 20 bytes of framing fields.
+
+Feed behaviour
+--------------
+
+Each enabled feed has these visible quantities.
+
+==============  ==============================================================
+quantity        meaning
+==============  ==============================================================
+N               one past the highest sequence accepted for output or
+                buffering, shown as ``EXPECTED``
+F               the frontier: every sequence before it has been delivered,
+                is being delivered, or is held in the buffer with no hole
+                before it
+head gap        [F, H) while at least one hole is open, H being the end of
+                the oldest open hole
+session, epoch  the feed's current session and a bit that toggles at each
+                session change
+==============  ==============================================================
+
+Decisions
+~~~~~~~~~
+
+A frame of a matched feed is decided once, at the word that completes its
+sequence and count, by these rules in order.
+
+====  ================================================  ==========================================
+step  condition                                         outcome
+====  ================================================  ==========================================
+1     feed disabled or still draining after a disable   dropped, not counted
+2     range overlaps a frame of the feed that is still  deferred until that frame ends, then
+      arriving on another line, or the decision would   decided again
+      change what that frame changed
+3     first frame after enable                          the feed adopts the frame's session, and
+                                                        N and F become s; then step 7 applies
+4     session equals the previous session               stale: dropped, counted as duplicate
+5     session differs from current and previous         session change, below
+6     count zero (heartbeat)                            if s is after N, hole [N, s) opens and N
+                                                        becomes s; otherwise dropped
+7     e at or before F                                  duplicate: dropped and counted
+8     s at or before F, F equal to N                    in order, or straddling with the first
+                                                        F - s messages trimmed
+9     s at or before F, F before N                      head fill, first F - s messages trimmed
+10    s at or after N                                   new data; hole [N, s) opens when s is
+                                                        after N
+11    s between F and N                                 new data with the first N - s messages
+                                                        trimmed when e is after N, otherwise
+                                                        dropped as duplicate
+====  ================================================  ==========================================
+
+Trimmed messages are counted per line. A recovery-line frame is accepted only
+when it carries the current session and meets the head gap (s at or before
+F, F before N, and e after F). Every other recovery frame of an enabled feed
+is dropped and counted as a duplicate of the recovery line, which covers a
+response that arrives after its gap was declared lost.
+
+In-order frames are cut through to the output when the feed has nothing
+buffered and the pair's output is idle. Otherwise the frame is written to
+the gap buffer and drained to the output in sequence order. The ``buffered``
+bit of a record shows which path it took. The choice changes latency, never
+content or order.
+
+First arrival and replay
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When lines A and B carry the same range, the first frame decided wins and the
+other is deferred. A header of line A and one of line B for the same feed
+in the same cycle are decided A first. If the winner ends good, the deferred
+copy is dropped and counted as a duplicate. If the winner ends bad, every
+record it produced is void, the feed returns exactly to its state before the
+winner, and the deferred copy is decided as the first arrival, so the range
+is delivered from it. A winner's END bad therefore never loses a range that
+the other line delivered good.
+
+Gaps and recovery
+~~~~~~~~~~~~~~~~~
+
+A hole opens when a good frame or heartbeat reveals missing sequences, and
+it is counted in ``GAPS``. The block requests the head gap after a hold,
+which ends when every enabled line of the pair has delivered a frame of the
+feed starting after F, or when ``hold_ns`` has passed since the head gap
+appeared, whichever is first. The request covers first = F and
+count = min(G - F, 65535), where G is the end of the highest open hole, so
+one request covers every known hole of the feed.
+
+If the head gap is still open ``RECOV_TIMEOUT`` nanoseconds after the
+request left, the remaining range is requested again, up to the feed's
+``retries``. A response that fills part of the gap does not restore
+retries. When retries are exhausted, or at once when the feed's buffer quota
+refuses a frame, the head gap is declared lost: a GAP record for it follows
+every buffered message before it, and the loss is counted in ``LOST``. A hole
+that closes by fills is counted in ``RECOVERED``. Each request frame is
+counted in ``REQUESTS``.
+
+Each head gap ends in a fill or a GAP record within
+``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus the rate limiter's wait and
+the drain of the data before it. Nanosecond values convert to cycles at
+exactly 25/64 cycles per ns, and no timer expires early.
+
+Session change
+~~~~~~~~~~~~~~
+
+A frame whose session differs from both the current and the previous session
+changes the session when it ends good. The old session becomes the previous
+one, the epoch toggles, and the new epoch's first expected sequence is 1, so
+a first frame with s after 1 opens hole [1, s). Every open hole of the old
+epoch is declared lost. The old epoch's buffered data drains with GAP
+records for its holes, an SES record carrying the new session follows, and
+then the new epoch's records. Frames of the previous session arriving later,
+for example on a lagging line, are stale. The end-of-session flag only
+marks the END record of its frame.
+
+Enable and disable
+~~~~~~~~~~~~~~~~~~
+
+Setting a feed's enable clears all of the feed's state. Its first frame then
+starts it. Clearing enable stops new decisions for the feed, declares its
+open holes lost, and drains its buffered data with a GAP record for every
+hole, in sequence order. ``FEED_STATUS`` shows the feed busy until the last
+record has left. Configuration writes to an enabled or busy feed are refused
+(see the register reference).
+
+Records
+-------
+
+Each pair's stream carries records. A record is one or more beats, the last
+with ``tlast``, and ``tuser`` is constant over its beats.
+
+========  ==============  ===========================================================
+record    beats           tdata
+========  ==============  ===========================================================
+MSG       ceil(len / 8)   the message payload, byte 0 of the first beat is the
+                          message's first byte; ``tkeep`` marks valid bytes
+END       1               zero, ``tkeep`` all ones
+GAP       1               the number of sequences declared lost, ``tkeep`` all ones
+SES       1               the feed's new session, zero-extended, ``tkeep`` all ones
+========  ==============  ===========================================================
+
+``tuser`` is the packed struct ``jfh_out_user_t`` of the package, in this
+field order from the most significant bit.
+
+==================  ============  ==============================================
+field               width         MSG / END / GAP / SES
+==================  ============  ==============================================
+``kind``            2             0 MSG, 1 END, 2 GAP, 3 SES
+``feed``            FEED_W        the feed
+``seq``             SEQ_W         MSG: its sequence. END: the first sequence
+                                  delivered by the frame. GAP: the first lost
+                                  sequence. SES: zero
+``length``          16            MSG: payload bytes. END: the number of MSG
+                                  records of this frame. GAP, SES: zero
+``timestamp``       64            MSG, END: the frame's PTP timestamp.
+                                  GAP, SES: zero
+``good``            1             END: the frame ended good
+``fcs_error``       1             END: the frame had an FCS error
+``framing_error``   1             END: the frame had a framing error
+``end_of_session``  1             END: flags bit 1 of the frame
+``buffered``        1             the record came from the gap buffer
+==================  ============  ==============================================
+
+Fields not listed for a kind are zero. A frame's records are its MSG records,
+in sequence order after trimming, followed by its END. Records of different
+feeds on one pair never interleave inside a frame, and their relative order
+across frames is free. MSG records become committed only with their END
+good. After an END bad, the same sequences appear again in a later frame or
+in a GAP record. A frame with a framing error may end early: a started MSG
+record is completed to its length with zero bytes, no further MSG record
+starts, and the END is bad. Frames drained from the buffer always end good.
+
+For every feed, over the records of its pair, the committed MSG records and
+the GAP ranges together cover every sequence from the feed's first frame
+onward, in increasing order, exactly once per epoch, and SES separates the
+epochs.
+
+Retransmission requests
+-----------------------
+
+A request is one frame of 60 bytes, or 64 with a VLAN tag, without FCS.
+
+=====================  ======================================================
+field                  value
+=====================  ======================================================
+Ethernet destination   ``SERVER_MAC``
+Ethernet source        ``LOCAL_MAC``
+802.1Q tag             TPID 0x8100 and ``REQ_VLAN`` TCI, when enabled
+EtherType              0x0800
+IPv4                   version 4, IHL 5, TOS 0, total length 46,
+                       identification incrementing by one per request from 0
+                       after reset, flags DF, TTL 64, protocol 17, header
+                       checksum, source ``LOCAL_IP``, destination
+                       ``SERVER_IP``
+UDP                    source port ``RECOV_PORT_BASE + feed``, destination
+                       ``SERVER_PORT``, length 26, checksum 0
+payload                session (8 bytes), first sequence (8 bytes), count
+                       (2 bytes)
+=====================  ======================================================
+
+The block holds every beat under backpressure. Requests of different feeds
+are sent round robin under a token bucket: one token every ``REQ_RATE``
+cycles up to ``REQ_BURST`` tokens, one token per request, and no limit when
+``REQ_RATE`` is zero. The bucket is full after reset.
+
+A response is any frame on the recovery line in the feed framing, addressed
+as the matching rules say. It may cover any part of the requested range and
+may be split over several frames.
+
+Events that meet
+----------------
+
+==========================================  ====================================================
+events in the same cycle or window          outcome
+==========================================  ====================================================
+A and B headers of one feed, same cycle     A is decided first
+A and B headers one to three cycles apart   the earlier is decided first, the later sees its
+                                            effect
+live frame and a drained frame for a pair   the live frame is cut through only if its feed has
+                                            nothing buffered and the output is idle; otherwise
+                                            it is buffered. Either way the feed's order holds
+recovery fill and a live append, one feed   a fill below the append's start proceeds without
+                                            waiting
+two fills of one feed from two lines        the later waits until the earlier is written
+loss declaration and a fill in flight       the declaration waits until the fill has ended; the
+                                            range declared lost is what remains open then
+response after its gap was declared lost    dropped, counted as a recovery-line duplicate
+several counter events in one cycle         every event is counted
+counter LO read and an event                the read returns the value before the event, and
+                                            the latched HI matches it
+APB write to enable and a frame of the      the frame is decided against the new enable if its
+feed                                        header comes after the write's access cycle;
+                                            otherwise the order is free
+disable during a frame of the feed          the frame in flight completes or aborts normally,
+                                            and no later frame is decided
+two requests due in one cycle               round robin between feeds
+==========================================  ====================================================
+
+Error cases
+-----------
+
+=============================================  ==============================================
+case                                           outcome
+=============================================  ==============================================
+FCS error on a frame                           END bad, FCS abort counted
+zero message length, count mismatch,           END bad with framing error, malformed counted
+truncated frame
+bad IPv4 checksum, options, fragment,          dropped before any record, malformed counted
+length inconsistency, short frame
+frame for no feed, other EtherType             ignored silently
+line buffer or header queue full at a frame    frame dropped, overflow counted; the other line
+                                               or recovery supplies the range
+buffer quota or floor exhausted                frame dropped, overflow counted, head gap
+                                               declared lost at once
+output held by the application                 live frames are buffered; a stall longer than
+                                               the buffer can absorb drops frames at ingress,
+                                               which are then recovered or reported by GAP
+=============================================  ==============================================
+
+Targets
+-------
+
+These targets are measured by the testbench.
+
+* Latency: for untagged, in-order frames with an idle output, the first
+  message beat is valid on ``fh_app_tdata`` within 6 cycles of the cycle in
+  which ingress word 7 (bytes 56 to 63) transfers.
+* Throughput: with both lines of every pair at full rate carrying 96-byte
+  frames, nothing is lost and the output keeps up.
+* Request latency: the first request beat is valid within 32 cycles of the
+  ``tlast`` of the frame that makes the gap requestable, with ``req_fh_tready``
+  high and the rate limiter idle.
+* Drain: after a fill, drained records follow each other with at most 2 idle
+  cycles between records while the application holds ``app_fh_tready`` high.
+
+Registers
+---------
+
+The register map, with every field, reset value and refusal rule, is given
+in the register reference. Counters are 48 bits wide and wrap. A read of a
+counter's low word latches its high word for the next read of the high word.
