@@ -1,0 +1,51 @@
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SV_RTL = $(filter-out %.f,$(wildcard rtl/*.sv))
+SV_DV = $(wildcard dv/models/*.sv dv/sva/*.sv)
+MACRO_MODELS = dv/models/fakeram7_256x256.sv dv/models/fakeregfile_128x64.sv
+LINT_BUILDS = large small
+ELAB_BUILDS = large small proof
+
+.PHONY: ci lint lint-format lint-verilator lint-slang elab test model synth mutants
+
+ci: lint elab test
+
+lint: lint-format lint-verilator lint-slang
+
+lint-format:
+	verible-verilog-format --verify --inplace $(SV_RTL) $(SV_DV)
+
+lint-verilator:
+	@for build in $(LINT_BUILDS); do \
+	  echo "verilator lint: $$build"; \
+	  verilator --lint-only -Wall lint/verilator.vlt -f rtl/jfh_$$build.f $(MACRO_MODELS) \
+	    --top-module jfh_top || exit 1; \
+	done
+
+lint-slang:
+	@for build in $(LINT_BUILDS); do \
+	  echo "slang: $$build"; \
+	  slang -q -f rtl/jfh_$$build.f $(MACRO_MODELS) --top jfh_top || exit 1; \
+	done
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for build in $(ELAB_BUILDS); do \
+	  echo "yosys elab: $$build"; \
+	  yosys -q -l $(BUILD)/elab/$$build.log \
+	    -p "read_verilog -sv -lib $(MACRO_MODELS); read_slang -f rtl/jfh_$$build.f --top jfh_top; script lint/elab.ys" \
+	    >/dev/null || { tail -20 $(BUILD)/elab/$$build.log; exit 1; }; \
+	done
+
+test:
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_suites.sh
+
+model:
+	model/run.sh $(BUILD)/model
+
+synth:
+	syn/run.sh $(BUILD)/syn
+
+mutants:
+	dv/mutants/run.sh $(BUILD)/mutants

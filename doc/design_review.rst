@@ -1,0 +1,165 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had only the
+requirements and the plan. Each row below is a failing case that held
+against the plan, its severity, the fix now in the design, and the test or
+run that covers it. Rows DR-1 to DR-13 come from the first review and rows
+SR-1 to SR-6 from a second reading of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - label
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - DR-1
+     - With the output busy, [1000,1010) is appended. Both lines then lose
+       [1010,1020) and B's copy goes to the fill list. The drain takes the
+       fill list first, D jumps to 1020, and [1000,1010) is freed unsent.
+     - data corruption
+     - A list head is ready only when it starts at or before D, and the lower
+       of two ready heads goes first.
+     - pending
+   * - DR-2
+     - Cut-through frames never moved D, so a later appended frame was never
+       ready and a later GAP began at a stale D. At 8 bits the stale D also
+       broke the serial maximum.
+     - hang, wrong GAP
+     - D is set to s at the first frame and to e at each cut-through END
+       good, and F uses D only within its epoch.
+     - pending
+   * - DR-3
+     - A's header read the feed table one cycle before B's copy, and A's
+       decision was not yet written. B was appended as new data and
+       1000-1009 went out twice.
+     - data corruption
+     - The decision stage forwards every decision still in the
+       read-to-write window on all lanes.
+     - pending
+   * - DR-4
+     - A heartbeat opened hole [1000,1010) with a marker. The drain took the
+       marker at once, so the range was skipped without GAP or never
+       requested.
+     - hang or skip
+     - A marker is skipped only at or before D, and H comes from the hole
+       FIFO.
+     - pending
+   * - DR-5
+     - A leads B by three frames and loses one. After B's fill, F did not
+       pass A's buffered frames, so each later B copy became another fill,
+       doubling buffer writes and overflowing line buffers.
+     - target miss
+     - A FIFO of two holes per feed, and F_fill jumps to the next hole or to
+       N when a hole closes.
+     - pending
+   * - DR-6
+     - After a session change, F mixed the old epoch's D with new numbers and
+       dropped new frames as duplicates. A lagging B on the old session
+       switched the feed back.
+     - data corruption
+     - The previous session is kept and its frames are stale. D carries its
+       epoch, and F uses F_fill alone across an epoch change.
+     - pending
+   * - DR-7
+     - A feed disabled with an appended frame in flight showed idle, was
+       reconfigured and enabled, and the old frame linked into the new feed.
+       Its floor had been released while its pages were held.
+     - data corruption
+     - A feed is busy until both locks are free, its backlog is zero and its
+       lists are empty. Configuration writes to a busy feed are refused, its
+       floor stays reserved, and enable clears all of its state.
+     - pending
+   * - DR-8
+     - With the buffer engine lagging, a fill linked at its ingress END
+       before its rows were written and the drain read stale rows. After END
+       bad its pages were reused while rows were still staged.
+     - data corruption
+     - The END status travels with the frame through staging. The header row
+       is written last, and the frame links or rewinds only after it retires.
+     - pending
+   * - DR-9
+     - One frame per 256-byte cell used a 64 KiB quota in 9.5 us with
+       96-byte frames, less than a 20 us round trip, so every gap was lost.
+     - target miss
+     - Frames are packed at row granularity in their list's pages, and quota
+       is counted in pages. 64 KiB holds about 1,000 such frames.
+     - pending
+   * - DR-10
+     - A zero-length message made a 96-byte frame need 16 output beats per
+       14.5 cycles and put four boundaries in one word.
+     - target miss
+     - A zero message length is a framing error, so a frame needs at most 11
+       beats and a word holds at most three boundaries.
+     - pending
+   * - DR-11
+     - A recovery fill waited 180 cycles behind a live append's lock while 12
+       more recovery headers arrived and overflowed an 8-entry queue.
+     - data loss
+     - Separate head and tail locks, so a fill below the append's start
+       proceeds, and header queues of at least 24 entries.
+     - pending
+   * - DR-12
+     - With one-message frames, eight drains each needed a row per two
+       output beats, and with their rows in one bank the last drain idled
+       five cycles.
+     - target miss
+     - Drains stream rows at up to one per cycle, banks serve drains round
+       robin, and prefetch covers the documented worst wait.
+     - pending
+   * - DR-13
+     - One response covered 47 buffered frames, and the drain skipped them
+       one descriptor read at a time, idling 141 cycles.
+     - target miss
+     - The drain streams its list at four times the output rate and skips
+       covered frames ahead of the output.
+     - pending
+   * - SR-1
+     - F=10, hole [10,12), N=20. A's [20,30) is appended under the tail lock
+       and B's copy deferred. A fill of [10,12) closes the last hole and
+       F_fill jumps to the speculative N of 30. A then ends bad, B's copy is
+       dropped as a duplicate, and [20,30) is never requested.
+     - data loss
+     - While a tail lock is held, closing the last hole moves F_fill only to
+       the N saved in the lock.
+     - pending
+   * - SR-2
+     - Holes at 10, 20 and 30 with a FIFO of two. After both queued holes
+       fill, F_fill either jumps past 30 or follows D, which stops at 30
+       with no gap known to recovery, so 30 is skipped or the feed stalls.
+     - data loss or hang
+     - An overflow flag blocks the jump to N. The drain reports the unknown
+       hole [D, start) and jfh_arb pushes it as the head hole.
+     - pending
+   * - SR-3
+     - A fill closes the hole and F passes the buffered data while the
+       fill's rows still wait for their bank. The drain sends the buffered
+       data first, D passes the fill, and the fill is skipped without GAP.
+     - data loss
+     - Drain readiness and marker skipping test against D, not F.
+     - pending
+   * - SR-4
+     - The head lock ended at the ingress END while the fill still waited
+       for its buffer engine, so a recovery fill of the next range was
+       written first and the fill list went out of order.
+     - data corruption
+     - A fill list has one owner from the decision until the fill retires,
+       and other lanes' fills for the feed wait.
+     - pending
+   * - SR-5
+     - With the output stalled, 5-9 buffered, D=5 and hole [10,12) lost, the
+       drain emitted GAP first=5 count=7 and discarded 5-9.
+     - data loss
+     - A loss reaches the drain as an explicit range, and its GAP goes out
+       only when D reaches the range's start.
+     - pending
+   * - SR-6
+     - With A aborting every frame and B clean at 1,500 bytes, B's deferred
+       copy and its next frame did not fit in a 256-word line buffer, so
+       every second frame was dropped.
+     - data loss
+     - Line buffers hold 512 words, two full-size message areas.
+     - pending
