@@ -9,6 +9,8 @@ rtl/jfh_line_rx.sv
 rtl/jfh_arb.sv
 rtl/jfh_gapbuf.sv
 rtl/jfh_out.sv
+rtl/jfh_recover_rr.sv
+rtl/jfh_recover_feed.sv
 rtl/jfh_recover.sv
 rtl/jfh_req_tx.sv
 rtl/jfh_csr.sv
