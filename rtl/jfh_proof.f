@@ -13,5 +13,9 @@ rtl/jfh_recover_rr.sv
 rtl/jfh_recover_feed.sv
 rtl/jfh_recover.sv
 rtl/jfh_req_tx.sv
+rtl/jfh_csr_pkg.sv
+rtl/jfh_csr_counter.sv
+rtl/jfh_csr_line.sv
+rtl/jfh_csr_feed.sv
 rtl/jfh_csr.sv
 rtl/jfh_top.sv
