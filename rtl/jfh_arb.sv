@@ -53,4 +53,184 @@ module jfh_arb
     output jfh_arb_evt_t [NRX-1:0] arb_csr_evt
 );
 
+  import jfh_arb_pkg::*;
+
+  logic [NLANES-1:0] try_valid;
+  feed_t [NLANES-1:0] try_feed;
+  logic [NLANES-1:0] valid_s2;
+  feed_t [NLANES-1:0] feed_s2;
+  logic [NLANES-1:0] valid_s3;
+  feed_t [NLANES-1:0] feed_s3;
+  logic [NLANES-1:0] update_valid_s3;
+  feed_t [NLANES-1:0] update_feed_s3;
+  jfh_arb_update_t [NLANES-1:0] update_s3;
+  logic [NRX-1:0] end_valid;
+  jfh_arb_end_t [NRX-1:0] end_info;
+  logic [NRX-1:0] done_valid;
+  jfh_arb_end_t [NRX-1:0] done_info;
+  jfh_arb_feed_t [NFEEDS-1:0] state;
+  logic [NFEEDS-1:0] dirty;
+  logic [NFEEDS-1:0] close_pending;
+
+  // pair lanes
+  for (genvar p = 0; p < NPAIRS; p++) begin : g_pair
+    jfh_arb_lane #(
+        .LANE(p),
+        .RECOVERY(1'b0)
+    ) u_lane (
+        .clk(clk),
+        .rst_n(rst_n),
+        .csr_feed_cfg(csr_feed_cfg),
+        .tab_lane_state(state),
+        .gb_arb_drain_seq(gb_arb_drain_seq),
+        .gb_arb_drain_epoch(gb_arb_drain_epoch),
+        .tab_lane_close_pending(close_pending),
+        .tab_lane_dirty(dirty),
+        .lane_lane_try_valid(try_valid),
+        .lane_lane_try_feed(try_feed),
+        .lane_lane_valid_s2(valid_s2),
+        .lane_lane_feed_s2(feed_s2),
+        .lane_lane_valid_s3(valid_s3),
+        .lane_lane_feed_s3(feed_s3),
+        .lane_tab_try_valid(try_valid[p]),
+        .lane_tab_try_feed(try_feed[p]),
+        .lane_tab_valid_s2(valid_s2[p]),
+        .lane_tab_feed_s2(feed_s2[p]),
+        .lane_tab_valid_s3(valid_s3[p]),
+        .lane_tab_feed_s3(feed_s3[p]),
+        .rx_arb_early_valid(rx_arb_early_valid[2*p+:2]),
+        .rx_arb_early_feed(rx_arb_early_feed[2*p+:2]),
+        .rx_arb_hdr_valid(rx_arb_hdr_valid[2*p+:2]),
+        .rx_arb_hdr(rx_arb_hdr[2*p+:2]),
+        .rx_arb_word_valid(rx_arb_word_valid[2*p+:2]),
+        .rx_arb_word(rx_arb_word[2*p+:2]),
+        .arb_out_ct_start(arb_out_ct_start[p]),
+        .arb_out_ct_hdr(arb_out_ct_hdr[p]),
+        .arb_out_ct_valid(arb_out_ct_valid[p]),
+        .arb_out_ct_word(arb_out_ct_word[p]),
+        .out_arb_ct_ready(out_arb_ct_ready[p]),
+        .out_arb_idle(out_arb_idle[p]),
+        .arb_gb_rsv_valid(arb_gb_rsv_valid[p]),
+        .arb_gb_rsv(arb_gb_rsv[p]),
+        .gb_arb_rsv_ok(gb_arb_rsv_ok[p]),
+        .arb_gb_wr_hdr_valid(arb_gb_wr_hdr_valid[p]),
+        .arb_gb_wr_hdr(arb_gb_wr_hdr[p]),
+        .gb_arb_wr_hdr_ready(gb_arb_wr_hdr_ready[p]),
+        .arb_gb_wr_word_valid(arb_gb_wr_word_valid[p]),
+        .arb_gb_wr_word(arb_gb_wr_word[p]),
+        .gb_arb_wr_word_ready(gb_arb_wr_word_ready[p]),
+        .lane_tab_update_valid_s3(update_valid_s3[p]),
+        .lane_tab_update_feed_s3(update_feed_s3[p]),
+        .lane_tab_update_s3(update_s3[p]),
+        .lane_tab_end_valid(end_valid[2*p+:2]),
+        .lane_tab_end(end_info[2*p+:2]),
+        .lane_tab_done_valid(done_valid[2*p+:2]),
+        .lane_tab_done(done_info[2*p+:2]),
+        .arb_csr_evt(arb_csr_evt[2*p+:2])
+    );
+  end
+
+  // recovery lane
+  logic rec_ct_start;
+  jfh_seg_hdr_t rec_ct_hdr;
+  logic rec_ct_valid;
+  jfh_word_t rec_ct_word;
+
+  jfh_arb_lane #(
+      .LANE(REC_LANE),
+      .RECOVERY(1'b1)
+  ) u_rec_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_feed_cfg(csr_feed_cfg),
+      .tab_lane_state(state),
+      .gb_arb_drain_seq(gb_arb_drain_seq),
+      .gb_arb_drain_epoch(gb_arb_drain_epoch),
+      .tab_lane_close_pending(close_pending),
+      .tab_lane_dirty(dirty),
+      .lane_lane_try_valid(try_valid),
+      .lane_lane_try_feed(try_feed),
+      .lane_lane_valid_s2(valid_s2),
+      .lane_lane_feed_s2(feed_s2),
+      .lane_lane_valid_s3(valid_s3),
+      .lane_lane_feed_s3(feed_s3),
+      .lane_tab_try_valid(try_valid[REC_LANE]),
+      .lane_tab_try_feed(try_feed[REC_LANE]),
+      .lane_tab_valid_s2(valid_s2[REC_LANE]),
+      .lane_tab_feed_s2(feed_s2[REC_LANE]),
+      .lane_tab_valid_s3(valid_s3[REC_LANE]),
+      .lane_tab_feed_s3(feed_s3[REC_LANE]),
+      .rx_arb_early_valid(rx_arb_early_valid[REC_LINE]),
+      .rx_arb_early_feed(rx_arb_early_feed[REC_LINE]),
+      .rx_arb_hdr_valid(rx_arb_hdr_valid[REC_LINE]),
+      .rx_arb_hdr(rx_arb_hdr[REC_LINE]),
+      .rx_arb_word_valid(rx_arb_word_valid[REC_LINE]),
+      .rx_arb_word(rx_arb_word[REC_LINE]),
+      .arb_out_ct_start(rec_ct_start),
+      .arb_out_ct_hdr(rec_ct_hdr),
+      .arb_out_ct_valid(rec_ct_valid),
+      .arb_out_ct_word(rec_ct_word),
+      .out_arb_ct_ready(1'b0),
+      .out_arb_idle(1'b0),
+      .arb_gb_rsv_valid(arb_gb_rsv_valid[REC_LANE]),
+      .arb_gb_rsv(arb_gb_rsv[REC_LANE]),
+      .gb_arb_rsv_ok(gb_arb_rsv_ok[REC_LANE]),
+      .arb_gb_wr_hdr_valid(arb_gb_wr_hdr_valid[REC_LANE]),
+      .arb_gb_wr_hdr(arb_gb_wr_hdr[REC_LANE]),
+      .gb_arb_wr_hdr_ready(gb_arb_wr_hdr_ready[REC_LANE]),
+      .arb_gb_wr_word_valid(arb_gb_wr_word_valid[REC_LANE]),
+      .arb_gb_wr_word(arb_gb_wr_word[REC_LANE]),
+      .gb_arb_wr_word_ready(gb_arb_wr_word_ready[REC_LANE]),
+      .lane_tab_update_valid_s3(update_valid_s3[REC_LANE]),
+      .lane_tab_update_feed_s3(update_feed_s3[REC_LANE]),
+      .lane_tab_update_s3(update_s3[REC_LANE]),
+      .lane_tab_end_valid(end_valid[REC_LINE]),
+      .lane_tab_end(end_info[REC_LINE]),
+      .lane_tab_done_valid(done_valid[REC_LINE]),
+      .lane_tab_done(done_info[REC_LINE]),
+      .arb_csr_evt(arb_csr_evt[REC_LINE])
+  );
+
+  // shared feed table
+  jfh_arb_feedtab u_feedtab (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_feed_cfg(csr_feed_cfg),
+      .csr_feed_clear(csr_feed_clear),
+      .lane_tab_update_valid_s3(update_valid_s3),
+      .lane_tab_update_feed_s3(update_feed_s3),
+      .lane_tab_update_s3(update_s3),
+      .lane_tab_try_valid(try_valid),
+      .lane_tab_try_feed(try_feed),
+      .lane_tab_valid_s2(valid_s2),
+      .lane_tab_feed_s2(feed_s2),
+      .lane_tab_valid_s3(valid_s3),
+      .lane_tab_feed_s3(feed_s3),
+      .lane_tab_end_valid(end_valid),
+      .lane_tab_end(end_info),
+      .lane_tab_done_valid(done_valid),
+      .lane_tab_done(done_info),
+      .tab_lane_state(state),
+      .tab_lane_dirty(dirty),
+      .tab_lane_close_pending(close_pending),
+      .gb_arb_retire_valid(gb_arb_retire_valid),
+      .gb_arb_retire(gb_arb_retire),
+      .gb_arb_drained_valid(gb_arb_drained_valid),
+      .gb_arb_drained_feed(gb_arb_drained_feed),
+      .gb_arb_drain_seq(gb_arb_drain_seq),
+      .gb_arb_drain_epoch(gb_arb_drain_epoch),
+      .arb_gb_dset_valid(arb_gb_dset_valid),
+      .arb_gb_dset(arb_gb_dset),
+      .arb_gb_close_valid(arb_gb_close_valid),
+      .arb_gb_close(arb_gb_close),
+      .gb_arb_loss_pending(gb_arb_loss_pending),
+      .gb_arb_hole_valid(gb_arb_hole_valid),
+      .gb_arb_hole(gb_arb_hole),
+      .arb_feed_view(arb_feed_view),
+      .arb_rec_hole_evt(arb_rec_hole_evt),
+      .rec_arb_loss_valid(rec_arb_loss_valid),
+      .rec_arb_loss_feed(rec_arb_loss_feed),
+      .arb_rec_loss_ready(arb_rec_loss_ready)
+  );
+
 endmodule

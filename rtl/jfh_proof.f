@@ -6,6 +6,13 @@ rtl/jfh_fifo.sv
 rtl/jfh_ram_1p.sv
 rtl/jfh_ram_1r1w.sv
 rtl/jfh_line_rx.sv
+rtl/jfh_arb_pkg.sv
+rtl/jfh_arb_linebuf.sv
+rtl/jfh_arb_reader.sv
+rtl/jfh_arb_decide.sv
+rtl/jfh_arb_lane.sv
+rtl/jfh_arb_feed.sv
+rtl/jfh_arb_feedtab.sv
 rtl/jfh_arb.sv
 rtl/jfh_gapbuf.sv
 rtl/jfh_out.sv

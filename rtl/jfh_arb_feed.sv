@@ -1,0 +1,417 @@
+module jfh_arb_feed
+  import jfh_pkg::*;
+  import jfh_arb_pkg::*;
+#(
+    parameter int FEED = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input jfh_feed_cfg_t csr_feed_cfg,
+    input logic          csr_feed_clear,
+
+    input logic            lane_feed_update_valid_s3,
+    input jfh_arb_update_t lane_feed_update_s3,
+
+    input logic         [NRX-1:0] lane_feed_end_valid,
+    input jfh_arb_end_t [NRX-1:0] lane_feed_end,
+    input logic         [NRX-1:0] line_feed_done_valid,
+    input jfh_arb_end_t [NRX-1:0] line_feed_done,
+
+    input logic                 tab_feed_loss_take,
+    input logic                 gb_arb_hole_valid,
+    input jfh_hole_t            gb_arb_hole,
+    input logic      [LANE_W:0] gb_feed_drained,
+    input logic      [LANE_W:0] gb_feed_retire_bad,
+    input logic      [LANE_W:0] gb_feed_retire_fill,
+    input seq_t                 gb_arb_drain_seq,
+    input logic                 gb_arb_drain_epoch,
+
+    input logic tab_feed_epoch_grant,
+    input logic tab_feed_disable_grant,
+
+    output jfh_arb_feed_t               feed_tab_state,
+    output logic                        feed_tab_written,
+    output seq_t                        feed_tab_frontier,
+    output logic                        feed_tab_hole_valid,
+    output seq_t                        feed_tab_hole_end,
+    output logic                        feed_tab_epoch_pending,
+    output logic                        feed_tab_disable_pending,
+    output logic                        feed_tab_update_dset_valid,
+    output jfh_dset_t                   feed_tab_update_dset,
+    output logic                        feed_tab_end_dset_valid,
+    output logic           [LANE_W-1:0] feed_tab_end_dset_lane,
+    output jfh_dset_t                   feed_tab_end_dset,
+    output jfh_feed_view_t              arb_feed_view,
+    output jfh_hole_evt_t               arb_rec_hole_evt
+);
+
+  localparam seq_t SEQ_ONE = seq_t'(1);
+
+  jfh_arb_feed_t cur_q;
+  jfh_arb_feed_t nx;
+  logic epoch_pending_q;
+  logic disable_pending_q;
+  logic epoch_set;
+  logic disable_set;
+  jfh_hole_evt_t evt;
+  logic [HOLE_PTR_W-1:0] slot;
+  logic [HOLE_COUNT_W-1:0] committed_count;
+  jfh_arb_update_t upd;
+  logic head_end;
+  logic head_good;
+  logic tail_end;
+  logic tail_good;
+  seq_t hole_end;
+
+  assign upd = lane_feed_update_s3;
+
+  // frontier and head gap of the current state
+  assign feed_tab_frontier = (cur_q.started && (gb_arb_drain_epoch == cur_q.epoch) && seq_before(
+      cur_q.fill, gb_arb_drain_seq
+  )) ? gb_arb_drain_seq : cur_q.fill;
+  assign committed_count = cur_q.hole_count - HOLE_COUNT_W'(cur_q.tail.valid && cur_q.tail.pushed);
+  assign feed_tab_hole_valid = committed_count != '0;
+  assign feed_tab_hole_end = cur_q.holes[cur_q.hole_head].last_end;
+  assign hole_end = cur_q.holes[cur_q.hole_head].last_end;
+
+  // lock holders reaching their end
+  always_comb begin
+    head_end  = 1'b0;
+    head_good = 1'b0;
+    tail_end  = 1'b0;
+    tail_good = 1'b0;
+    for (int l = 0; l < NRX; l++) begin
+      if (lane_feed_end_valid[l] && (lane_feed_end[l].feed == feed_t'(FEED))) begin
+        if (cur_q.head.valid && (cur_q.head.line == LINE_W'(l))) begin
+          head_end  = 1'b1;
+          head_good = lane_feed_end[l].good;
+        end
+        if (cur_q.tail.valid && (cur_q.tail.line == LINE_W'(l))) begin
+          tail_end  = 1'b1;
+          tail_good = lane_feed_end[l].good;
+        end
+      end
+    end
+  end
+
+  function automatic logic [HOLE_PTR_W-1:0] hole_slot(input logic [HOLE_PTR_W-1:0] head,
+                                                      input logic [HOLE_COUNT_W-1:0] count);
+    logic [HOLE_PTR_W:0] sum;
+    sum = {1'b0, head} + (HOLE_PTR_W + 1)'(count);
+    if (sum >= (HOLE_PTR_W + 1)'(HOLE_DEPTH)) begin
+      sum = sum - (HOLE_PTR_W + 1)'(HOLE_DEPTH);
+    end
+    return sum[HOLE_PTR_W-1:0];
+  endfunction
+
+  function automatic logic [HOLE_PTR_W-1:0] hole_next(input logic [HOLE_PTR_W-1:0] head);
+    return (head == HOLE_PTR_W'(HOLE_DEPTH - 1)) ? '0 : HOLE_PTR_W'(head + 1'b1);
+  endfunction
+
+  // next state
+  always_comb begin
+    nx = cur_q;
+    evt = '0;
+    epoch_set = 1'b0;
+    disable_set = 1'b0;
+    feed_tab_update_dset_valid = 1'b0;
+    feed_tab_update_dset = '0;
+    feed_tab_end_dset_valid = 1'b0;
+    feed_tab_end_dset_lane = cur_q.tail.lane;
+    feed_tab_end_dset = '0;
+    slot = '0;
+
+    // head lock end
+    if (head_end) begin
+      if (head_good) begin
+        if (cur_q.head.popped) begin
+          nx.hole_head = hole_next(nx.hole_head);
+          nx.hole_count = nx.hole_count - 1'b1;
+          evt.filled = 1'b1;
+        end
+      end else begin
+        nx.fill = cur_q.head.saved_fill;
+      end
+      nx.head = '0;
+    end
+
+    // tail lock end
+    if (tail_end) begin
+      if (tail_good) begin
+        if (cur_q.tail.session_change) begin
+          evt.dropped = HOLE_CNT_W'(nx.hole_count);
+          nx.prev_session = nx.session;
+          nx.prev_valid = 1'b1;
+          nx.session = cur_q.tail.session;
+          nx.epoch = !nx.epoch;
+          nx.hole_count = '0;
+          nx.overflow = 1'b0;
+          nx.expected = cur_q.tail.range.last_end;
+          nx.fill = cur_q.tail.range.last_end;
+          nx.gap_hi = cur_q.tail.range.last_end;
+          if (cur_q.tail.pushed) begin
+            nx.holes[nx.hole_head] = {SEQ_ONE, cur_q.tail.range.first};
+            nx.hole_count = HOLE_COUNT_W'(1);
+            nx.fill = SEQ_ONE;
+            nx.gap_hi = cur_q.tail.range.first;
+            evt.opened = 1'b1;
+          end
+          epoch_set = 1'b1;
+        end else begin
+          evt.opened = cur_q.tail.pushed;
+          if (cur_q.tail.cut) begin
+            feed_tab_end_dset_valid = 1'b1;
+            feed_tab_end_dset = '{
+                feed: feed_t'(FEED),
+                epoch: nx.epoch,
+                seq: cur_q.tail.range.last_end
+            };
+          end
+        end
+      end else if (!cur_q.tail.session_change) begin
+        nx.expected = cur_q.tail.saved_expected;
+        nx.gap_hi   = cur_q.tail.saved_gap_hi;
+        nx.overflow = cur_q.tail.saved_overflow;
+        if (cur_q.tail.pushed) begin
+          nx.hole_count = nx.hole_count - 1'b1;
+        end
+        if (cur_q.tail.moved_fill) begin
+          nx.fill = cur_q.tail.saved_fill;
+        end
+        if (cur_q.tail.first_frame) begin
+          nx.started = 1'b0;
+        end
+      end
+      nx.tail = '0;
+    end
+
+    // decision write
+    if (lane_feed_update_valid_s3) begin
+      if (upd.buffered) begin
+        nx.backlog = nx.backlog + 1'b1;
+      end
+      if (upd.fill_list) begin
+        nx.fill_pending = nx.fill_pending + 1'b1;
+        nx.fill_lane = upd.lane;
+      end
+      if (!upd.ended || upd.good) begin
+        if (upd.adopt) begin
+          nx.started = 1'b1;
+          nx.session = upd.session;
+          feed_tab_update_dset_valid = 1'b1;
+          feed_tab_update_dset = '{feed: feed_t'(FEED), epoch: nx.epoch, seq: upd.range.first};
+        end
+        if (upd.cut && upd.ended) begin
+          feed_tab_update_dset_valid = 1'b1;
+          feed_tab_update_dset = '{
+              feed: feed_t'(FEED),
+              epoch: nx.epoch,
+              seq: upd.range.last_end
+          };
+        end
+
+        // locks keep the values they replace
+        if (!upd.ended && upd.take_head) begin
+          nx.head.valid = 1'b1;
+          nx.head.line = upd.line;
+          nx.head.range = upd.range;
+          nx.head.saved_fill = nx.fill;
+          nx.head.popped = upd.pop_hole;
+        end
+        if (!upd.ended && upd.take_tail) begin
+          nx.tail.valid = 1'b1;
+          nx.tail.line = upd.line;
+          nx.tail.lane = upd.lane;
+          nx.tail.range = upd.range;
+          nx.tail.saved_expected = nx.expected;
+          nx.tail.saved_gap_hi = nx.gap_hi;
+          nx.tail.saved_fill = nx.fill;
+          nx.tail.saved_overflow = nx.overflow;
+          nx.tail.moved_fill = upd.write_fill;
+          nx.tail.pushed = upd.push_hole;
+          nx.tail.first_frame = upd.adopt;
+          nx.tail.cut = upd.cut;
+          nx.tail.session_change = upd.session_change;
+          nx.tail.session = upd.session;
+        end
+
+        if (upd.session_change) begin
+          if (upd.ended) begin
+            evt.dropped = HOLE_CNT_W'(nx.hole_count);
+            nx.prev_session = nx.session;
+            nx.prev_valid = 1'b1;
+            nx.session = upd.session;
+            nx.epoch = !nx.epoch;
+            nx.hole_count = '0;
+            nx.overflow = 1'b0;
+            nx.expected = upd.range.last_end;
+            nx.fill = upd.range.last_end;
+            nx.gap_hi = upd.range.last_end;
+            if (upd.push_hole) begin
+              nx.holes[nx.hole_head] = upd.hole;
+              nx.hole_count = HOLE_COUNT_W'(1);
+              nx.fill = SEQ_ONE;
+              nx.gap_hi = upd.range.first;
+              evt.opened = 1'b1;
+            end
+            epoch_set = 1'b1;
+          end
+        end else begin
+          if (upd.push_hole) begin
+            if (nx.hole_count == HOLE_COUNT_W'(HOLE_DEPTH)) begin
+              nx.overflow = 1'b1;
+              nx.tail.pushed = 1'b0;
+            end else begin
+              slot = hole_slot(nx.hole_head, nx.hole_count);
+              nx.holes[slot] = upd.hole;
+              nx.hole_count = nx.hole_count + 1'b1;
+              evt.opened = upd.ended;
+            end
+            nx.gap_hi = upd.hole.last_end;
+          end
+          if (upd.pop_hole && upd.ended) begin
+            nx.hole_head = hole_next(nx.hole_head);
+            nx.hole_count = nx.hole_count - 1'b1;
+            evt.filled = 1'b1;
+          end
+          if (upd.write_expected) begin
+            nx.expected = upd.expected;
+          end
+          if (upd.write_fill) begin
+            nx.fill = upd.fill;
+          end
+        end
+      end
+    end
+
+    // declared loss of the head gap
+    if (tab_feed_loss_take && (committed_count != '0)) begin
+      nx.hole_head  = hole_next(nx.hole_head);
+      nx.hole_count = nx.hole_count - 1'b1;
+      if (nx.hole_count != '0) begin
+        nx.fill = nx.holes[nx.hole_head].first;
+      end else if (nx.overflow) begin
+        nx.fill = hole_end;
+      end else if (nx.tail.valid) begin
+        nx.fill = nx.tail.saved_expected;
+      end else begin
+        nx.fill = nx.expected;
+      end
+    end
+
+    // hole found by the drain past the FIFO's depth
+    if (gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED)) &&
+        (gb_arb_hole.epoch == nx.epoch) && (nx.hole_count == '0)) begin
+      nx.holes[nx.hole_head] = {gb_arb_hole.first, gb_arb_hole.last_end};
+      nx.hole_count = HOLE_COUNT_W'(1);
+      if (seq_before(nx.gap_hi, gb_arb_hole.last_end)) begin
+        nx.gap_hi = gb_arb_hole.last_end;
+      end
+      evt.opened = 1'b1;
+    end
+
+    // backlog and fill ownership
+    nx.backlog = nx.backlog - BACKLOG_W'(gb_feed_drained) - BACKLOG_W'(gb_feed_retire_bad);
+    nx.fill_pending = nx.fill_pending - $bits(nx.fill_pending)'(gb_feed_retire_fill);
+    nx.fill_owned = nx.fill_pending != '0;
+    if (nx.overflow && (nx.backlog == '0) && (nx.hole_count == '0) && !nx.tail.valid) begin
+      nx.overflow = 1'b0;
+    end
+
+    // line progress
+    for (int k = 0; k < 2; k++) begin
+      if (line_feed_done_valid[2*csr_feed_cfg.pair+k] &&
+          (line_feed_done[2*csr_feed_cfg.pair+k].feed == feed_t'(FEED)) &&
+          line_feed_done[2*csr_feed_cfg.pair+k].good) begin
+        nx.progress_valid[k] = 1'b1;
+        nx.progress[k] = line_feed_done[2*csr_feed_cfg.pair+k].seq;
+      end
+    end
+
+    // disable once the locks are free
+    if (!csr_feed_cfg.enable && nx.started && !nx.closed && !nx.head.valid && !nx.tail.valid) begin
+      nx.closed = 1'b1;
+      evt.dropped = HOLE_CNT_W'(nx.hole_count);
+      nx.hole_count = '0;
+      disable_set = 1'b1;
+    end
+
+    if (csr_feed_clear) begin
+      nx = '0;
+      evt = '0;
+      epoch_set = 1'b0;
+      disable_set = 1'b0;
+    end
+  end
+
+  assign feed_tab_written = lane_feed_update_valid_s3 || tab_feed_loss_take || disable_set ||
+      csr_feed_clear || (gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED)));
+  assign feed_tab_state = cur_q;
+  assign feed_tab_epoch_pending = epoch_pending_q;
+  assign feed_tab_disable_pending = disable_pending_q;
+
+  // feed registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_q <= '0;
+      epoch_pending_q <= 1'b0;
+      disable_pending_q <= 1'b0;
+    end else begin
+      cur_q <= nx;
+      if (csr_feed_clear) begin
+        epoch_pending_q   <= 1'b0;
+        disable_pending_q <= 1'b0;
+      end else begin
+        if (epoch_set) begin
+          epoch_pending_q <= 1'b1;
+        end else if (tab_feed_epoch_grant) begin
+          epoch_pending_q <= 1'b0;
+        end
+        if (disable_set) begin
+          disable_pending_q <= 1'b1;
+        end else if (tab_feed_disable_grant) begin
+          disable_pending_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // committed view, a lock's saved values hide its frame
+  jfh_feed_view_t view;
+  seq_t committed_fill;
+  logic [HOLE_COUNT_W-1:0] view_count;
+  always_comb begin
+    committed_fill = nx.head.valid ? nx.head.saved_fill :
+        (nx.tail.valid && nx.tail.moved_fill) ? nx.tail.saved_fill : nx.fill;
+    view_count = nx.hole_count - HOLE_COUNT_W'(nx.tail.valid && nx.tail.pushed);
+    view = '0;
+    view.enabled = csr_feed_cfg.enable;
+    view.busy = nx.head.valid || nx.tail.valid || (nx.backlog != '0) || (nx.fill_pending != '0);
+    view.started = nx.started && !(nx.tail.valid && nx.tail.first_frame);
+    view.epoch = nx.epoch;
+    view.session = nx.session;
+    view.expected = nx.tail.valid ? nx.tail.saved_expected : nx.expected;
+    view.frontier = ((gb_arb_drain_epoch == nx.epoch) && seq_before(
+                     committed_fill, gb_arb_drain_seq)) ? gb_arb_drain_seq : committed_fill;
+    view.hole_valid = view_count != '0;
+    view.hole_end = nx.holes[nx.hole_head].last_end;
+    view.gap_hi = nx.tail.valid ? nx.tail.saved_gap_hi : nx.gap_hi;
+    view.hole_overflow = nx.tail.valid ? nx.tail.saved_overflow : nx.overflow;
+    view.head_locked = nx.head.valid;
+    view.tail_locked = nx.tail.valid;
+    view.progress_valid = nx.progress_valid;
+    view.progress = nx.progress;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_feed_view <= '0;
+      arb_rec_hole_evt <= '0;
+    end else begin
+      arb_feed_view <= view;
+      arb_rec_hole_evt <= evt;
+    end
+  end
+
+endmodule

@@ -1,0 +1,265 @@
+module jfh_arb_feedtab
+  import jfh_pkg::*;
+  import jfh_arb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input jfh_feed_cfg_t [NFEEDS-1:0] csr_feed_cfg,
+    input logic          [NFEEDS-1:0] csr_feed_clear,
+
+    input logic            [NLANES-1:0] lane_tab_update_valid_s3,
+    input feed_t           [NLANES-1:0] lane_tab_update_feed_s3,
+    input jfh_arb_update_t [NLANES-1:0] lane_tab_update_s3,
+    input logic            [NLANES-1:0] lane_tab_try_valid,
+    input feed_t           [NLANES-1:0] lane_tab_try_feed,
+    input logic            [NLANES-1:0] lane_tab_valid_s2,
+    input feed_t           [NLANES-1:0] lane_tab_feed_s2,
+    input logic            [NLANES-1:0] lane_tab_valid_s3,
+    input feed_t           [NLANES-1:0] lane_tab_feed_s3,
+    input logic            [   NRX-1:0] lane_tab_end_valid,
+    input jfh_arb_end_t    [   NRX-1:0] lane_tab_end,
+    input logic            [   NRX-1:0] lane_tab_done_valid,
+    input jfh_arb_end_t    [   NRX-1:0] lane_tab_done,
+
+    output jfh_arb_feed_t [NFEEDS-1:0] tab_lane_state,
+    output logic          [NFEEDS-1:0] tab_lane_dirty,
+    output logic          [NFEEDS-1:0] tab_lane_close_pending,
+
+    input  logic        [NLANES-1:0] gb_arb_retire_valid,
+    input  jfh_retire_t [NLANES-1:0] gb_arb_retire,
+    input  logic        [NPAIRS-1:0] gb_arb_drained_valid,
+    input  feed_t       [NPAIRS-1:0] gb_arb_drained_feed,
+    input  seq_t        [NFEEDS-1:0] gb_arb_drain_seq,
+    input  logic        [NFEEDS-1:0] gb_arb_drain_epoch,
+    output logic        [NLANES-1:0] arb_gb_dset_valid,
+    output jfh_dset_t   [NLANES-1:0] arb_gb_dset,
+    output logic                     arb_gb_close_valid,
+    output jfh_close_t               arb_gb_close,
+    input  logic        [NFEEDS-1:0] gb_arb_loss_pending,
+    input  logic                     gb_arb_hole_valid,
+    input  jfh_hole_t                gb_arb_hole,
+
+    output jfh_feed_view_t [NFEEDS-1:0] arb_feed_view,
+    output jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt,
+    input  logic                        rec_arb_loss_valid,
+    input  feed_t                       rec_arb_loss_feed,
+    output logic                        arb_rec_loss_ready
+);
+
+  jfh_arb_feed_t [NFEEDS-1:0] state;
+  logic [NFEEDS-1:0] written;
+  logic [NFEEDS-1:0] dirty_q;
+  seq_t [NFEEDS-1:0] frontier;
+  logic [NFEEDS-1:0] hole_valid;
+  seq_t [NFEEDS-1:0] hole_end;
+  logic [NFEEDS-1:0] epoch_pending;
+  logic [NFEEDS-1:0] disable_pending;
+  logic [NFEEDS-1:0] epoch_grant;
+  logic [NFEEDS-1:0] disable_grant;
+  logic [NFEEDS-1:0] loss_take;
+  logic [NFEEDS-1:0] update_valid;
+  jfh_arb_update_t [NFEEDS-1:0] update;
+  logic [NFEEDS-1:0][LANE_W:0] drained;
+  logic [NFEEDS-1:0][LANE_W:0] retire_bad;
+  logic [NFEEDS-1:0][LANE_W:0] retire_fill;
+  logic [NFEEDS-1:0] update_dset_valid;
+  jfh_dset_t [NFEEDS-1:0] update_dset;
+  logic [NFEEDS-1:0] end_dset_valid;
+  logic [NFEEDS-1:0][LANE_W-1:0] end_dset_lane;
+  jfh_dset_t [NFEEDS-1:0] end_dset;
+
+  // route the writes of every lane to its feed
+  always_comb begin
+    for (int f = 0; f < NFEEDS; f++) begin
+      update_valid[f] = 1'b0;
+      update[f] = '0;
+      drained[f] = '0;
+      retire_bad[f] = '0;
+      retire_fill[f] = '0;
+      for (int l = 0; l < NLANES; l++) begin
+        if (lane_tab_update_valid_s3[l] && (lane_tab_update_feed_s3[l] == feed_t'(f))) begin
+          update_valid[f] = 1'b1;
+          update[f] = lane_tab_update_s3[l];
+        end
+        if (gb_arb_retire_valid[l] && (gb_arb_retire[l].feed == feed_t'(f))) begin
+          retire_bad[f]  = retire_bad[f] + (LANE_W + 1)'(!gb_arb_retire[l].good);
+          retire_fill[f] = retire_fill[f] + (LANE_W + 1)'(gb_arb_retire[l].list == LIST_FILL);
+        end
+      end
+      for (int p = 0; p < NPAIRS; p++) begin
+        if (gb_arb_drained_valid[p] && (gb_arb_drained_feed[p] == feed_t'(f))) begin
+          drained[f] = drained[f] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // a declared loss waits for the feed's decisions in flight
+  logic loss_busy;
+  always_comb begin
+    loss_busy = state[rec_arb_loss_feed].head.valid || gb_arb_loss_pending[rec_arb_loss_feed] ||
+        epoch_pending[rec_arb_loss_feed] || update_valid[rec_arb_loss_feed];
+    for (int l = 0; l < NLANES; l++) begin
+      if ((lane_tab_try_valid[l] && (lane_tab_try_feed[l] == rec_arb_loss_feed)) ||
+          (lane_tab_valid_s2[l] && (lane_tab_feed_s2[l] == rec_arb_loss_feed)) ||
+          (lane_tab_valid_s3[l] && (lane_tab_feed_s3[l] == rec_arb_loss_feed))) begin
+        loss_busy = 1'b1;
+      end
+    end
+  end
+  assign arb_rec_loss_ready = !loss_busy;
+
+  // close events, a loss first, then session changes, then disables
+  always_comb begin
+    loss_take = '0;
+    epoch_grant = '0;
+    disable_grant = '0;
+    arb_gb_close_valid = 1'b0;
+    arb_gb_close = '0;
+    if (rec_arb_loss_valid && !loss_busy) begin
+      loss_take[rec_arb_loss_feed] = 1'b1;
+    end
+    if (rec_arb_loss_valid && !loss_busy && hole_valid[rec_arb_loss_feed]) begin
+      arb_gb_close_valid = 1'b1;
+      arb_gb_close.kind = CLOSE_LOSS;
+      arb_gb_close.feed = rec_arb_loss_feed;
+      arb_gb_close.epoch = state[rec_arb_loss_feed].epoch;
+      arb_gb_close.first = frontier[rec_arb_loss_feed];
+      arb_gb_close.last_end = hole_end[rec_arb_loss_feed];
+    end else begin
+      for (int f = NFEEDS - 1; f >= 0; f--) begin
+        if (disable_pending[f]) begin
+          disable_grant = '0;
+          disable_grant[f] = 1'b1;
+        end
+      end
+      for (int f = NFEEDS - 1; f >= 0; f--) begin
+        if (epoch_pending[f]) begin
+          epoch_grant = '0;
+          epoch_grant[f] = 1'b1;
+        end
+      end
+      if (epoch_grant != '0) begin
+        disable_grant = '0;
+      end
+      for (int f = 0; f < NFEEDS; f++) begin
+        if (epoch_grant[f]) begin
+          arb_gb_close_valid = 1'b1;
+          arb_gb_close.kind = CLOSE_EPOCH;
+          arb_gb_close.feed = feed_t'(f);
+          arb_gb_close.epoch = state[f].epoch;
+          arb_gb_close.session = state[f].session;
+        end
+        if (disable_grant[f]) begin
+          arb_gb_close_valid = 1'b1;
+          arb_gb_close.kind  = CLOSE_DISABLE;
+          arb_gb_close.feed  = feed_t'(f);
+          arb_gb_close.epoch = state[f].epoch;
+        end
+      end
+    end
+  end
+
+  for (genvar f = 0; f < NFEEDS; f++) begin : g_feed
+    jfh_arb_feed #(
+        .FEED(f)
+    ) u_feed (
+        .clk(clk),
+        .rst_n(rst_n),
+        .csr_feed_cfg(csr_feed_cfg[f]),
+        .csr_feed_clear(csr_feed_clear[f]),
+        .lane_feed_update_valid_s3(update_valid[f]),
+        .lane_feed_update_s3(update[f]),
+        .lane_feed_end_valid(lane_tab_end_valid),
+        .lane_feed_end(lane_tab_end),
+        .line_feed_done_valid(lane_tab_done_valid),
+        .line_feed_done(lane_tab_done),
+        .tab_feed_loss_take(loss_take[f]),
+        .gb_arb_hole_valid(gb_arb_hole_valid),
+        .gb_arb_hole(gb_arb_hole),
+        .gb_feed_drained(drained[f]),
+        .gb_feed_retire_bad(retire_bad[f]),
+        .gb_feed_retire_fill(retire_fill[f]),
+        .gb_arb_drain_seq(gb_arb_drain_seq[f]),
+        .gb_arb_drain_epoch(gb_arb_drain_epoch[f]),
+        .tab_feed_epoch_grant(epoch_grant[f]),
+        .tab_feed_disable_grant(disable_grant[f]),
+        .feed_tab_state(state[f]),
+        .feed_tab_written(written[f]),
+        .feed_tab_frontier(frontier[f]),
+        .feed_tab_hole_valid(hole_valid[f]),
+        .feed_tab_hole_end(hole_end[f]),
+        .feed_tab_epoch_pending(epoch_pending[f]),
+        .feed_tab_disable_pending(disable_pending[f]),
+        .feed_tab_update_dset_valid(update_dset_valid[f]),
+        .feed_tab_update_dset(update_dset[f]),
+        .feed_tab_end_dset_valid(end_dset_valid[f]),
+        .feed_tab_end_dset_lane(end_dset_lane[f]),
+        .feed_tab_end_dset(end_dset[f]),
+        .arb_feed_view(arb_feed_view[f]),
+        .arb_rec_hole_evt(arb_rec_hole_evt[f])
+    );
+  end
+
+  // writes seen by a read one cycle old
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty_q <= '0;
+    end else begin
+      dirty_q <= written;
+    end
+  end
+
+  assign tab_lane_state = state;
+  assign tab_lane_dirty = dirty_q;
+  assign tab_lane_close_pending = epoch_pending;
+
+  // drain point sets per lane, a frame end ahead of a queued first-frame set
+  for (genvar l = 0; l < NLANES; l++) begin : g_dset
+    logic push;
+    jfh_dset_t push_data;
+    logic queue_ready;
+    logic queue_valid;
+    jfh_dset_t queue_data;
+    logic end_valid;
+    jfh_dset_t end_data;
+    logic [2:0] queue_count;
+
+    always_comb begin
+      push = 1'b0;
+      push_data = '0;
+      end_valid = 1'b0;
+      end_data = '0;
+      for (int f = 0; f < NFEEDS; f++) begin
+        if (update_dset_valid[f] && (update[f].lane == LANE_W'(l))) begin
+          push = 1'b1;
+          push_data = update_dset[f];
+        end
+        if (end_dset_valid[f] && (end_dset_lane[f] == LANE_W'(l))) begin
+          end_valid = 1'b1;
+          end_data  = end_dset[f];
+        end
+      end
+    end
+
+    jfh_fifo #(
+        .WIDTH($bits(jfh_dset_t)),
+        .DEPTH(4)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(push),
+        .in_ready(queue_ready),
+        .in_data(push_data),
+        .out_valid(queue_valid),
+        .out_ready(!end_valid),
+        .out_data(queue_data),
+        .count(queue_count)
+    );
+
+    assign arb_gb_dset_valid[l] = end_valid || queue_valid;
+    assign arb_gb_dset[l] = end_valid ? end_data : queue_data;
+  end
+
+endmodule

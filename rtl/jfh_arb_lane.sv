@@ -1,0 +1,517 @@
+module jfh_arb_lane
+  import jfh_pkg::*;
+  import jfh_arb_pkg::*;
+#(
+    parameter int LANE = 0,
+    parameter bit RECOVERY = 1'b0,
+    localparam int NL = RECOVERY ? 1 : 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input jfh_feed_cfg_t [NFEEDS-1:0] csr_feed_cfg,
+    input jfh_arb_feed_t [NFEEDS-1:0] tab_lane_state,
+    input seq_t          [NFEEDS-1:0] gb_arb_drain_seq,
+    input logic          [NFEEDS-1:0] gb_arb_drain_epoch,
+    input logic          [NFEEDS-1:0] tab_lane_close_pending,
+    input logic          [NFEEDS-1:0] tab_lane_dirty,
+
+    input  logic  [NLANES-1:0] lane_lane_try_valid,
+    input  feed_t [NLANES-1:0] lane_lane_try_feed,
+    input  logic  [NLANES-1:0] lane_lane_valid_s2,
+    input  feed_t [NLANES-1:0] lane_lane_feed_s2,
+    input  logic  [NLANES-1:0] lane_lane_valid_s3,
+    input  feed_t [NLANES-1:0] lane_lane_feed_s3,
+    output logic               lane_tab_try_valid,
+    output feed_t              lane_tab_try_feed,
+    output logic               lane_tab_valid_s2,
+    output feed_t              lane_tab_feed_s2,
+    output logic               lane_tab_valid_s3,
+    output feed_t              lane_tab_feed_s3,
+
+    input logic           [NL-1:0] rx_arb_early_valid,
+    input feed_t          [NL-1:0] rx_arb_early_feed,
+    input logic           [NL-1:0] rx_arb_hdr_valid,
+    input jfh_frame_hdr_t [NL-1:0] rx_arb_hdr,
+    input logic           [NL-1:0] rx_arb_word_valid,
+    input jfh_word_t      [NL-1:0] rx_arb_word,
+
+    output logic         arb_out_ct_start,
+    output jfh_seg_hdr_t arb_out_ct_hdr,
+    output logic         arb_out_ct_valid,
+    output jfh_word_t    arb_out_ct_word,
+    input  logic         out_arb_ct_ready,
+    input  logic         out_arb_idle,
+
+    output logic         arb_gb_rsv_valid,
+    output jfh_rsv_req_t arb_gb_rsv,
+    input  logic         gb_arb_rsv_ok,
+    output logic         arb_gb_wr_hdr_valid,
+    output jfh_wr_hdr_t  arb_gb_wr_hdr,
+    input  logic         gb_arb_wr_hdr_ready,
+    output logic         arb_gb_wr_word_valid,
+    output jfh_word_t    arb_gb_wr_word,
+    input  logic         gb_arb_wr_word_ready,
+
+    output logic            lane_tab_update_valid_s3,
+    output feed_t           lane_tab_update_feed_s3,
+    output jfh_arb_update_t lane_tab_update_s3,
+
+    output logic         [NL-1:0] lane_tab_end_valid,
+    output jfh_arb_end_t [NL-1:0] lane_tab_end,
+    output logic         [NL-1:0] lane_tab_done_valid,
+    output jfh_arb_end_t [NL-1:0] lane_tab_done,
+    output jfh_arb_evt_t [NL-1:0] arb_csr_evt
+);
+
+  localparam int LINE0 = RECOVERY ? REC_LINE : 2 * LANE;
+  localparam int BUFQ_DEPTH = NL * HDRQ_DEPTH;
+
+  // line buffers
+  logic [NL-1:0] lb_overflow;
+  logic [NL-1:0] cand_valid;
+  logic [NL-1:0] cand_live;
+  jfh_frame_hdr_t [NL-1:0] cand_hdr;
+  logic [NL-1:0] cand_ended;
+  logic [NL-1:0] cand_good;
+  logic [NL-1:0] cand_retry;
+  logic [NL-1:0] cand_end_now;
+  logic [NL-1:0][HDRQ_W-1:0] cand_entry;
+  feed_t [NL-1:0] early_feed;
+  logic [NL-1:0] early_live;
+  logic [NL-1:0] lb_done;
+  logic [NL-1:0] lb_defer;
+  logic [NL-1:0] head_valid;
+  logic [NL-1:0][HDRQ_W-1:0] head_entry;
+  jfh_arb_kind_e [NL-1:0] head_kind;
+  logic [NL-1:0] head_marker;
+  jfh_wr_hdr_t [NL-1:0] head_wr_hdr;
+  logic [NL-1:0] head_ended;
+  jfh_status_t [NL-1:0] head_status;
+  logic [NL-1:0][AREA_WORDS_W-1:0] head_words;
+  logic [NL-1:0][AREA_WORDS_W-1:0] head_avail;
+  logic [NL-1:0] lb_read;
+  logic [NL-1:0][AREA_WORDS_W-1:0] lb_index;
+  logic [NL-1:0][WORD_W-1:0] lb_data;
+  logic [NL-1:0] lb_retire;
+  logic [NL-1:0] lb_end_valid;
+  jfh_arb_end_t [NL-1:0] lb_end;
+
+  // decision results
+  logic valid_s2;
+  feed_t feed_s2;
+  logic line_s2;
+  logic valid_s3;
+  feed_t feed_s3;
+  logic line_s3;
+  logic done_s3;
+  logic defer_s3;
+  jfh_arb_kind_e kind_s3;
+  jfh_list_e list_s3;
+  logic epoch_s3;
+  logic marker_s3;
+  logic [RSV_W-1:0] pages_s3;
+  logic hold_s3;
+  logic feed_valid_s3;
+  jfh_arb_update_t update_s3;
+  jfh_arb_evt_t evt_s3;
+  logic ct_start;
+  logic cut_busy;
+
+  for (genvar i = 0; i < NL; i++) begin : g_line
+    jfh_arb_linebuf u_linebuf (
+        .clk(clk),
+        .rst_n(rst_n),
+        .rx_arb_early_valid(rx_arb_early_valid[i]),
+        .rx_arb_early_feed(rx_arb_early_feed[i]),
+        .rx_arb_hdr_valid(rx_arb_hdr_valid[i]),
+        .rx_arb_hdr(rx_arb_hdr[i]),
+        .rx_arb_word_valid(rx_arb_word_valid[i]),
+        .rx_arb_word(rx_arb_word[i]),
+        .linebuf_csr_overflow(lb_overflow[i]),
+        .cand_valid(cand_valid[i]),
+        .cand_live(cand_live[i]),
+        .cand_hdr(cand_hdr[i]),
+        .cand_ended(cand_ended[i]),
+        .cand_good(cand_good[i]),
+        .cand_retry(cand_retry[i]),
+        .cand_end_now(cand_end_now[i]),
+        .cand_entry(cand_entry[i]),
+        .early_feed(early_feed[i]),
+        .early_live(early_live[i]),
+        .decide_done(lb_done[i]),
+        .decide_defer(lb_defer[i]),
+        .decide_kind(kind_s3),
+        .decide_list(list_s3),
+        .decide_epoch(epoch_s3),
+        .decide_marker(marker_s3),
+        .decide_pages(pages_s3),
+        .head_valid(head_valid[i]),
+        .head_entry(head_entry[i]),
+        .head_kind(head_kind[i]),
+        .head_marker(head_marker[i]),
+        .head_wr_hdr(head_wr_hdr[i]),
+        .head_ended(head_ended[i]),
+        .head_status(head_status[i]),
+        .head_words(head_words[i]),
+        .head_avail(head_avail[i]),
+        .read(lb_read[i]),
+        .read_index(lb_index[i]),
+        .read_data(lb_data[i]),
+        .retire(lb_retire[i]),
+        .end_valid(lb_end_valid[i]),
+        .end_info(lb_end[i])
+    );
+  end
+
+  // table read one cycle ahead of the decision
+  jfh_arb_feed_t [NL-1:0] read_state_q;
+  jfh_feed_cfg_t [NL-1:0] read_cfg_q;
+  seq_t [NL-1:0] read_drain_seq_q;
+  logic [NL-1:0] read_drain_epoch_q;
+  logic [NL-1:0] read_close_q;
+  feed_t [NL-1:0] read_feed_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NL; i++) begin
+      read_state_q[i] <= tab_lane_state[early_feed[i]];
+      read_cfg_q[i] <= csr_feed_cfg[early_feed[i]];
+      read_drain_seq_q[i] <= gb_arb_drain_seq[early_feed[i]];
+      read_drain_epoch_q[i] <= gb_arb_drain_epoch[early_feed[i]];
+      read_close_q[i] <= tab_lane_close_pending[early_feed[i]];
+    end
+  end
+
+  // candidate choice, fresh frames ahead of deferred ones and line A first
+  logic [NL-1:0] inflight_q;
+  logic [NL-1:0][1:0] backoff_q;
+  logic [NL-1:0] ready;
+  logic retry_turn_q;
+  logic pick;
+  logic try_valid;
+  logic conflict;
+  logic fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_feed_q <= '0;
+    end else begin
+      read_feed_q <= early_feed;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NL; i++) begin
+      ready[i] = cand_valid[i] && !inflight_q[i] && (backoff_q[i] == '0) &&
+          (read_feed_q[i] == cand_hdr[i].feed) && !tab_lane_dirty[cand_hdr[i].feed];
+    end
+    pick = 1'b0;
+    if (NL > 1) begin
+      if (ready[0] && !cand_retry[0]) begin
+        pick = 1'b0;
+      end else if (ready[NL-1] && !cand_retry[NL-1]) begin
+        pick = 1'b1;
+      end else if (ready[0] && ready[NL-1]) begin
+        pick = retry_turn_q;
+      end else begin
+        pick = ready[NL-1];
+      end
+    end
+    try_valid = |ready;
+  end
+
+  assign lane_tab_try_valid = try_valid;
+  assign lane_tab_try_feed  = cand_hdr[pick].feed;
+
+  // interlock against decisions of the feed still in flight
+  always_comb begin
+    conflict = 1'b0;
+    for (int k = 0; k < NLANES; k++) begin
+      if (lane_lane_valid_s2[k] && (lane_lane_feed_s2[k] == lane_tab_try_feed)) begin
+        conflict = 1'b1;
+      end
+      if (lane_lane_valid_s3[k] && (lane_lane_feed_s3[k] == lane_tab_try_feed)) begin
+        conflict = 1'b1;
+      end
+      if ((k < LANE) && lane_lane_try_valid[k] && (lane_lane_try_feed[k] == lane_tab_try_feed)) begin
+        conflict = 1'b1;
+      end
+    end
+  end
+  assign fire = try_valid && !conflict;
+
+  // decision pipeline
+  jfh_arb_decide #(
+      .LANE(LANE),
+      .RECOVERY(RECOVERY)
+  ) u_decide (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_decide_fire_s1(fire),
+      .lane_decide_line_s1(pick),
+      .lane_decide_hdr_s1(cand_hdr[pick]),
+      .lane_decide_state_s1(read_state_q[pick]),
+      .lane_decide_cfg_s1(read_cfg_q[pick]),
+      .lane_decide_drain_seq_s1(read_drain_seq_q[pick]),
+      .lane_decide_drain_epoch_s1(read_drain_epoch_q[pick]),
+      .lane_decide_close_s1(read_close_q[pick]),
+      .lane_decide_ended_s2(cand_ended[line_s2]),
+      .lane_decide_good_s2(cand_good[line_s2]),
+      .out_arb_idle(out_arb_idle),
+      .lane_decide_cut_busy(cut_busy),
+      .decide_lane_valid_s2(valid_s2),
+      .decide_lane_feed_s2(feed_s2),
+      .decide_lane_line_s2(line_s2),
+      .arb_out_ct_start(ct_start),
+      .arb_out_ct_hdr(arb_out_ct_hdr),
+      .arb_gb_rsv_valid(arb_gb_rsv_valid),
+      .arb_gb_rsv(arb_gb_rsv),
+      .lane_decide_ended_s3(cand_ended[line_s3]),
+      .lane_decide_good_s3(cand_good[line_s3]),
+      .gb_arb_rsv_ok(gb_arb_rsv_ok),
+      .decide_lane_valid_s3(valid_s3),
+      .decide_lane_feed_s3(feed_s3),
+      .decide_lane_line_s3(line_s3),
+      .decide_lane_done_s3(done_s3),
+      .decide_lane_defer_s3(defer_s3),
+      .decide_lane_kind_s3(kind_s3),
+      .decide_lane_list_s3(list_s3),
+      .decide_lane_epoch_s3(epoch_s3),
+      .decide_lane_marker_s3(marker_s3),
+      .decide_lane_pages_s3(pages_s3),
+      .decide_lane_hold_s3(hold_s3),
+      .decide_feed_valid_s3(feed_valid_s3),
+      .decide_feed_update_s3(update_s3),
+      .decide_csr_evt_s3(evt_s3)
+  );
+
+  assign lane_tab_valid_s2 = valid_s2;
+  assign lane_tab_feed_s2 = feed_s2;
+  assign lane_tab_valid_s3 = valid_s3;
+  assign lane_tab_feed_s3 = feed_s3;
+  assign arb_out_ct_start = ct_start;
+
+  assign lane_tab_update_valid_s3 = feed_valid_s3;
+  assign lane_tab_update_feed_s3 = feed_s3;
+  always_comb begin
+    lane_tab_update_s3 = update_s3;
+    lane_tab_update_s3.line = LINE_W'(LINE0 + int'(line_s3));
+  end
+
+  // resolution back to the line buffers
+  always_comb begin
+    for (int i = 0; i < NL; i++) begin
+      lb_done[i]  = done_s3 && (line_s3 == 1'(i));
+      lb_defer[i] = defer_s3 && (line_s3 == 1'(i));
+    end
+  end
+
+  // per-line flight, backoff and lock holder state
+  logic [NL-1:0] holder_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+      backoff_q <= '0;
+      holder_q <= '0;
+      retry_turn_q <= 1'b0;
+    end else begin
+      if (fire && cand_retry[pick]) begin
+        retry_turn_q <= !pick;
+      end
+      for (int i = 0; i < NL; i++) begin
+        if (valid_s3 && (line_s3 == 1'(i))) begin
+          inflight_q[i] <= 1'b0;
+        end else if (fire && (pick == 1'(i))) begin
+          inflight_q[i] <= 1'b1;
+        end
+        if (defer_s3 && (line_s3 == 1'(i))) begin
+          backoff_q[i] <= 2'd3;
+        end else if (backoff_q[i] != '0) begin
+          backoff_q[i] <= backoff_q[i] - 1'b1;
+        end
+        if (hold_s3 && (line_s3 == 1'(i))) begin
+          holder_q[i] <= 1'b1;
+        end else if (lb_end_valid[i]) begin
+          holder_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // frame ends, with the lock holder's end marked
+  always_comb begin
+    for (int i = 0; i < NL; i++) begin
+      lane_tab_end_valid[i] = holder_q[i] && lb_end_valid[i];
+      lane_tab_end[i] = lb_end[i];
+      lane_tab_done_valid[i] = lb_end_valid[i];
+      lane_tab_done[i] = lb_end[i];
+      arb_csr_evt[i] = '0;
+      arb_csr_evt[i].overflow = lb_overflow[i];
+      if (valid_s3 && (line_s3 == 1'(i))) begin
+        arb_csr_evt[i].duplicate = evt_s3.duplicate;
+        arb_csr_evt[i].overflow  = lb_overflow[i] || evt_s3.overflow;
+        arb_csr_evt[i].trimmed   = evt_s3.trimmed;
+      end
+    end
+  end
+
+  // buffer engine order, one entry per buffered frame or marker in decision order
+  logic bufq_push;
+  logic bufq_in_ready;
+  logic bufq_valid;
+  logic bufq_pop;
+  logic bufq_line;
+  logic [$clog2(BUFQ_DEPTH+1)-1:0] bufq_count;
+  assign bufq_push = done_s3 && (kind_s3 == KIND_BUF);
+
+  jfh_fifo #(
+      .WIDTH(1),
+      .DEPTH(BUFQ_DEPTH)
+  ) u_bufq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(bufq_push),
+      .in_ready(bufq_in_ready),
+      .in_data(line_s3),
+      .out_valid(bufq_valid),
+      .out_ready(bufq_pop),
+      .out_data(bufq_line),
+      .count(bufq_count)
+  );
+
+  // buffer engine
+  logic buf_words_q;
+  logic buf_at_head;
+  logic buf_active;
+  logic buf_read;
+  logic [AREA_WORDS_W-1:0] buf_index;
+  logic buf_done;
+  logic buf_marker_done;
+  logic bl;
+
+  assign bl = (NL > 1) ? bufq_line : 1'b0;
+  assign buf_at_head = bufq_valid && head_valid[bl] && (head_kind[bl] == KIND_BUF);
+  assign arb_gb_wr_hdr_valid = buf_at_head && !buf_words_q;
+  assign arb_gb_wr_hdr = head_wr_hdr[bl];
+  assign buf_active = buf_at_head && buf_words_q && !head_marker[bl];
+  assign buf_marker_done = buf_at_head && buf_words_q && head_marker[bl] && head_ended[bl];
+  assign bufq_pop = buf_done || buf_marker_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_words_q <= 1'b0;
+    end else begin
+      if (arb_gb_wr_hdr_valid && gb_arb_wr_hdr_ready) begin
+        buf_words_q <= 1'b1;
+      end else if (bufq_pop) begin
+        buf_words_q <= 1'b0;
+      end
+    end
+  end
+
+  jfh_arb_reader u_buf_reader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_reader_active(buf_active),
+      .line_reader_avail(head_avail[bl]),
+      .line_reader_ended(head_ended[bl]),
+      .line_reader_words(head_words[bl]),
+      .line_reader_status(head_status[bl]),
+      .reader_line_read(buf_read),
+      .reader_line_index(buf_index),
+      .line_reader_data(lb_data[bl]),
+      .reader_port_valid(arb_gb_wr_word_valid),
+      .reader_port_word(arb_gb_wr_word),
+      .port_reader_ready(gb_arb_wr_word_ready),
+      .reader_lane_done(buf_done)
+  );
+
+  // output engine for cut-through frames
+  logic ct_active_q;
+  logic ct_line_q;
+  logic [HDRQ_W-1:0] ct_entry_q;
+  logic ct_active;
+  logic ct_line;
+  logic [HDRQ_W-1:0] ct_entry;
+  logic ct_at_head;
+  logic ct_read;
+  logic [AREA_WORDS_W-1:0] ct_index;
+  logic ct_done;
+
+  if (RECOVERY) begin : g_no_output
+    assign ct_active = 1'b0;
+    assign ct_line = 1'b0;
+    assign ct_entry = '0;
+    assign ct_at_head = 1'b0;
+    assign ct_read = 1'b0;
+    assign ct_index = '0;
+    assign ct_done = 1'b0;
+    assign cut_busy = 1'b1;
+    assign arb_out_ct_valid = 1'b0;
+    assign arb_out_ct_word = '0;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ct_active_q <= 1'b0;
+        ct_line_q   <= 1'b0;
+        ct_entry_q  <= '0;
+      end
+    end
+  end else begin : g_output
+    assign ct_active = ct_active_q || ct_start;
+    assign ct_line = ct_active_q ? ct_line_q : line_s2;
+    assign ct_entry = ct_active_q ? ct_entry_q : cand_entry[line_s2];
+    assign ct_at_head = ct_active && (head_entry[ct_line] == ct_entry);
+    assign cut_busy = ct_active_q;
+
+    jfh_arb_reader u_ct_reader (
+        .clk(clk),
+        .rst_n(rst_n),
+        .lane_reader_active(ct_at_head),
+        .line_reader_avail(head_avail[ct_line]),
+        .line_reader_ended(head_ended[ct_line]),
+        .line_reader_words(head_words[ct_line]),
+        .line_reader_status(head_status[ct_line]),
+        .reader_line_read(ct_read),
+        .reader_line_index(ct_index),
+        .line_reader_data(lb_data[ct_line]),
+        .reader_port_valid(arb_out_ct_valid),
+        .reader_port_word(arb_out_ct_word),
+        .port_reader_ready(out_arb_ct_ready),
+        .reader_lane_done(ct_done)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ct_active_q <= 1'b0;
+        ct_line_q   <= 1'b0;
+        ct_entry_q  <= '0;
+      end else begin
+        if (ct_done) begin
+          ct_active_q <= 1'b0;
+        end else if (ct_start) begin
+          ct_active_q <= 1'b1;
+          ct_line_q   <= line_s2;
+          ct_entry_q  <= cand_entry[line_s2];
+        end
+      end
+    end
+  end
+
+  // line buffer reads and retirement
+  always_comb begin
+    for (int i = 0; i < NL; i++) begin
+      lb_read[i]  = 1'b0;
+      lb_index[i] = '0;
+      if (ct_read && (ct_line == 1'(i))) begin
+        lb_read[i]  = 1'b1;
+        lb_index[i] = ct_index;
+      end else if (buf_read && (bl == 1'(i))) begin
+        lb_read[i]  = 1'b1;
+        lb_index[i] = buf_index;
+      end
+      lb_retire[i] = (head_valid[i] && (head_kind[i] == KIND_DROP) && head_ended[i]) ||
+          (ct_done && (ct_line == 1'(i))) || (bufq_pop && (bl == 1'(i)));
+    end
+  end
+
+endmodule

@@ -1,0 +1,298 @@
+module jfh_arb_linebuf
+  import jfh_pkg::*;
+  import jfh_arb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic           rx_arb_early_valid,
+    input feed_t          rx_arb_early_feed,
+    input logic           rx_arb_hdr_valid,
+    input jfh_frame_hdr_t rx_arb_hdr,
+    input logic           rx_arb_word_valid,
+    input jfh_word_t      rx_arb_word,
+
+    output logic linebuf_csr_overflow,
+
+    output logic                        cand_valid,
+    output logic                        cand_live,
+    output jfh_frame_hdr_t              cand_hdr,
+    output logic                        cand_ended,
+    output logic                        cand_good,
+    output logic                        cand_retry,
+    output logic                        cand_end_now,
+    output logic           [HDRQ_W-1:0] cand_entry,
+    output feed_t                       early_feed,
+    output logic                        early_live,
+
+    input logic                      decide_done,
+    input logic                      decide_defer,
+    input jfh_arb_kind_e             decide_kind,
+    input jfh_list_e                 decide_list,
+    input logic                      decide_epoch,
+    input logic                      decide_marker,
+    input logic          [RSV_W-1:0] decide_pages,
+
+    output logic                             head_valid,
+    output logic          [      HDRQ_W-1:0] head_entry,
+    output jfh_arb_kind_e                    head_kind,
+    output logic                             head_marker,
+    output jfh_wr_hdr_t                      head_wr_hdr,
+    output logic                             head_ended,
+    output jfh_status_t                      head_status,
+    output logic          [AREA_WORDS_W-1:0] head_words,
+    output logic          [AREA_WORDS_W-1:0] head_avail,
+    input  logic                             read,
+    input  logic          [AREA_WORDS_W-1:0] read_index,
+    output logic          [      WORD_W-1:0] read_data,
+    input  logic                             retire,
+
+    output logic         end_valid,
+    output jfh_arb_end_t end_info
+);
+
+  localparam int PTR_W = HDRQ_W + 1;
+  localparam int FILL_W = LB_ADDR_W + 1;
+
+  // header queue, wide fields kept in separate arrays below the macro threshold
+  feed_t feed_q[HDRQ_DEPTH];
+  session_t session_q[HDRQ_DEPTH];
+  seq_t seq_q[HDRQ_DEPTH];
+  logic [COUNT_W-1:0] count_q[HDRQ_DEPTH];
+  logic [AREA_LEN_W-1:0] area_len_q[HDRQ_DEPTH];
+  logic [TS_W-1:0] timestamp_q[HDRQ_DEPTH];
+  logic [LB_ADDR_W-1:0] start_q[HDRQ_DEPTH];
+  logic [AREA_WORDS_W-1:0] alloc_q[HDRQ_DEPTH];
+  logic [AREA_WORDS_W-1:0] words_q[HDRQ_DEPTH];
+  jfh_status_t status_q[HDRQ_DEPTH];
+  jfh_arb_kind_e kind_q[HDRQ_DEPTH];
+  jfh_list_e list_q[HDRQ_DEPTH];
+  logic [RSV_W-1:0] pages_q[HDRQ_DEPTH];
+  logic [HDRQ_DEPTH-1:0] ended_q;
+  logic [HDRQ_DEPTH-1:0] retry_q;
+  logic [HDRQ_DEPTH-1:0] epoch_q;
+  logic [HDRQ_DEPTH-1:0] marker_q;
+
+  logic [PTR_W-1:0] tail_q;
+  logic [PTR_W-1:0] decide_q;
+  logic [PTR_W-1:0] head_q;
+  logic [FILL_W-1:0] alloc_ptr_q;
+  logic [FILL_W-1:0] free_ptr_q;
+  logic recv_active_q;
+  logic recv_drop_q;
+  logic [HDRQ_W-1:0] recv_entry_q;
+  logic [AREA_WORDS_W-1:0] recv_count_q;
+
+  logic [HDRQ_W-1:0] tail_index;
+  logic [HDRQ_W-1:0] decide_index;
+  logic [HDRQ_W-1:0] head_index;
+  logic queue_full;
+  logic [FILL_W-1:0] space_used;
+  logic [AREA_WORDS_W-1:0] need_words;
+  logic accept;
+  logic drop_hdr;
+  logic word_old;
+  logic word_new;
+  logic word_skip;
+  jfh_status_t live_status;
+  logic word_write;
+  logic word_last;
+  logic [HDRQ_W-1:0] word_entry;
+  logic [AREA_WORDS_W-1:0] word_count;
+  logic [LB_ADDR_W-1:0] write_addr;
+  logic [PTR_W-1:0] decide_next;
+
+  assign tail_index = tail_q[HDRQ_W-1:0];
+  assign decide_index = decide_q[HDRQ_W-1:0];
+  assign head_index = head_q[HDRQ_W-1:0];
+  assign queue_full = (tail_q - head_q) == PTR_W'(HDRQ_DEPTH);
+  assign space_used = alloc_ptr_q - free_ptr_q;
+  assign need_words = area_words(rx_arb_hdr.area_len);
+
+  // admission at the header
+  assign accept = rx_arb_hdr_valid && !queue_full &&
+      ((FILL_W'(LB_WORDS) - space_used) >= FILL_W'(need_words));
+  assign drop_hdr = rx_arb_hdr_valid && !accept;
+  assign linebuf_csr_overflow = drop_hdr;
+
+  // word steering, an older frame in progress owns the word
+  assign word_old = rx_arb_word_valid && recv_active_q;
+  assign word_skip = rx_arb_word_valid && !recv_active_q && recv_drop_q;
+  assign word_new = rx_arb_word_valid && !recv_active_q && !recv_drop_q && accept;
+  assign word_entry = word_old ? recv_entry_q : tail_index;
+  assign word_count = word_old ? recv_count_q : '0;
+  assign word_write = (word_old || word_new) &&
+      (word_count < (word_old ? alloc_q[recv_entry_q] : need_words));
+  assign word_last = (word_old || word_new) && rx_arb_word.last;
+  assign write_addr = (word_old ? start_q[recv_entry_q] : alloc_ptr_q[LB_ADDR_W-1:0]) +
+      LB_ADDR_W'(word_count);
+
+  // frame end
+  assign end_valid = word_last;
+  assign end_info.feed = word_old ? feed_q[recv_entry_q] : rx_arb_hdr.feed;
+  assign end_info.seq = word_old ? seq_q[recv_entry_q] : rx_arb_hdr.seq;
+  assign end_info.good = !rx_arb_word.status.fcs_error && !rx_arb_word.status.framing_error;
+
+  // candidate for the decision
+  always_comb begin
+    cand_valid = 1'b0;
+    cand_live = 1'b0;
+    cand_hdr = rx_arb_hdr;
+    cand_ended = 1'b0;
+    cand_good = 1'b0;
+    cand_retry = 1'b0;
+    cand_end_now = 1'b0;
+    live_status = rx_arb_word.status;
+    if (decide_q != tail_q) begin
+      cand_valid = 1'b1;
+      cand_hdr.feed = feed_q[decide_index];
+      cand_hdr.session = session_q[decide_index];
+      cand_hdr.seq = seq_q[decide_index];
+      cand_hdr.count = count_q[decide_index];
+      cand_hdr.area_len = area_len_q[decide_index];
+      cand_hdr.timestamp = timestamp_q[decide_index];
+      cand_retry = retry_q[decide_index];
+      cand_end_now = word_old && word_last && (recv_entry_q == decide_index);
+      cand_ended = ended_q[decide_index] || cand_end_now;
+      live_status = cand_end_now ? rx_arb_word.status : status_q[decide_index];
+      cand_good = !live_status.fcs_error && !live_status.framing_error;
+    end else if (accept) begin
+      cand_valid = 1'b1;
+      cand_live = 1'b1;
+      cand_end_now = word_new && word_last;
+      cand_ended = cand_end_now;
+      cand_good = !rx_arb_word.status.fcs_error && !rx_arb_word.status.framing_error;
+    end
+  end
+
+  // feed to read ahead for the next candidate
+  assign decide_next = decide_q + PTR_W'(decide_done);
+  always_comb begin
+    early_live = 1'b0;
+    if (decide_next != tail_q) begin
+      early_feed = feed_q[decide_next[HDRQ_W-1:0]];
+    end else if (accept) begin
+      early_feed = rx_arb_hdr.feed;
+    end else begin
+      early_feed = rx_arb_early_feed;
+      early_live = rx_arb_early_valid;
+    end
+  end
+
+  // consumer side
+  assign cand_entry = decide_index;
+  assign head_entry = head_index;
+  assign head_valid = head_q != decide_q;
+  assign head_kind = kind_q[head_index];
+  assign head_marker = marker_q[head_index];
+  assign head_ended = ended_q[head_index];
+  assign head_status = status_q[head_index];
+  assign head_words = words_q[head_index];
+  assign head_avail = (recv_active_q && (recv_entry_q == head_index)) ? recv_count_q :
+      words_q[head_index];
+  assign head_wr_hdr.feed = feed_q[head_index];
+  assign head_wr_hdr.list = list_q[head_index];
+  assign head_wr_hdr.epoch = epoch_q[head_index];
+  assign head_wr_hdr.seq = seq_q[head_index];
+  assign head_wr_hdr.count = marker_q[head_index] ? '0 : count_q[head_index];
+  assign head_wr_hdr.area_len = marker_q[head_index] ? '0 : area_len_q[head_index];
+  assign head_wr_hdr.timestamp = timestamp_q[head_index];
+  assign head_wr_hdr.pages = pages_q[head_index];
+
+  jfh_ram_1r1w #(
+      .DEPTH(LB_WORDS),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .clk(clk),
+      .write(word_write),
+      .write_addr(write_addr),
+      .write_data(rx_arb_word.data),
+      .write_mask({WORD_W{1'b1}}),
+      .read(read),
+      .read_addr(start_q[head_index] + LB_ADDR_W'(read_index)),
+      .read_data(read_data)
+  );
+
+  // pointers and receive state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= '0;
+      decide_q <= '0;
+      head_q <= '0;
+      alloc_ptr_q <= '0;
+      free_ptr_q <= '0;
+      recv_active_q <= 1'b0;
+      recv_drop_q <= 1'b0;
+      recv_entry_q <= '0;
+      recv_count_q <= '0;
+      ended_q <= '0;
+      retry_q <= '0;
+    end else begin
+      if (accept) begin
+        tail_q <= tail_q + 1'b1;
+        alloc_ptr_q <= alloc_ptr_q + FILL_W'(need_words);
+        ended_q[tail_index] <= word_new && word_last;
+        retry_q[tail_index] <= 1'b0;
+      end
+      if (decide_done) begin
+        decide_q <= decide_q + 1'b1;
+      end
+      if (decide_defer) begin
+        retry_q[decide_index] <= 1'b1;
+      end
+      if (retire) begin
+        head_q <= head_q + 1'b1;
+        free_ptr_q <= free_ptr_q + FILL_W'(alloc_q[head_index]);
+      end
+
+      if (word_old) begin
+        if (word_write) begin
+          recv_count_q <= recv_count_q + 1'b1;
+        end
+        if (word_last) begin
+          recv_active_q <= 1'b0;
+          ended_q[recv_entry_q] <= 1'b1;
+        end
+      end else if (word_skip && rx_arb_word.last) begin
+        recv_drop_q <= 1'b0;
+      end
+
+      if (accept && !(word_new && word_last)) begin
+        recv_active_q <= 1'b1;
+        recv_entry_q  <= tail_index;
+        recv_count_q  <= AREA_WORDS_W'(word_new && word_write);
+      end
+      if (drop_hdr && !(rx_arb_word_valid && !recv_active_q && !recv_drop_q && rx_arb_word.last)) begin
+        recv_drop_q <= 1'b1;
+      end
+    end
+  end
+
+  // header fields and decision results
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      feed_q[tail_index] <= rx_arb_hdr.feed;
+      session_q[tail_index] <= rx_arb_hdr.session;
+      seq_q[tail_index] <= rx_arb_hdr.seq;
+      count_q[tail_index] <= rx_arb_hdr.count;
+      area_len_q[tail_index] <= rx_arb_hdr.area_len;
+      timestamp_q[tail_index] <= rx_arb_hdr.timestamp;
+      start_q[tail_index] <= alloc_ptr_q[LB_ADDR_W-1:0];
+      alloc_q[tail_index] <= need_words;
+      words_q[tail_index] <= AREA_WORDS_W'(word_new && word_write);
+      status_q[tail_index] <= rx_arb_word.status;
+    end
+    if (word_old) begin
+      words_q[recv_entry_q]  <= recv_count_q + AREA_WORDS_W'(word_write);
+      status_q[recv_entry_q] <= rx_arb_word.status;
+    end
+    if (decide_done) begin
+      kind_q[decide_index]   <= decide_kind;
+      list_q[decide_index]   <= decide_list;
+      epoch_q[decide_index]  <= decide_epoch;
+      pages_q[decide_index]  <= decide_pages;
+      marker_q[decide_index] <= decide_marker;
+    end
+  end
+
+endmodule
