@@ -45,4 +45,643 @@ module jfh_gapbuf
     output logic [  PAGE_W:0] gb_csr_pool_pages
 );
 
+  import jfh_gapbuf_pkg::*;
+
+  localparam int NSOURCES = NLANES + NPAIRS + 1;
+  localparam int NRELEASE = NPAIRS + 1;
+  localparam int MANAGER = NLANES + NPAIRS;
+  localparam int TAG_W = 2;
+
+  // list and feed state
+  list_t [NFEEDS-1:0][1:0] list_q;
+  logic [NFEEDS-1:0][1:0] orphan_valid_q;
+  logic [NFEEDS-1:0][1:0][PAGE_W-1:0] orphan_page_q;
+  seq_t [NFEEDS-1:0] drain_point_q;
+  logic [NFEEDS-1:0] drain_epoch_q;
+  logic [NFEEDS-1:0] loss_pending_q;
+  logic [NFEEDS-1:0] loss_issued_q;
+  seq_t [NFEEDS-1:0] loss_first_q;
+  seq_t [NFEEDS-1:0] loss_end_q;
+  logic [NFEEDS-1:0] epoch_close_q;
+  logic [NFEEDS-1:0] disable_q;
+  logic [NFEEDS-1:0] flush_q;
+  session_t [NFEEDS-1:0] session_q;
+  logic [NFEEDS-1:0] hole_reported_q;
+  act_t [NFEEDS-1:0] act_q;
+  logic hole_valid_q;
+  jfh_hole_t hole_q;
+  logic [NFEEDS-1:0] busy_q;
+
+  // write ports
+  list_t [NLANES-1:0] list_write_state;
+  logic [NLANES-1:0] write_list_claim;
+  logic [NLANES-1:0] write_list_active;
+  feed_t [NLANES-1:0] write_list_feed;
+  jfh_list_e [NLANES-1:0] write_list_list;
+  logic [NLANES-1:0] write_list_commit;
+  pos_t [NLANES-1:0] write_list_start;
+  pos_t [NLANES-1:0] write_list_end;
+  head_t [NLANES-1:0] write_list_head;
+  logic [NLANES-1:0] write_free_alloc;
+  logic [NLANES-1:0] free_write_grant;
+  logic [PAGE_W-1:0] free_write_page;
+  logic [NLANES-1:0] write_link_valid;
+  logic [NLANES-1:0][PAGE_W-1:0] write_link_page;
+  logic [NLANES-1:0][PAGE_W-1:0] write_link_next;
+  logic [NLANES-1:0] link_write_grant;
+  logic [NLANES-1:0] write_store_valid;
+  logic [NLANES-1:0][ROW_ADDR_W-1:0] write_store_row;
+  logic [NLANES-1:0][ROW_W-1:0] write_store_data;
+  logic [NLANES-1:0] store_write_grant;
+  logic [NLANES-1:0] write_release_valid;
+  logic [NLANES-1:0][PAGE_W-1:0] write_release_page;
+  logic [NLANES-1:0] write_rsv_return_valid;
+  feed_t [NLANES-1:0] write_rsv_return_feed;
+  logic [NLANES-1:0][RSV_W-1:0] write_rsv_return_pages;
+
+  // drains
+  act_t [NPAIRS-1:0][NFEEDS-1:0] pair_act;
+  logic [NPAIRS-1:0] drain_feed_serving;
+  feed_t [NPAIRS-1:0] drain_feed_serving_feed;
+  logic [NPAIRS-1:0] drain_feed_dset_valid;
+  jfh_dset_t [NPAIRS-1:0] drain_feed_dset;
+  logic [NPAIRS-1:0] drain_feed_loss_issued;
+  logic [NPAIRS-1:0] drain_feed_loss_done;
+  feed_t [NPAIRS-1:0] drain_feed_loss_done_feed;
+  logic [NPAIRS-1:0] drain_feed_mode_done;
+  logic [NPAIRS-1:0] drain_list_head_valid;
+  jfh_list_e [NPAIRS-1:0] drain_list_head_list;
+  pos_t [NPAIRS-1:0] drain_list_head_pos;
+  logic [NPAIRS-1:0] drain_list_cache_valid;
+  jfh_list_e [NPAIRS-1:0] drain_list_cache_list;
+  head_t [NPAIRS-1:0] drain_list_cache;
+  logic [NPAIRS-1:0] drain_store_read_valid;
+  logic [NPAIRS-1:0][ROW_ADDR_W-1:0] drain_store_read_row;
+  logic [NPAIRS-1:0][TAG_W-1:0] drain_store_read_tag;
+  logic [NPAIRS-1:0] store_drain_read_grant;
+  logic [NPAIRS-1:0] store_drain_data_valid;
+  logic [NPAIRS-1:0][TAG_W-1:0] store_drain_data_tag;
+  logic [NPAIRS-1:0][ROW_W-1:0] store_drain_data;
+  logic [NPAIRS-1:0] drain_link_valid;
+  logic [NPAIRS-1:0][PAGE_W-1:0] drain_link_page;
+  logic [NPAIRS-1:0] link_drain_grant;
+  logic [NPAIRS-1:0] link_drain_data_valid;
+  logic [PAGE_W-1:0] link_drain_next;
+  logic [NPAIRS-1:0] drain_release_valid;
+  logic [NPAIRS-1:0][PAGE_W-1:0] drain_release_page;
+  logic [NPAIRS-1:0] drain_release_counted;
+  feed_t [NPAIRS-1:0] drain_release_feed;
+  logic [NPAIRS-1:0] drain_rsv_release_valid;
+
+  // free list and accounting
+  logic [NSOURCES-1:0] release_free_valid;
+  logic [NSOURCES-1:0][PAGE_W-1:0] release_free_page;
+  logic [NSOURCES-1:0] free_release_ready;
+  logic [NRELEASE-1:0] release_rsv_valid;
+  feed_t [NRELEASE-1:0] release_rsv_feed;
+  logic [NFEEDS-1:0] feed_active;
+  logic [NFEEDS-1:0] serving;
+  logic [NFEEDS-1:0][1:0] writer_busy;
+  logic [NFEEDS-1:0][1:0] list_nonempty;
+  logic manager_valid;
+  feed_t manager_feed;
+  logic manager_list;
+  logic manager_orphan;
+  logic [PAGE_W-1:0] manager_page;
+  logic manager_take;
+
+  function automatic logic list_empty(input list_t list);
+    return !list.has_page || (list.head == list.tail);
+  endfunction
+
+  // write port per lane
+  for (genvar lane = 0; lane < NLANES; lane++) begin : g_write
+    assign list_write_state[lane] = list_q[arb_gb_wr_hdr[lane].feed][arb_gb_wr_hdr[lane].list];
+
+    jfh_gapbuf_write u_write (
+        .clk(clk),
+        .rst_n(rst_n),
+        .arb_gb_wr_hdr_valid(arb_gb_wr_hdr_valid[lane]),
+        .arb_gb_wr_hdr(arb_gb_wr_hdr[lane]),
+        .gb_arb_wr_hdr_ready(gb_arb_wr_hdr_ready[lane]),
+        .arb_gb_wr_word_valid(arb_gb_wr_word_valid[lane]),
+        .arb_gb_wr_word(arb_gb_wr_word[lane]),
+        .gb_arb_wr_word_ready(gb_arb_wr_word_ready[lane]),
+        .gb_arb_retire_valid(gb_arb_retire_valid[lane]),
+        .gb_arb_retire(gb_arb_retire[lane]),
+        .list_write_state(list_write_state[lane]),
+        .write_list_claim(write_list_claim[lane]),
+        .write_list_active(write_list_active[lane]),
+        .write_list_feed(write_list_feed[lane]),
+        .write_list_list(write_list_list[lane]),
+        .write_list_commit(write_list_commit[lane]),
+        .write_list_start(write_list_start[lane]),
+        .write_list_end(write_list_end[lane]),
+        .write_list_head(write_list_head[lane]),
+        .write_free_alloc(write_free_alloc[lane]),
+        .free_write_grant(free_write_grant[lane]),
+        .free_write_page(free_write_page),
+        .write_link_valid(write_link_valid[lane]),
+        .write_link_page(write_link_page[lane]),
+        .write_link_next(write_link_next[lane]),
+        .link_write_grant(link_write_grant[lane]),
+        .write_store_valid(write_store_valid[lane]),
+        .write_store_row(write_store_row[lane]),
+        .write_store_data(write_store_data[lane]),
+        .store_write_grant(store_write_grant[lane]),
+        .write_release_valid(write_release_valid[lane]),
+        .write_release_page(write_release_page[lane]),
+        .release_write_ready(free_release_ready[lane]),
+        .write_rsv_return_valid(write_rsv_return_valid[lane]),
+        .write_rsv_return_feed(write_rsv_return_feed[lane]),
+        .write_rsv_return_pages(write_rsv_return_pages[lane])
+    );
+  end
+
+  // drain engine per pair
+  for (genvar pair = 0; pair < NPAIRS; pair++) begin : g_drain
+    always_comb begin
+      for (int f = 0; f < NFEEDS; f++) begin
+        pair_act[pair][f] = act_q[f];
+        if (csr_feed_cfg[f].pair != pair_t'(pair)) begin
+          pair_act[pair][f].kind = ACT_NONE;
+        end
+      end
+    end
+
+    jfh_gapbuf_drain #(
+        .TAG_W(TAG_W)
+    ) u_drain (
+        .clk(clk),
+        .rst_n(rst_n),
+        .feed_drain_act(pair_act[pair]),
+        .list_drain_state(list_q),
+        .feed_drain_point(drain_point_q),
+        .feed_drain_epoch(drain_epoch_q),
+        .feed_drain_session(session_q),
+        .drain_feed_serving(drain_feed_serving[pair]),
+        .drain_feed_serving_feed(drain_feed_serving_feed[pair]),
+        .drain_feed_dset_valid(drain_feed_dset_valid[pair]),
+        .drain_feed_dset(drain_feed_dset[pair]),
+        .drain_feed_loss_issued(drain_feed_loss_issued[pair]),
+        .drain_feed_loss_done(drain_feed_loss_done[pair]),
+        .drain_feed_loss_done_feed(drain_feed_loss_done_feed[pair]),
+        .drain_feed_mode_done(drain_feed_mode_done[pair]),
+        .drain_list_head_valid(drain_list_head_valid[pair]),
+        .drain_list_head_list(drain_list_head_list[pair]),
+        .drain_list_head_pos(drain_list_head_pos[pair]),
+        .drain_list_cache_valid(drain_list_cache_valid[pair]),
+        .drain_list_cache_list(drain_list_cache_list[pair]),
+        .drain_list_cache(drain_list_cache[pair]),
+        .drain_store_read_valid(drain_store_read_valid[pair]),
+        .drain_store_read_row(drain_store_read_row[pair]),
+        .drain_store_read_tag(drain_store_read_tag[pair]),
+        .store_drain_read_grant(store_drain_read_grant[pair]),
+        .store_drain_data_valid(store_drain_data_valid[pair]),
+        .store_drain_data_tag(store_drain_data_tag[pair]),
+        .store_drain_data(store_drain_data[pair]),
+        .drain_link_valid(drain_link_valid[pair]),
+        .drain_link_page(drain_link_page[pair]),
+        .link_drain_grant(link_drain_grant[pair]),
+        .link_drain_data_valid(link_drain_data_valid[pair]),
+        .link_drain_next(link_drain_next),
+        .drain_release_valid(drain_release_valid[pair]),
+        .drain_release_page(drain_release_page[pair]),
+        .drain_release_counted(drain_release_counted[pair]),
+        .drain_release_feed(drain_release_feed[pair]),
+        .release_drain_ready(free_release_ready[NLANES+pair]),
+        .drain_rsv_release_valid(drain_rsv_release_valid[pair]),
+        .gb_arb_drained_valid(gb_arb_drained_valid[pair]),
+        .gb_arb_drained_feed(gb_arb_drained_feed[pair]),
+        .gb_out_hdr_valid(gb_out_hdr_valid[pair]),
+        .gb_out_hdr(gb_out_hdr[pair]),
+        .out_gb_hdr_ready(out_gb_hdr_ready[pair]),
+        .gb_out_word_valid(gb_out_word_valid[pair]),
+        .gb_out_word(gb_out_word[pair]),
+        .out_gb_word_ready(out_gb_word_ready[pair])
+    );
+  end
+
+  // shared store, links and free list
+  jfh_gapbuf_store #(
+      .TAG_W(TAG_W)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .drain_store_read_valid(drain_store_read_valid),
+      .drain_store_read_row(drain_store_read_row),
+      .drain_store_read_tag(drain_store_read_tag),
+      .store_drain_read_grant(store_drain_read_grant),
+      .store_drain_data_valid(store_drain_data_valid),
+      .store_drain_data_tag(store_drain_data_tag),
+      .store_drain_data(store_drain_data),
+      .write_store_valid(write_store_valid),
+      .write_store_row(write_store_row),
+      .write_store_data(write_store_data),
+      .store_write_grant(store_write_grant)
+  );
+
+  jfh_gapbuf_link u_link (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_link_valid(write_link_valid),
+      .write_link_page(write_link_page),
+      .write_link_next(write_link_next),
+      .link_write_grant(link_write_grant),
+      .drain_link_valid(drain_link_valid),
+      .drain_link_page(drain_link_page),
+      .link_drain_grant(link_drain_grant),
+      .link_drain_data_valid(link_drain_data_valid),
+      .link_drain_next(link_drain_next)
+  );
+
+  always_comb begin
+    for (int lane = 0; lane < NLANES; lane++) begin
+      release_free_valid[lane] = write_release_valid[lane];
+      release_free_page[lane]  = write_release_page[lane];
+    end
+    for (int pair = 0; pair < NPAIRS; pair++) begin
+      release_free_valid[NLANES+pair] = drain_release_valid[pair];
+      release_free_page[NLANES+pair] = drain_release_page[pair];
+      release_rsv_valid[pair] = drain_rsv_release_valid[pair];
+      release_rsv_feed[pair] = drain_feed_serving_feed[pair];
+    end
+    release_free_valid[MANAGER] = manager_valid;
+    release_free_page[MANAGER] = manager_page;
+    release_rsv_valid[NPAIRS] = manager_take && !flush_q[manager_feed];
+    release_rsv_feed[NPAIRS] = manager_feed;
+  end
+
+  jfh_gapbuf_free #(
+      .NSOURCES(NSOURCES)
+  ) u_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_free_alloc(write_free_alloc),
+      .free_write_grant(free_write_grant),
+      .free_write_page(free_write_page),
+      .release_free_valid(release_free_valid),
+      .release_free_page(release_free_page),
+      .free_release_ready(free_release_ready),
+      .free_count(gb_csr_free_pages)
+  );
+
+  always_comb begin
+    for (int f = 0; f < NFEEDS; f++) begin
+      feed_active[f] = csr_feed_cfg[f].enable || busy_q[f] || arb_feed_view[f].busy;
+    end
+  end
+
+  jfh_gapbuf_rsv #(
+      .NRELEASE(NRELEASE)
+  ) u_rsv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_floor_pages(csr_cfg.floor_pages),
+      .csr_feed_cfg(csr_feed_cfg),
+      .csr_feed_clear(csr_feed_clear),
+      .feed_active(feed_active),
+      .arb_gb_rsv_valid(arb_gb_rsv_valid),
+      .arb_gb_rsv(arb_gb_rsv),
+      .gb_arb_rsv_ok(gb_arb_rsv_ok),
+      .gb_rec_pressure(gb_rec_pressure),
+      .write_rsv_return_valid(write_rsv_return_valid),
+      .write_rsv_return_feed(write_rsv_return_feed),
+      .write_rsv_return_pages(write_rsv_return_pages),
+      .release_rsv_valid(release_rsv_valid),
+      .release_rsv_feed(release_rsv_feed),
+      .gb_csr_pool_pages(gb_csr_pool_pages)
+  );
+
+  // who is working on a list or feed
+  always_comb begin
+    serving = '0;
+    writer_busy = '0;
+    for (int pair = 0; pair < NPAIRS; pair++) begin
+      if (drain_feed_serving[pair]) begin
+        serving[drain_feed_serving_feed[pair]] = 1'b1;
+      end
+    end
+    for (int lane = 0; lane < NLANES; lane++) begin
+      if (write_list_active[lane] || write_list_claim[lane]) begin
+        writer_busy[write_list_feed[lane]][write_list_list[lane]] = 1'b1;
+      end
+    end
+    for (int f = 0; f < NFEEDS; f++) begin
+      for (int l = 0; l < 2; l++) begin
+        list_nonempty[f][l] = !list_empty(list_q[f][l]);
+      end
+    end
+  end
+
+  // pages of empty lists return when no writer holds the list
+  always_comb begin
+    manager_valid  = 1'b0;
+    manager_feed   = '0;
+    manager_list   = 1'b0;
+    manager_orphan = 1'b0;
+    manager_page   = '0;
+    for (int f = NFEEDS - 1; f >= 0; f--) begin
+      for (int l = 1; l >= 0; l--) begin
+        if (orphan_valid_q[f][l]) begin
+          manager_valid  = 1'b1;
+          manager_feed   = feed_t'(f);
+          manager_list   = l[0];
+          manager_orphan = 1'b1;
+          manager_page   = orphan_page_q[f][l];
+        end else if (list_q[f][l].has_page && !list_nonempty[f][l] &&
+                     !writer_busy[f][l] && !serving[f]) begin
+          manager_valid  = 1'b1;
+          manager_feed   = feed_t'(f);
+          manager_list   = l[0];
+          manager_orphan = 1'b0;
+          manager_page   = list_q[f][l].tail.page;
+        end
+      end
+    end
+  end
+
+  assign manager_take = manager_valid && free_release_ready[MANAGER];
+
+  // list state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_q <= '0;
+      orphan_valid_q <= '0;
+      orphan_page_q <= '0;
+    end else begin
+      for (int pair = 0; pair < NPAIRS; pair++) begin
+        if (drain_list_head_valid[pair]) begin
+          list_q[drain_feed_serving_feed[pair]][drain_list_head_list[pair]].head <=
+              drain_list_head_pos[pair];
+          list_q[drain_feed_serving_feed[pair]][drain_list_head_list[pair]].known <= 1'b0;
+        end
+        if (drain_list_cache_valid[pair]) begin
+          list_q[drain_feed_serving_feed[pair]][drain_list_cache_list[pair]].cache <=
+              drain_list_cache[pair];
+          list_q[drain_feed_serving_feed[pair]][drain_list_cache_list[pair]].known <= 1'b1;
+        end
+      end
+
+      if (manager_take) begin
+        if (manager_orphan) begin
+          orphan_valid_q[manager_feed][manager_list] <= 1'b0;
+        end else begin
+          list_q[manager_feed][manager_list].has_page <= 1'b0;
+        end
+      end
+
+      for (int lane = 0; lane < NLANES; lane++) begin
+        if (write_list_commit[lane]) begin
+          list_t now;
+          pos_t  head_now;
+          logic  empty_now;
+          now = list_q[write_list_feed[lane]][write_list_list[lane]];
+          head_now = now.head;
+          for (int pair = 0; pair < NPAIRS; pair++) begin
+            if (drain_list_head_valid[pair] &&
+                (drain_feed_serving_feed[pair] == write_list_feed[lane]) &&
+                (drain_list_head_list[pair] == write_list_list[lane])) begin
+              head_now = drain_list_head_pos[pair];
+            end
+          end
+          empty_now = !now.has_page || (head_now == now.tail);
+          list_q[write_list_feed[lane]][write_list_list[lane]].has_page <= 1'b1;
+          list_q[write_list_feed[lane]][write_list_list[lane]].tail <= write_list_end[lane];
+          if (empty_now) begin
+            list_q[write_list_feed[lane]][write_list_list[lane]].head  <= write_list_start[lane];
+            list_q[write_list_feed[lane]][write_list_list[lane]].known <= 1'b1;
+            list_q[write_list_feed[lane]][write_list_list[lane]].cache <= write_list_head[lane];
+            if (now.has_page && (write_list_start[lane].page != now.tail.page)) begin
+              orphan_valid_q[write_list_feed[lane]][write_list_list[lane]] <= 1'b1;
+              orphan_page_q[write_list_feed[lane]][write_list_list[lane]]  <= now.tail.page;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // drain point, losses and close modes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_point_q <= '0;
+      drain_epoch_q <= '0;
+      loss_pending_q <= '0;
+      loss_issued_q <= '0;
+      loss_first_q <= '0;
+      loss_end_q <= '0;
+      epoch_close_q <= '0;
+      disable_q <= '0;
+      flush_q <= '0;
+      session_q <= '0;
+      hole_reported_q <= '0;
+    end else begin
+      for (int pair = 0; pair < NPAIRS; pair++) begin
+        if (drain_feed_dset_valid[pair]) begin
+          drain_point_q[drain_feed_dset[pair].feed] <= drain_feed_dset[pair].seq;
+          drain_epoch_q[drain_feed_dset[pair].feed] <= drain_feed_dset[pair].epoch;
+        end
+        if (drain_feed_loss_issued[pair]) begin
+          loss_issued_q[drain_feed_serving_feed[pair]] <= 1'b1;
+        end
+        if (drain_feed_loss_done[pair]) begin
+          loss_pending_q[drain_feed_loss_done_feed[pair]] <= 1'b0;
+          loss_issued_q[drain_feed_loss_done_feed[pair]]  <= 1'b0;
+        end
+        if (drain_feed_mode_done[pair]) begin
+          if (drain_feed_dset_valid[pair]) begin
+            epoch_close_q[drain_feed_serving_feed[pair]] <= 1'b0;
+          end else begin
+            disable_q[drain_feed_serving_feed[pair]] <= 1'b0;
+            flush_q[drain_feed_serving_feed[pair]]   <= 1'b0;
+          end
+        end
+      end
+
+      // a set from jfh_arb wins over a drain advance in the same cycle
+      for (int lane = 0; lane < NLANES; lane++) begin
+        if (arb_gb_dset_valid[lane]) begin
+          drain_point_q[arb_gb_dset[lane].feed] <= arb_gb_dset[lane].seq;
+          drain_epoch_q[arb_gb_dset[lane].feed] <= arb_gb_dset[lane].epoch;
+        end
+      end
+
+      if (arb_gb_close_valid) begin
+        case (arb_gb_close.kind)
+          CLOSE_LOSS: begin
+            loss_pending_q[arb_gb_close.feed] <= 1'b1;
+            loss_issued_q[arb_gb_close.feed] <= 1'b0;
+            loss_first_q[arb_gb_close.feed] <= arb_gb_close.first;
+            loss_end_q[arb_gb_close.feed] <= arb_gb_close.last_end;
+          end
+          CLOSE_EPOCH: begin
+            epoch_close_q[arb_gb_close.feed] <= 1'b1;
+            session_q[arb_gb_close.feed] <= arb_gb_close.session;
+          end
+          CLOSE_DISABLE: begin
+            disable_q[arb_gb_close.feed] <= 1'b1;
+          end
+          default: ;
+        endcase
+      end
+
+      for (int f = 0; f < NFEEDS; f++) begin
+        if (arb_feed_view[f].hole_valid || !arb_feed_view[f].hole_overflow) begin
+          hole_reported_q[f] <= 1'b0;
+        end
+        if (hole_valid_q && (hole_q.feed == feed_t'(f))) begin
+          hole_reported_q[f] <= 1'b1;
+        end
+        if (csr_feed_clear[f]) begin
+          drain_point_q[f] <= '0;
+          drain_epoch_q[f] <= 1'b0;
+          loss_pending_q[f] <= 1'b0;
+          loss_issued_q[f] <= 1'b0;
+          epoch_close_q[f] <= 1'b0;
+          disable_q[f] <= 1'b0;
+          flush_q[f] <= list_q[f][0].has_page || list_q[f][1].has_page;
+          hole_reported_q[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // next drain action per feed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_q <= '0;
+    end else begin
+      for (int f = 0; f < NFEEDS; f++) begin
+        act_t act;
+        logic [1:0] unknown;
+        logic [1:0] current;
+        logic [1:0] ready;
+        logic sel;
+        logic lower;
+        seq_t frame_end;
+        seq_t next_start;
+        seq_t point;
+        head_t head;
+
+        point = drain_point_q[f];
+        for (int l = 0; l < 2; l++) begin
+          unknown[l] = list_nonempty[f][l] && !list_q[f][l].known;
+          current[l] = list_nonempty[f][l] && list_q[f][l].known &&
+              (list_q[f][l].cache.epoch == drain_epoch_q[f]);
+          ready[l] = current[l] && seq_at_or_before(list_q[f][l].cache.seq, point);
+        end
+        sel = ready[1] &&
+            !(ready[0] && seq_at_or_before(list_q[f][0].cache.seq, list_q[f][1].cache.seq));
+        lower = current[1] &&
+            !(current[0] && seq_at_or_before(list_q[f][0].cache.seq, list_q[f][1].cache.seq));
+        head = list_q[f][sel].cache;
+        frame_end = head.seq + seq_t'(head.count);
+        next_start = list_q[f][lower].cache.seq;
+
+        act = '0;
+        act.kind = ACT_NONE;
+        if (serving[f]) begin
+          act.kind = ACT_NONE;
+        end else if (flush_q[f]) begin
+          act.silent = 1'b1;
+          if (unknown != '0) begin
+            act.kind = ACT_FETCH;
+            act.list = jfh_list_e'(unknown[1] && !unknown[0]);
+          end else if (list_nonempty[f] != '0) begin
+            act.kind = ACT_SKIP;
+            act.list = jfh_list_e'(list_nonempty[f][1] && !list_nonempty[f][0]);
+          end else begin
+            act.kind = ACT_DONE;
+          end
+        end else if (loss_pending_q[f] && !loss_issued_q[f] && seq_at_or_before(
+                loss_first_q[f], point
+            )) begin
+          act.kind = ACT_GAP;
+          act.loss = 1'b1;
+          act.target = seq_before(point, loss_end_q[f]) ? loss_end_q[f] : point;
+          act.gap_count = act.target - point;
+        end else if (unknown != '0) begin
+          act.kind = ACT_FETCH;
+          act.list = jfh_list_e'(unknown[1] && !unknown[0]);
+        end else if (ready != '0) begin
+          act.list = jfh_list_e'(sel);
+          if ((head.count == '0) || seq_at_or_before(frame_end, point)) begin
+            act.kind = ACT_SKIP;
+          end else begin
+            act.kind   = ACT_FRAME;
+            act.trim   = COUNT_W'(point - head.seq);
+            act.target = frame_end;
+          end
+        end else if ((epoch_close_q[f] || disable_q[f]) && (current != '0)) begin
+          act.kind = ACT_GAP;
+          act.target = next_start;
+          act.gap_count = next_start - point;
+        end else if (epoch_close_q[f]) begin
+          act.kind = ACT_SES;
+        end else if (disable_q[f] && (list_nonempty[f] == '0)) begin
+          act.kind = ACT_DONE;
+        end
+        act_q[f] <= act;
+      end
+    end
+  end
+
+  // unknown hole ahead of a buffered head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hole_valid_q <= 1'b0;
+      hole_q <= '0;
+    end else begin
+      hole_valid_q <= 1'b0;
+      for (int f = NFEEDS - 1; f >= 0; f--) begin
+        logic [1:0] current;
+        logic lower;
+        seq_t next_start;
+        for (int l = 0; l < 2; l++) begin
+          current[l] = list_nonempty[f][l] && list_q[f][l].known &&
+              (list_q[f][l].cache.epoch == drain_epoch_q[f]);
+        end
+        lower = current[1] &&
+            !(current[0] && seq_at_or_before(list_q[f][0].cache.seq, list_q[f][1].cache.seq));
+        next_start = list_q[f][lower].cache.seq;
+        if (!serving[f] && !flush_q[f] && !loss_pending_q[f] && !epoch_close_q[f] &&
+            !disable_q[f] && (act_q[f].kind == ACT_NONE) && (current != '0) &&
+            seq_before(
+                drain_point_q[f], next_start
+            ) && !hole_reported_q[f] && !(hole_valid_q && hole_q.feed == feed_t'(f)) &&
+                arb_feed_view[f].hole_overflow && !arb_feed_view[f].hole_valid &&
+                !arb_feed_view[f].head_locked) begin
+          hole_valid_q <= 1'b1;
+          hole_q <= '{
+              feed: feed_t'(f),
+              epoch: drain_epoch_q[f],
+              first: drain_point_q[f],
+              last_end: next_start
+          };
+        end
+      end
+    end
+  end
+
+  // feed busy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      for (int f = 0; f < NFEEDS; f++) begin
+        busy_q[f] <= list_q[f][0].has_page || list_q[f][1].has_page ||
+            (writer_busy[f] != '0) || (orphan_valid_q[f] != '0) || loss_pending_q[f] ||
+            epoch_close_q[f] || disable_q[f] || flush_q[f];
+      end
+    end
+  end
+
+  assign gb_csr_feed_busy = busy_q;
+  assign gb_arb_drain_seq = drain_point_q;
+  assign gb_arb_drain_epoch = drain_epoch_q;
+  assign gb_arb_loss_pending = loss_pending_q;
+  assign gb_arb_hole_valid = hole_valid_q;
+  assign gb_arb_hole = hole_q;
+
 endmodule

@@ -5,6 +5,8 @@ rtl/jfh_reset_sync.sv
 rtl/jfh_fifo.sv
 rtl/jfh_ram_1p.sv
 rtl/jfh_ram_1r1w.sv
+rtl/jfh_line_rx_match.sv
+rtl/jfh_line_rx_walk.sv
 rtl/jfh_line_rx.sv
 rtl/jfh_arb_pkg.sv
 rtl/jfh_arb_linebuf.sv
@@ -14,6 +16,13 @@ rtl/jfh_arb_lane.sv
 rtl/jfh_arb_feed.sv
 rtl/jfh_arb_feedtab.sv
 rtl/jfh_arb.sv
+rtl/jfh_gapbuf_pkg.sv
+rtl/jfh_gapbuf_store.sv
+rtl/jfh_gapbuf_link.sv
+rtl/jfh_gapbuf_free.sv
+rtl/jfh_gapbuf_rsv.sv
+rtl/jfh_gapbuf_write.sv
+rtl/jfh_gapbuf_drain.sv
 rtl/jfh_gapbuf.sv
 rtl/jfh_out.sv
 rtl/jfh_recover_rr.sv
