@@ -39,7 +39,7 @@ elab:
 	done
 
 test:
-	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_suites.sh
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/run_suites.sh
 
 model:
 	model/run.sh $(BUILD)/model
