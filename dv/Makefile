@@ -1,0 +1,70 @@
+# top-level testbench: make test runs the suite, make gen rebuilds the stimulus
+ROOT := $(abspath ..)
+# RTL_ROOT may point at another copy of rtl/ and dv/models/ (for example an exported commit)
+RTL_ROOT ?= $(ROOT)
+TB_BUILD ?= $(ROOT)/build/tb
+JOBS ?= $(shell nproc)
+SEED ?= 1
+
+SMALL_TESTS := basic pairs latency errors reset stall recover lost
+LARGE_TESTS := throughput
+
+TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
+            $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv
+TB_DEPS := $(TB_FILES) $(wildcard $(ROOT)/dv/tb/*.svh) $(wildcard $(RTL_ROOT)/rtl/*.sv) \
+           $(wildcard $(RTL_ROOT)/rtl/*.f)
+EXTRA := $(wildcard $(RTL_ROOT)/dv/models/*.sv) $(wildcard $(RTL_ROOT)/dv/sva/*.sv)
+
+VERILATOR_FLAGS := --binary --timing --assert -O2 -j $(JOBS) --top-module jfh_tb_top \
+                   --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+                   -I$(ROOT)/dv/tb -CFLAGS -O2 --build-jobs $(JOBS) -Wno-TIMESCALEMOD
+RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000 \
+             +seed=$(SEED) +cases=$(ROOT)/dv/tests/cases
+
+.PHONY: all test gen build clean pcap-check $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS))
+
+all: test
+
+gen:
+	python3 $(ROOT)/dv/scripts/jfh_gen.py $(ROOT)/dv/tests/cases
+
+$(TB_BUILD)/small/Vjfh_tb_top: $(TB_DEPS)
+	mkdir -p $(TB_BUILD)/small
+	cd $(RTL_ROOT) && verilator $(VERILATOR_FLAGS) -f rtl/jfh_small.f $(EXTRA) $(TB_FILES) \
+	  --Mdir $(TB_BUILD)/small > $(TB_BUILD)/small/build.log 2>&1 || (tail -40 $(TB_BUILD)/small/build.log; false)
+
+$(TB_BUILD)/large/Vjfh_tb_top: $(TB_DEPS)
+	mkdir -p $(TB_BUILD)/large
+	cd $(RTL_ROOT) && verilator $(VERILATOR_FLAGS) -f rtl/jfh_large.f $(EXTRA) $(TB_FILES) \
+	  --Mdir $(TB_BUILD)/large > $(TB_BUILD)/large/build.log 2>&1 || (tail -40 $(TB_BUILD)/large/build.log; false)
+
+build: $(TB_BUILD)/small/Vjfh_tb_top $(TB_BUILD)/large/Vjfh_tb_top
+
+# a test passes when it says so, no assertion fired and its capture passes tshark
+define run_test
+run-$(1): $(TB_BUILD)/$(2)/Vjfh_tb_top
+	mkdir -p $(TB_BUILD)/logs
+	-cd $(TB_BUILD)/logs && timeout 900 $(TB_BUILD)/$(2)/Vjfh_tb_top $(RUN_FLAGS) +test=$(1) \
+	  +capture=$(TB_BUILD)/logs > $(1).log 2>&1
+	-python3 $(ROOT)/dv/scripts/jfh_pcap_check.py $(TB_BUILD)/logs/$(1).pcap >> $(TB_BUILD)/logs/$(1).log 2>&1
+	@if grep -q "^TEST $(1) PASSED" $(TB_BUILD)/logs/$(1).log && \
+	    ! grep -q -e "%Error" -e "^ERROR" -e "CAPTURE FAILED" $(TB_BUILD)/logs/$(1).log; then \
+	  echo "PASS $(1)"; echo "$(1)" >> $(TB_BUILD)/logs/passed; \
+	else \
+	  echo "FAIL $(1)"; echo "$(1)" >> $(TB_BUILD)/logs/failed; \
+	  grep -m 12 -e "%Error" -e "^ERROR" -e "CAPTURE FAILED" -e "^TEST" $(TB_BUILD)/logs/$(1).log; \
+	fi
+endef
+
+$(foreach t,$(SMALL_TESTS),$(eval $(call run_test,$(t),small)))
+$(foreach t,$(LARGE_TESTS),$(eval $(call run_test,$(t),large)))
+
+test:
+	rm -f $(TB_BUILD)/logs/passed $(TB_BUILD)/logs/failed
+	$(MAKE) --no-print-directory $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS))
+	@passed=$$(cat $(TB_BUILD)/logs/passed 2>/dev/null | wc -l); \
+	failed=$$(cat $(TB_BUILD)/logs/failed 2>/dev/null | wc -l); \
+	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+
+clean:
+	rm -rf $(TB_BUILD)

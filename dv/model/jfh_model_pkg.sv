@@ -1,0 +1,427 @@
+package jfh_model_pkg;
+  import jfh_pkg::*;
+
+  typedef byte unsigned bytes_t[$];
+  typedef logic [63:0] u64_t;
+
+  typedef enum int {
+    FRAME_IGNORED,
+    FRAME_MALFORMED,
+    FRAME_COUNTED
+  } frame_class_e;
+
+  typedef enum int {
+    DECIDE_NONE,
+    DECIDE_DISABLED,
+    DECIDE_STALE,
+    DECIDE_DUPLICATE,
+    DECIDE_IN_ORDER,
+    DECIDE_FILL,
+    DECIDE_NEW,
+    DECIDE_HEARTBEAT_HOLE,
+    DECIDE_HEARTBEAT_DROP,
+    DECIDE_SESSION,
+    DECIDE_RECOVERY_DUPLICATE
+  } decision_e;
+
+  function automatic int get16(const ref bytes_t data, input int offset);
+    if (offset + 1 >= data.size()) return -1;
+    return (int'(data[offset]) << 8) | int'(data[offset+1]);
+  endfunction
+
+  function automatic u64_t get64(const ref bytes_t data, input int offset);
+    u64_t value = '0;
+    for (int i = 0; i < 8; i++) begin
+      value = (value << 8) | u64_t'((offset + i < data.size()) ? data[offset+i] : 8'h00);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [15:0] ip_checksum(const ref bytes_t data, input int offset,
+                                              input int length);
+    logic [31:0] sum = '0;
+    for (int i = 0; i < length; i += 2) begin
+      sum += {16'h0, data[offset+i], data[offset+i+1]};
+    end
+    while (sum[31:16] != 0) sum = {16'h0, sum[15:0]} + {16'h0, sum[31:16]};
+    return ~sum[15:0];
+  endfunction
+
+  // a frame on one ingress line, with what the testbench saw of it
+  class jfh_frame;
+    int           id;
+    int           line;
+    int           gap;
+    bit           fcs;
+    bytes_t       data;
+
+    bit           sent;
+    bit           cut_by_reset;
+    bit           classified;
+    longint       first_cycle;
+    longint       word7_cycle;
+    longint       last_cycle;
+    u64_t         timestamp;
+
+    frame_class_e kind;
+    int           feed;
+    int           area_offset;
+    int           ip_end;
+    u64_t         session;
+    u64_t         seq;
+    int           count;
+    int           flags;
+    bit           fcs_error;
+    bit           framing_error;
+    int           message_offset[$];
+    int           message_length[$];
+
+    decision_e    decision;
+    int           trim;
+
+    function bit good();
+      return !fcs_error && !framing_error;
+    endfunction
+
+    function u64_t end_seq();
+      return seq + u64_t'(count);
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "frame %0d line %0d feed %0d seq %0d count %0d%s%s",
+          id,
+          line,
+          feed,
+          seq,
+          count,
+          fcs_error ? " fcs" : "",
+          framing_error ? " framing" : ""
+      );
+    endfunction
+  endclass
+
+  class jfh_feed_setup;
+    bit          enable;
+    int          pair;
+    logic [31:0] group;
+    int          port;
+    int          quota_kib;
+    int          hold_ns;
+    int          retries;
+  endclass
+
+  // per-feed state of the reference model
+  class jfh_feed_state;
+    bit started;
+    bit epoch;
+    u64_t session;
+    bit previous_valid;
+    u64_t previous_session;
+    u64_t expected;
+    u64_t frontier;
+    u64_t hole_start[$];
+    u64_t hole_end[$];
+    u64_t last_progress[2];
+    bit progress_valid[2];
+  endclass
+
+  class jfh_model;
+    int                   nlines;
+    int                   nfeeds;
+    int                   seq_bits;
+    bit                   line_enable     [];
+    jfh_feed_setup        feed_setup      [];
+    logic          [31:0] local_ip;
+    int                   recov_port_base;
+
+    jfh_feed_state        state           [];
+    longint               line_frames     [];
+    longint               line_duplicates [];
+    longint               line_trimmed    [];
+    longint               line_fcs_aborts [];
+    longint               line_malformed  [];
+    longint               line_overflows  [];
+    longint               feed_gaps       [];
+    longint               feed_lost       [];
+    longint               feed_recovered  [];
+    string                notes           [$ ];
+
+    function new(int nlines, int nfeeds, int seq_bits);
+      this.nlines = nlines;
+      this.nfeeds = nfeeds;
+      this.seq_bits = seq_bits;
+      line_enable = new[nlines + 1];
+      feed_setup = new[nfeeds];
+      foreach (feed_setup[f]) feed_setup[f] = new();
+      clear();
+    endfunction
+
+    function void clear();
+      state = new[nfeeds];
+      foreach (state[f]) state[f] = new();
+      line_frames = new[nlines + 1];
+      line_duplicates = new[nlines + 1];
+      line_trimmed = new[nlines + 1];
+      line_fcs_aborts = new[nlines + 1];
+      line_malformed = new[nlines + 1];
+      line_overflows = new[nlines + 1];
+      feed_gaps = new[nfeeds];
+      feed_lost = new[nfeeds];
+      feed_recovered = new[nfeeds];
+    endfunction
+
+    function u64_t wrap(u64_t value);
+      if (seq_bits >= 64) return value;
+      return value & ((u64_t'(1) << seq_bits) - 1);
+    endfunction
+
+    function bit earlier(u64_t a, u64_t b);
+      u64_t diff = wrap(b - a);
+      return diff != 0 && diff[seq_bits-1] == 1'b0;
+    endfunction
+
+    function bit not_later(u64_t a, u64_t b);
+      return wrap(a) == wrap(b) || earlier(a, b);
+    endfunction
+
+    // parse and filter
+    function void classify(jfh_frame frame);
+      int offset;
+      int ether_type;
+      logic [31:0] dst_ip;
+      int dst_port;
+      int total;
+      int udp_length;
+      int position;
+      int payload_end;
+
+      frame.kind = FRAME_IGNORED;
+      frame.feed = -1;
+      frame.message_offset.delete();
+      frame.message_length.delete();
+      if (!line_enable[frame.line]) return;
+      ether_type = get16(frame.data, 12);
+      offset = 14;
+      if (ether_type == 'h8100) begin
+        ether_type = get16(frame.data, 16);
+        offset = 18;
+      end
+      if (ether_type != 'h0800) return;
+      if (frame.data.size() < offset + 24) return;
+      dst_ip   = 32'(get64(frame.data, offset + 16) >> 32);
+      dst_port = get16(frame.data, offset + 22);
+
+      // feed match
+      if (frame.line == nlines) begin
+        if (dst_ip == local_ip && dst_port >= recov_port_base &&
+            dst_port < recov_port_base + nfeeds && feed_setup[dst_port-recov_port_base].enable)
+          frame.feed = dst_port - recov_port_base;
+      end else begin
+        for (int f = nfeeds - 1; f >= 0; f--) begin
+          if (feed_setup[f].enable && feed_setup[f].pair == frame.line / 2 &&
+              feed_setup[f].group == dst_ip && feed_setup[f].port == dst_port)
+            frame.feed = f;
+        end
+      end
+      if (frame.feed < 0) return;
+
+      // ipv4 and udp checks
+      frame.kind = FRAME_MALFORMED;
+      total = get16(frame.data, offset + 2);
+      udp_length = get16(frame.data, offset + 24);
+      if (frame.data.size() < offset + 46) return;
+      if (frame.data[offset] != 8'h45) return;
+      if ((get16(frame.data, offset + 6) & 'h3fff) != 0) return;
+      if (frame.data[offset+9] != 8'd17) return;
+      if (ip_checksum(frame.data, offset, 20) != 16'h0) return;
+      if (total < 48 || total > 1500) return;
+      if (udp_length != total - 20) return;
+      frame.kind = FRAME_COUNTED;
+
+      // feed framing
+      frame.area_offset = offset + 48;
+      frame.ip_end = offset + total;
+      frame.session = get64(frame.data, offset + 28);
+      frame.seq = wrap(get64(frame.data, offset + 36));
+      if (seq_bits < 64) frame.session = frame.session & ((u64_t'(1) << seq_bits) - 1);
+      frame.count = get16(frame.data, offset + 44);
+      frame.flags = get16(frame.data, offset + 46);
+      frame.fcs_error = frame.fcs;
+      frame.framing_error = frame.data.size() < frame.ip_end || frame.flags < 0;
+      position = frame.area_offset;
+      payload_end = frame.ip_end;
+      for (int i = 0; i < frame.count; i++) begin
+        int length;
+        length = (position + 2 <= payload_end) ? get16(frame.data, position) : -1;
+        if (length <= 0 || position + 2 + length > payload_end) begin
+          frame.framing_error = 1'b1;
+          break;
+        end
+        frame.message_offset.push_back(position + 2);
+        frame.message_length.push_back(length);
+        position += 2 + length;
+      end
+      if (position != payload_end) frame.framing_error = 1'b1;
+    endfunction
+
+    function void count_ingress(jfh_frame frame);
+      case (frame.kind)
+        FRAME_MALFORMED: line_malformed[frame.line]++;
+        FRAME_COUNTED: begin
+          line_frames[frame.line]++;
+          if (frame.fcs_error) line_fcs_aborts[frame.line]++;
+          if (frame.framing_error) line_malformed[frame.line]++;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // close holes that the frontier has reached
+    function void advance_frontier(int f, bit by_fill);
+      jfh_feed_state st = state[f];
+      while (st.hole_start.size() > 0 && not_later(
+          st.hole_end[0], st.frontier
+      )) begin
+        void'(st.hole_start.pop_front());
+        void'(st.hole_end.pop_front());
+        if (by_fill) feed_recovered[f]++;
+        st.frontier = (st.hole_start.size() > 0) ? st.hole_start[0] : st.expected;
+      end
+      if (st.hole_start.size() > 0 && earlier(st.frontier, st.hole_start[0]))
+        st.frontier = st.hole_start[0];
+    endfunction
+
+    function void open_hole(int f, u64_t first, u64_t last_end);
+      jfh_feed_state st = state[f];
+      st.hole_start.push_back(first);
+      st.hole_end.push_back(last_end);
+      feed_gaps[f]++;
+    endfunction
+
+    // the decision of a frame, with its effect applied as if it ends good
+    function decision_e decide(jfh_frame frame);
+      jfh_feed_state st = state[frame.feed];
+      u64_t s = frame.seq;
+      u64_t e = wrap(frame.end_seq());
+      bit recovery = frame.line == nlines;
+
+      frame.trim = 0;
+      if (!feed_setup[frame.feed].enable) return DECIDE_DISABLED;
+      if (!st.started && !recovery) begin
+        st.started  = 1'b1;
+        st.session  = frame.session;
+        st.expected = s;
+        st.frontier = s;
+      end
+      if (!st.started) return DECIDE_RECOVERY_DUPLICATE;
+      if (st.previous_valid && frame.session == st.previous_session) return DECIDE_STALE;
+      if (frame.session != st.session) begin
+        if (recovery) return DECIDE_RECOVERY_DUPLICATE;
+        return DECIDE_SESSION;
+      end
+      if (recovery) begin
+        if (!(not_later(
+                s, st.frontier
+            ) && earlier(
+                st.frontier, st.expected
+            ) && earlier(
+                st.frontier, e
+            )))
+          return DECIDE_RECOVERY_DUPLICATE;
+      end
+      if (frame.count == 0) begin
+        if (earlier(st.expected, s)) return DECIDE_HEARTBEAT_HOLE;
+        return DECIDE_HEARTBEAT_DROP;
+      end
+      if (not_later(e, st.frontier)) return DECIDE_DUPLICATE;
+      if (not_later(s, st.frontier)) begin
+        frame.trim = int'(wrap(st.frontier - s));
+        if (st.frontier == st.expected) return DECIDE_IN_ORDER;
+        return DECIDE_FILL;
+      end
+      if (not_later(st.expected, s)) return DECIDE_NEW;
+      if (earlier(st.expected, e)) begin
+        frame.trim = int'(wrap(st.expected - s));
+        return DECIDE_NEW;
+      end
+      return DECIDE_DUPLICATE;
+    endfunction
+
+    // commit a frame that ended, in decision order
+    function void commit(jfh_frame frame);
+      jfh_feed_state st;
+      u64_t s;
+      u64_t e;
+      int pair_line;
+      if (frame.kind != FRAME_COUNTED) return;
+      st = state[frame.feed];
+      s = frame.seq;
+      e = wrap(frame.end_seq());
+      frame.decision = decide(frame);
+      if (!frame.good()) begin
+        frame.decision = DECIDE_NONE;
+        return;
+      end
+      case (frame.decision)
+        DECIDE_STALE, DECIDE_DUPLICATE, DECIDE_RECOVERY_DUPLICATE: line_duplicates[frame.line]++;
+        DECIDE_HEARTBEAT_HOLE: begin
+          open_hole(frame.feed, st.expected, s);
+          st.expected = s;
+        end
+        DECIDE_IN_ORDER: begin
+          st.expected = e;
+          st.frontier = e;
+        end
+        DECIDE_FILL: begin
+          st.frontier = e;
+          advance_frontier(frame.feed, 1'b1);
+        end
+        DECIDE_NEW: begin
+          if (earlier(st.expected, s)) open_hole(frame.feed, st.expected, s);
+          st.expected = e;
+          if (st.frontier == s) st.frontier = e;
+          advance_frontier(frame.feed, 1'b0);
+        end
+        DECIDE_SESSION: begin
+          foreach (st.hole_start[i]) feed_lost[frame.feed]++;
+          st.hole_start.delete();
+          st.hole_end.delete();
+          st.previous_valid = 1'b1;
+          st.previous_session = st.session;
+          st.session = frame.session;
+          st.epoch = !st.epoch;
+          st.expected = 1;
+          st.frontier = 1;
+          if (earlier(1, s)) open_hole(frame.feed, 1, s);
+          st.expected = e;
+          if (s == 1) st.frontier = e;
+        end
+        default: ;
+      endcase
+      if (frame.trim > 0) line_trimmed[frame.line] += frame.trim;
+      if (frame.line < nlines) begin
+        pair_line = frame.line % 2;
+        st.last_progress[pair_line] = s;
+        st.progress_valid[pair_line] = 1'b1;
+      end
+    endfunction
+
+    // a head gap declared lost
+    function void declare_loss(int f, output u64_t first, output u64_t last_end);
+      jfh_feed_state st = state[f];
+      first = st.frontier;
+      last_end = st.frontier;
+      if (st.hole_start.size() == 0) return;
+      last_end = st.hole_end[0];
+      st.frontier = last_end;
+      feed_lost[f]++;
+      advance_frontier(f, 1'b0);
+    endfunction
+
+    function bit has_hole(int f);
+      return state[f].hole_start.size() > 0;
+    endfunction
+  endclass
+
+endpackage

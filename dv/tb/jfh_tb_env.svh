@@ -1,0 +1,662 @@
+class jfh_frame_list;
+  jfh_frame frames[$];
+endclass
+
+// per-feed order and content checks on the record streams
+class jfh_scoreboard;
+  jfh_model      model;
+  int            nfeeds;
+  jfh_record     pending          []      [$];
+  bit            started          [];
+  u64_t          next             [];
+  u64_t          first_seq        [];
+  longint        committed        [];
+  longint        gap_records      [];
+  longint        gap_sequences    [];
+  longint        ses_records      [];
+  longint        end_bad          [];
+  jfh_frame_list by_timestamp     [u64_t];
+  bit            check_model_gaps;
+
+  // latency of the first message beat after ingress word 7
+  bit            measure_latency;
+  longint        latency_max;
+  longint        latency_count;
+  longint        latency_limit;
+  longint        latency_misses;
+
+  function new(jfh_model model, int npairs, int nfeeds);
+    this.model = model;
+    this.nfeeds = nfeeds;
+    pending = new[npairs];
+    latency_limit = 6;
+    check_model_gaps = 1'b1;
+    clear();
+  endfunction
+
+  function void clear();
+    foreach (pending[p]) pending[p].delete();
+    started = new[nfeeds];
+    next = new[nfeeds];
+    first_seq = new[nfeeds];
+    committed = new[nfeeds];
+    gap_records = new[nfeeds];
+    gap_sequences = new[nfeeds];
+    ses_records = new[nfeeds];
+    end_bad = new[nfeeds];
+    by_timestamp.delete();
+  endfunction
+
+  function void ingress(jfh_frame frame);
+    if (frame.kind != FRAME_COUNTED) return;
+    if (!by_timestamp.exists(frame.timestamp)) by_timestamp[frame.timestamp] = new();
+    by_timestamp[frame.timestamp].frames.push_back(frame);
+  endfunction
+
+  function jfh_frame find(u64_t timestamp, int feed, u64_t seq, bit any_seq);
+    if (!by_timestamp.exists(timestamp)) return null;
+    foreach (by_timestamp[timestamp].frames[i]) begin
+      jfh_frame frame = by_timestamp[timestamp].frames[i];
+      if (frame.feed != feed) continue;
+      if (any_seq) return frame;
+      if (model.not_later(frame.seq, seq) && model.earlier(seq, frame.end_seq())) return frame;
+    end
+    return null;
+  endfunction
+
+  function void check_message(jfh_record record, jfh_frame frame);
+    int index = int'(model.wrap(record.user.seq - frame.seq));
+    int offset;
+    int length;
+    if (index >= frame.message_length.size()) begin
+      if (!frame.framing_error)
+        fail($sformatf("%s: frame %s has no such message", record.describe(), frame.describe()));
+      return;
+    end
+    offset = frame.message_offset[index];
+    length = frame.message_length[index];
+    if (record.user.length != 16'(length)) begin
+      fail($sformatf("%s: length differs from the frame's %0d", record.describe(), length));
+      return;
+    end
+    if (record.data.size() != length) begin
+      fail($sformatf(
+           "%s: %0d payload bytes for length %0d", record.describe(), record.data.size(), length));
+      return;
+    end
+    for (int i = 0; i < length; i++) begin
+      if (record.data[i] != frame.data[offset+i]) begin
+        fail($sformatf(
+             "%s: byte %0d is %02x, expected %02x",
+             record.describe(),
+             i,
+             record.data[i],
+             frame.data[offset+i]
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  function void record_in(jfh_record record);
+    int p = record.pair;
+    int f = int'(record.user.feed);
+    jfh_frame frame;
+
+    if (f >= nfeeds) begin
+      fail($sformatf("%s: no such feed", record.describe()));
+      return;
+    end
+    if (model.feed_setup[f].pair != p && record.user.kind != REC_GAP && record.user.kind != REC_SES)
+      fail($sformatf(
+           "%s: feed %0d belongs to pair %0d", record.describe(), f, model.feed_setup[f].pair));
+
+    case (record.user.kind)
+      REC_MSG: begin
+        if (pending[p].size() > 0) begin
+          jfh_record previous = pending[p][$];
+          if (previous.user.feed != record.user.feed)
+            fail($sformatf("%s: feeds interleave inside a frame", record.describe()));
+          if (model.wrap(previous.user.seq + 1) != record.user.seq)
+            fail($sformatf("%s: follows seq %0d in its frame", record.describe(), previous.user.seq
+                 ));
+          if (previous.user.timestamp != record.user.timestamp)
+            fail($sformatf("%s: timestamp changed inside a frame", record.describe()));
+        end
+        frame = find(record.user.timestamp, f, record.user.seq, 1'b0);
+        if (frame == null) begin
+          fail($sformatf(
+               "%s: no ingress frame of the feed has this timestamp and sequence", record.describe()
+               ));
+        end else begin
+          if (frame.good()) check_message(record, frame);
+          if (measure_latency && pending[p].size() == 0 && !record.user.buffered) begin
+            longint latency = record.first_cycle - frame.word7_cycle;
+            latency_count++;
+            if (latency > latency_max) latency_max = latency;
+            if (latency > latency_limit) begin
+              latency_misses++;
+              fail($sformatf(
+                   "%s: first message beat %0d cycles after word 7 (limit %0d)",
+                   record.describe(),
+                   latency,
+                   latency_limit
+                   ));
+            end
+          end
+        end
+        if (record.user.good || record.user.fcs_error || record.user.framing_error ||
+            record.user.end_of_session)
+          fail($sformatf("%s: END fields set on a MSG record", record.describe()));
+        pending[p].push_back(record);
+      end
+
+      REC_END: begin
+        if (pending[p].size() > 0 && pending[p][0].user.feed != record.user.feed)
+          fail($sformatf("%s: END of another feed's frame", record.describe()));
+        if (int'(record.user.length) != pending[p].size())
+          fail($sformatf("%s: frame had %0d MSG records", record.describe(), pending[p].size()));
+        if (pending[p].size() > 0 && record.user.seq != pending[p][0].user.seq)
+          fail($sformatf("%s: first MSG seq was %0d", record.describe(), pending[p][0].user.seq));
+        if (pending[p].size() > 0 && record.user.timestamp != pending[p][0].user.timestamp)
+          fail($sformatf("%s: timestamp differs from its MSG records", record.describe()));
+        if (record.word != 0) fail($sformatf("%s: END data not zero", record.describe()));
+        frame = find(record.user.timestamp, f, record.user.seq, pending[p].size() == 0);
+        if (frame == null) frame = find(record.user.timestamp, f, record.user.seq, 1'b1);
+        if (frame == null) begin
+          fail($sformatf("%s: no ingress frame of the feed has this timestamp", record.describe()));
+        end else begin
+          if (record.user.good != frame.good() || record.user.fcs_error != frame.fcs_error ||
+              record.user.framing_error != frame.framing_error)
+            fail($sformatf(
+                 "%s: status differs from the frame's (%s)", record.describe(), frame.describe()));
+          if (record.user.end_of_session != frame.flags[1])
+            fail($sformatf(
+                 "%s: end-of-session differs from flags %h", record.describe(), frame.flags));
+        end
+        if (record.user.buffered && !record.user.good)
+          fail($sformatf("%s: a drained frame ended bad", record.describe()));
+        if (record.user.good) begin
+          foreach (pending[p][i]) commit(pending[p][i]);
+        end else begin
+          end_bad[f]++;
+        end
+        pending[p].delete();
+      end
+
+      REC_GAP: begin
+        u64_t count = record.word;
+        if (pending[p].size() > 0) fail($sformatf("%s: inside a frame", record.describe()));
+        if (!started[f]) fail($sformatf("%s: before the feed's first message", record.describe()));
+        else if (record.user.seq != next[f])
+          fail($sformatf("%s: expected the next sequence %0d", record.describe(), next[f]));
+        if (count == 0 || count > 64'h1_0000_0000)
+          fail($sformatf("%s: implausible count", record.describe()));
+        if (record.user.length != 0 || record.user.timestamp != 0)
+          fail($sformatf("%s: length or timestamp not zero", record.describe()));
+        if (check_model_gaps && model.has_hole(
+                f
+            ) && model.state[f].frontier == record.user.seq) begin
+          u64_t first;
+          u64_t last_end;
+          model.declare_loss(f, first, last_end);
+          if (model.wrap(last_end - first) != count)
+            fail($sformatf(
+                 "%s: the model's head gap is [%0d, %0d)", record.describe(), first, last_end));
+        end else if (check_model_gaps) begin
+          fail($sformatf(
+               "%s: the model has no open gap there (F %0d)",
+               record.describe(),
+               model.state[f].frontier
+               ));
+        end
+        gap_records[f]++;
+        gap_sequences[f] += count;
+        next[f] = model.wrap(record.user.seq + count);
+        started[f] = 1'b1;
+      end
+
+      default: begin
+        if (pending[p].size() > 0) fail($sformatf("%s: inside a frame", record.describe()));
+        if (model.state[f].session != record.word)
+          fail($sformatf("%s: the feed's session is %h", record.describe(), model.state[f].session
+               ));
+        ses_records[f]++;
+        next[f] = 1;
+        started[f] = 1'b1;
+      end
+    endcase
+  endfunction
+
+  function void commit(jfh_record record);
+    int f = int'(record.user.feed);
+    if (!started[f]) begin
+      started[f] = 1'b1;
+      next[f] = record.user.seq;
+      first_seq[f] = record.user.seq;
+    end
+    if (record.user.seq != next[f]) begin
+      fail($sformatf("%s: committed out of order, expected seq %0d", record.describe(), next[f]));
+      next[f] = record.user.seq;
+    end
+    next[f] = model.wrap(next[f] + 1);
+    committed[f]++;
+  endfunction
+
+  function void final_check(bit expect_quiet);
+    foreach (pending[p])
+    if (pending[p].size() > 0)
+      fail($sformatf("pair %0d: %0d MSG records without END at the end", p, pending[p].size()));
+  endfunction
+endclass
+
+class jfh_env;
+  virtual jfh_tb_if        vif;
+  jfh_mac                  macs                [];
+  jfh_apb                  apb;
+  jfh_out_mon              outs                [];
+  jfh_req_mon              req;
+  jfh_server               server;
+  jfh_model                model;
+  jfh_scoreboard           board;
+  jfh_global_cfg_t         global_cfg;
+  jfh_frame                ingress_log         [$ ];
+  jfh_frame                in_progress         [$ ];
+  jfh_frame                deferred            [$ ];
+  longint                  reset_release_cycle;
+  string                   case_name;
+  int                      request_ids;
+  bit                      request_id_known;
+  logic             [15:0] request_next_id;
+  longint                  request_latency_max;
+
+  function new(virtual jfh_tb_if vif);
+    this.vif = vif;
+    macs = new[NRX];
+    foreach (macs[i]) macs[i] = new(vif, i);
+    apb  = new(vif);
+    outs = new[NPAIRS];
+    foreach (outs[p]) outs[p] = new(vif, p);
+    req = new(vif);
+    model = new(NLINES, NFEEDS, SEQ_W);
+    board = new(model, NPAIRS, NFEEDS);
+    server = new(macs[REC_LINE], NFEEDS);
+    vif.rst_n = 1'b0;
+    vif.ptp_fh_time = PTP_START;
+    vif.apb_fh_psel = 1'b0;
+    vif.apb_fh_penable = 1'b0;
+    vif.apb_fh_pwrite = 1'b0;
+    vif.apb_fh_paddr = '0;
+    vif.apb_fh_pwdata = '0;
+    vif.apb_fh_pstrb = '0;
+    vif.apb_fh_pprot = '0;
+    vif.mac_fh_tvalid = '0;
+    vif.mac_fh_tdata = '0;
+    vif.mac_fh_tkeep = '0;
+    vif.mac_fh_tlast = '0;
+    vif.mac_fh_tuser = '0;
+    vif.app_fh_tready = '0;
+    vif.req_fh_tready = 1'b0;
+  endfunction
+
+  // one cycle: drive after the falling edge, sample just before the rising edge
+  task automatic run();
+    forever begin
+      @(negedge vif.clk);
+      vif.ptp_fh_time = PTP_START + u64_t'(cycle * PTP_STEP);
+      foreach (macs[i]) macs[i].drive();
+      apb.drive();
+      foreach (outs[p]) outs[p].drive();
+      req.drive();
+      #1.2ns;
+      foreach (macs[i]) macs[i].sample();
+      apb.sample();
+      foreach (outs[p]) outs[p].sample();
+      req.sample();
+      process_cycle();
+      cycle++;
+    end
+  endtask
+
+  function void process_cycle();
+    // ingress frames finished this cycle, line A ahead of line B
+    foreach (macs[i]) begin
+      while (macs[i].headers.size() > 0) ingress_header(macs[i].headers.pop_front());
+    end
+    foreach (macs[i]) begin
+      while (macs[i].finished.size() > 0) begin
+        jfh_frame frame = macs[i].finished.pop_front();
+        ingress_end(frame);
+      end
+    end
+    foreach (outs[p]) begin
+      while (outs[p].inbox.size() > 0) board.record_in(outs[p].inbox.pop_front());
+    end
+    while (req.frames.size() > 0) begin
+      bytes_t frame = req.frames.pop_front();
+      longint at = req.frame_cycles.pop_front();
+      check_request(frame, at);
+      server.request(frame, at);
+    end
+    server.tick();
+  endfunction
+
+  // the model classifies a frame at its word 7 and commits it at its end, in decision order
+  function void ingress_header(jfh_frame frame);
+    if (frame.cut_by_reset) return;
+    model.classify(frame);
+    frame.classified = 1'b1;
+    if (frame.kind == FRAME_COUNTED && frame.line != REC_LINE) in_progress.push_back(frame);
+  endfunction
+
+  function void ingress_end(jfh_frame frame);
+    foreach (in_progress[i]) begin
+      if (in_progress[i] == frame) begin
+        in_progress.delete(i);
+        break;
+      end
+    end
+    if (frame.cut_by_reset) return;
+    if (!frame.classified) model.classify(frame);
+    model.count_ingress(frame);
+    ingress_log.push_back(frame);
+    board.ingress(frame);
+    if (frame.kind != FRAME_COUNTED) return;
+    deferred.push_back(frame);
+    release_deferred();
+  endfunction
+
+  // a frame decided while another line's frame of the feed was arriving waits for its end
+  function bit blocked(jfh_frame frame);
+    if (frame.line == REC_LINE) return 1'b0;
+    foreach (in_progress[i]) begin
+      jfh_frame other = in_progress[i];
+      if (other.feed != frame.feed || other.line == frame.line) continue;
+      if (other.word7_cycle < frame.word7_cycle ||
+          (other.word7_cycle == frame.word7_cycle && other.line < frame.line))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void release_deferred();
+    bit progress = 1'b1;
+    while (progress) begin
+      progress = 1'b0;
+      foreach (deferred[i]) begin
+        if (!blocked(deferred[i])) begin
+          model.commit(deferred[i]);
+          deferred.delete(i);
+          progress = 1'b1;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function void forget_feed(int f);
+    foreach (deferred[i]) if (deferred[i].feed == f) deferred[i].kind = FRAME_IGNORED;
+  endfunction
+
+  task automatic reset(int cycles = 8);
+    vif.rst_n = 1'b0;
+    foreach (macs[i]) macs[i].reset_window = 1'b1;
+    repeat (cycles) @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+    reset_release_cycle = cycle;
+    request_id_known = 1'b1;
+    request_next_id = 0;
+    repeat (2) @(negedge vif.clk);
+    foreach (macs[i]) macs[i].reset_window = 1'b0;
+  endtask
+
+  // registers
+  function logic [ADDR_W-1:0] line_reg(int line, int offset);
+    return ADDR_W'(LINE_BASE + line * LINE_STRIDE + offset);
+  endfunction
+
+  function logic [ADDR_W-1:0] feed_reg(int feed, int offset);
+    return ADDR_W'(FEED_BASE + feed * FEED_STRIDE + offset);
+  endfunction
+
+  function logic [31:0] feed_ctrl_value(jfh_feed_setup setup, bit enable);
+    logic [31:0] value = '0;
+    value[CTRL_ENABLE_BIT] = enable;
+    value[CTRL_PAIR_LSB+:CTRL_PAIR_W] = CTRL_PAIR_W'(setup.pair);
+    value[CTRL_RETRIES_LSB+:CTRL_RETRIES_W] = CTRL_RETRIES_W'(setup.retries);
+    value[CTRL_QUOTA_LSB+:CTRL_QUOTA_W] = CTRL_QUOTA_W'(setup.quota_kib);
+    value[CTRL_HOLD_LSB+:CTRL_HOLD_W] = CTRL_HOLD_W'(setup.hold_ns);
+    return value;
+  endfunction
+
+  task automatic write_globals();
+    apb.write(REG_LOCAL_MAC_LO, global_cfg.local_mac[31:0]);
+    apb.write(REG_LOCAL_MAC_HI, 32'(global_cfg.local_mac[47:32]));
+    apb.write(REG_LOCAL_IP, global_cfg.local_ip);
+    apb.write(REG_SERVER_MAC_LO, global_cfg.server_mac[31:0]);
+    apb.write(REG_SERVER_MAC_HI, 32'(global_cfg.server_mac[47:32]));
+    apb.write(REG_SERVER_IP, global_cfg.server_ip);
+    apb.write(REG_SERVER_PORT, 32'(global_cfg.server_port));
+    apb.write(REG_RECOV_PORT_BASE, 32'(global_cfg.recov_port_base));
+    apb.write(REG_REQ_VLAN, {15'h0, global_cfg.req_vlan_enable, global_cfg.req_vlan_tci});
+    apb.write(REG_RECOV_TIMEOUT, global_cfg.recov_timeout_ns);
+    apb.write(REG_REQ_RATE, 32'(global_cfg.req_interval));
+    apb.write(REG_REQ_BURST, 32'(global_cfg.req_burst));
+    apb.write(REG_FLOOR, 32'(global_cfg.floor_pages));
+    model.local_ip = global_cfg.local_ip;
+    model.recov_port_base = int'(global_cfg.recov_port_base);
+    server.global_cfg = global_cfg;
+  endtask
+
+  task automatic enable_line(int line, bit enable);
+    apb.write(line_reg(line, LINE_CTRL), 32'(enable));
+    model.line_enable[line] = enable;
+  endtask
+
+  task automatic enable_feed(int f, bit enable, bit expect_error = 1'b0);
+    jfh_feed_setup setup = model.feed_setup[f];
+    if (enable) begin
+      apb.write(feed_reg(f, FEED_GROUP), setup.group, expect_error);
+      apb.write(feed_reg(f, FEED_PORT), 32'(setup.port), expect_error);
+    end
+    apb.write(feed_reg(f, FEED_CTRL), feed_ctrl_value(setup, enable), expect_error);
+    if (expect_error) return;
+    setup.enable = enable;
+    if (enable) begin
+      model.state[f] = new();
+      forget_feed(f);
+      board.started[f] = 1'b0;
+    end
+  endtask
+
+  task automatic read_counter(logic [ADDR_W-1:0] addr, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    apb.read(addr, low);
+    apb.read(addr + 4, high);
+    value = longint'({high[15:0], low});
+  endtask
+
+  task automatic check_counter(string name, logic [ADDR_W-1:0] addr, longint expected);
+    longint value;
+    read_counter(addr, value);
+    if (value != expected)
+      fail($sformatf("counter %s reads %0d, model %0d", name, value, expected));
+    else note($sformatf("counter %s = %0d", name, value));
+  endtask
+
+  // load a generated case file
+  task automatic load_case(string path);
+    int fd;
+    string text;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open case file %s", path));
+      return;
+    end
+    case_name = path;
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      string tag;
+      int fields;
+      if (text.len() < 2 || text[0] == "#") continue;
+      tag = text.substr(0, 0);
+      if (tag == "G") begin
+        string  name;
+        longint value;
+        fields = $sscanf(text, "G %s %h", name, value);
+        set_global(name, value);
+      end else if (tag == "C") begin
+        int f;
+        int pair;
+        logic [31:0] group;
+        int port;
+        int quota;
+        int hold;
+        int retries;
+        fields =
+            $sscanf(text, "C %d %d %h %d %d %d %d", f, pair, group, port, quota, hold, retries);
+        model.feed_setup[f].pair = pair;
+        model.feed_setup[f].group = group;
+        model.feed_setup[f].port = port;
+        model.feed_setup[f].quota_kib = quota;
+        model.feed_setup[f].hold_ns = hold;
+        model.feed_setup[f].retries = retries;
+      end else if (tag == "F") begin
+        jfh_frame frame = new();
+        int line;
+        int gap;
+        int fcs;
+        string hex;
+        fields = $sscanf(text, "F %d %d %d %s", line, gap, fcs, hex);
+        frame.line = line;
+        frame.gap = gap;
+        frame.fcs = fcs != 0;
+        frame.id = ingress_log.size() + macs[line].queue.size();
+        parse_hex(hex, frame.data);
+        macs[line].queue.push_back(frame);
+      end else if (tag == "M") begin
+        int f;
+        u64_t session;
+        u64_t seq;
+        string hex;
+        bytes_t message;
+        fields = $sscanf(text, "M %d %h %d %s", f, session, seq, hex);
+        parse_hex(hex, message);
+        server.learn(f, session, seq, message);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function void parse_hex(string hex, ref bytes_t data);
+    data.delete();
+    for (int i = 0; i + 1 < hex.len(); i += 2) data.push_back(8'(hex.substr(i, i + 1).atohex()));
+  endfunction
+
+  function void set_global(string name, longint value);
+    case (name)
+      "LOCAL_MAC": global_cfg.local_mac = 48'(value);
+      "LOCAL_IP": global_cfg.local_ip = 32'(value);
+      "SERVER_MAC": global_cfg.server_mac = 48'(value);
+      "SERVER_IP": global_cfg.server_ip = 32'(value);
+      "SERVER_PORT": global_cfg.server_port = 16'(value);
+      "RECOV_PORT_BASE": global_cfg.recov_port_base = 16'(value);
+      "REQ_VLAN": {global_cfg.req_vlan_enable, global_cfg.req_vlan_tci} = 17'(value);
+      "RECOV_TIMEOUT": global_cfg.recov_timeout_ns = 32'(value);
+      "REQ_RATE": global_cfg.req_interval = 16'(value);
+      "REQ_BURST": global_cfg.req_burst = 8'(value);
+      "FLOOR": global_cfg.floor_pages = (PAGE_W + 1)'(value);
+      default: fail($sformatf("unknown global %s in the case file", name));
+    endcase
+  endfunction
+
+  // configure every line and every feed of the case
+  task automatic configure();
+    write_globals();
+    for (int line = 0; line <= NLINES; line++) enable_line(line, 1'b1);
+    for (int f = 0; f < NFEEDS; f++) if (model.feed_setup[f].port != 0) enable_feed(f, 1'b1);
+  endtask
+
+  function bit ingress_idle();
+    foreach (macs[i]) if (!macs[i].idle()) return 1'b0;
+    return server.pending.size() == 0;
+  endfunction
+
+  // wait for every line to finish and the outputs to stay quiet
+  task automatic drain(longint quiet_cycles = 2000, longint limit = 400000);
+    longint start = cycle;
+    longint quiet_since = cycle;
+    longint last_activity = -1;
+    while (cycle - start < limit) begin
+      longint activity = 0;
+      @(negedge vif.clk);
+      foreach (outs[p]) activity += outs[p].beats;
+      activity += req.frames.size() + server.requests;
+      if (!ingress_idle() || activity != last_activity) quiet_since = cycle;
+      last_activity = activity;
+      if (cycle - quiet_since >= quiet_cycles) return;
+    end
+    fail($sformatf("traffic still active after %0d cycles", limit));
+  endtask
+
+  // request frames against the specification and the model
+  function void check_request(const ref bytes_t frame, input longint at_cycle);
+    int   offset = 14;
+    int   feed;
+    u64_t first;
+    int   count;
+    bit   vlan = global_cfg.req_vlan_enable;
+    int   expected_length = vlan ? 64 : 60;
+    if (frame.size() != expected_length) begin
+      fail($sformatf("request of %0d bytes, expected %0d", frame.size(), expected_length));
+      if (frame.size() < 60) return;
+    end
+    if (get64(frame, 0) >> 16 != 64'(global_cfg.server_mac))
+      fail("request destination is not SERVER_MAC");
+    if ((get64(frame, 6) >> 16) != 64'(global_cfg.local_mac))
+      fail("request source is not LOCAL_MAC");
+    if (vlan) begin
+      if (get16(frame, 12) != 'h8100 || get16(frame, 14) != int'(global_cfg.req_vlan_tci))
+        fail("request VLAN tag wrong");
+      offset = 18;
+    end
+    if (get16(frame, offset - 2) != 'h0800) fail("request EtherType is not 0x0800");
+    if (get16(frame, offset) != 'h4500) fail("request version, IHL or TOS wrong");
+    if (get16(frame, offset + 2) != 46) fail("request IP total length is not 46");
+    if (request_id_known && get16(frame, offset + 4) != int'(request_next_id))
+      fail($sformatf(
+           "request identification %0d, expected %0d", get16(frame, offset + 4), request_next_id));
+    request_next_id = 16'(get16(frame, offset + 4) + 1);
+    if (get16(frame, offset + 6) != 'h4000) fail("request flags are not DF");
+    if (get16(frame, offset + 8) != 'h4011) fail("request TTL or protocol wrong");
+    if (ip_checksum(frame, offset, 20) != 0) fail("request IPv4 header checksum wrong");
+    if (32'(get64(frame, offset + 12) >> 32) != global_cfg.local_ip)
+      fail("request source is not LOCAL_IP");
+    if (32'(get64(frame, offset + 16) >> 32) != global_cfg.server_ip)
+      fail("request destination is not SERVER_IP");
+    feed = get16(frame, offset + 20) - int'(global_cfg.recov_port_base);
+    if (feed < 0 || feed >= NFEEDS) begin
+      fail($sformatf("request source port %0d is no feed's", get16(frame, offset + 20)));
+      return;
+    end
+    if (get16(frame, offset + 22) != int'(global_cfg.server_port))
+      fail("request destination port is not SERVER_PORT");
+    if (get16(frame, offset + 24) != 26 || get16(frame, offset + 26) != 0)
+      fail("request UDP length or checksum wrong");
+    first = get64(frame, offset + 36);
+    count = get16(frame, offset + 44);
+    if (get64(frame, offset + 28) != model.state[feed].session)
+      fail($sformatf(
+           "request of feed %0d carries session %h, the feed's is %h",
+           feed,
+           get64(
+               frame, offset + 28
+           ),
+           model.state[feed].session
+           ));
+    if (count == 0) fail($sformatf("request of feed %0d with count zero", feed));
+    note($sformatf("request feed %0d first %0d count %0d", feed, first, count));
+  endfunction
+endclass

@@ -1,0 +1,266 @@
+class jfh_tests;
+  jfh_env env;
+  string  case_dir;
+  string  capture_dir;
+
+  function new(jfh_env env);
+    this.env = env;
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = "tests/cases";
+    if (!$value$plusargs("capture=%s", capture_dir)) capture_dir = ".";
+  endfunction
+
+  // wait until the drive step of cycle target can still be changed
+  task automatic until_cycle(longint target);
+    while (1) begin
+      @(negedge env.vif.clk);
+      #0.5ns;
+      if (cycle >= target - 1) return;
+    end
+  endtask
+
+  task automatic start_traffic();
+    foreach (env.macs[i]) env.macs[i].enabled = 1'b1;
+  endtask
+
+  task automatic setup(string name);
+    env.req.open({capture_dir, "/", name, ".pcap"});
+    env.reset();
+    env.load_case({case_dir, "/", name, ".txt"});
+    env.configure();
+  endtask
+
+  // per-feed results and every counter against the model
+  task automatic check_feeds(bit expect_no_gap = 1'b1);
+    for (int f = 0; f < NFEEDS; f++) begin
+      jfh_feed_state st = env.model.state[f];
+      if (!env.model.feed_setup[f].enable) continue;
+      if (!st.started) continue;
+      note($sformatf(
+           "feed %0d: %0d committed, %0d GAP records covering %0d, next %0d, model N %0d F %0d",
+           f,
+           env.board.committed[f],
+           env.board.gap_records[f],
+           env.board.gap_sequences[f],
+           env.board.next[f],
+           st.expected,
+           st.frontier
+           ));
+      if (!env.board.started[f]) begin
+        fail($sformatf("feed %0d: nothing delivered, model N %0d", f, st.expected));
+        continue;
+      end
+      if (env.model.has_hole(f)) begin
+        fail($sformatf(
+             "feed %0d: the model still has hole [%0d, %0d)", f, st.hole_start[0], st.hole_end[0]));
+      end
+      if (env.board.next[f] != st.expected)
+        fail($sformatf(
+             "feed %0d: delivery ends before %0d, model N is %0d", f, env.board.next[f], st.expected
+             ));
+      if (expect_no_gap && env.board.gap_records[f] != 0)
+        fail($sformatf("feed %0d: %0d unexpected GAP records", f, env.board.gap_records[f]));
+    end
+  endtask
+
+  task automatic check_counters();
+    for (int line = 0; line <= NLINES; line++) begin
+      string prefix = $sformatf("line %0d ", line);
+      env.check_counter({prefix, "frames"}, env.line_reg(line, LINE_FRAMES),
+                        env.model.line_frames[line]);
+      env.check_counter({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
+                        env.model.line_duplicates[line]);
+      env.check_counter({prefix, "trimmed"}, env.line_reg(line, LINE_TRIMMED),
+                        env.model.line_trimmed[line]);
+      env.check_counter({prefix, "fcs aborts"}, env.line_reg(line, LINE_FCS_ABORTS),
+                        env.model.line_fcs_aborts[line]);
+      env.check_counter({prefix, "malformed"}, env.line_reg(line, LINE_MALFORMED),
+                        env.model.line_malformed[line]);
+      env.check_counter({prefix, "overflows"}, env.line_reg(line, LINE_OVERFLOWS),
+                        env.model.line_overflows[line]);
+    end
+    for (int f = 0; f < NFEEDS; f++) begin
+      string prefix = $sformatf("feed %0d ", f);
+      if (!env.model.feed_setup[f].enable) continue;
+      env.check_counter({prefix, "gaps"}, env.feed_reg(f, FEED_GAPS), env.model.feed_gaps[f]);
+      env.check_counter({prefix, "requests"}, env.feed_reg(f, FEED_REQUESTS),
+                        env.server.feed_requests.exists(f) ? env.server.feed_requests[f] : 0);
+      env.check_counter({prefix, "recovered"}, env.feed_reg(f, FEED_RECOVERED),
+                        env.model.feed_recovered[f]);
+      env.check_counter({prefix, "lost"}, env.feed_reg(f, FEED_LOST), env.model.feed_lost[f]);
+    end
+  endtask
+
+  task automatic check_expected_registers();
+    for (int f = 0; f < NFEEDS; f++) begin
+      logic [31:0] low;
+      logic [31:0] high;
+      if (!env.model.feed_setup[f].enable || !env.model.state[f].started) continue;
+      env.apb.read(env.feed_reg(f, FEED_EXPECTED), low);
+      env.apb.read(env.feed_reg(f, FEED_EXPECTED) + 4, high);
+      if ({high, low} != 64'(env.model.state[f].expected))
+        fail($sformatf(
+             "feed %0d EXPECTED reads %0d, model %0d", f, {high, low}, env.model.state[f].expected
+             ));
+    end
+  endtask
+
+  task automatic finish_checks(bit expect_no_gap = 1'b1);
+    env.board.final_check(1'b1);
+    check_feeds(expect_no_gap);
+    check_expected_registers();
+    check_counters();
+  endtask
+
+  // test 1: lines of one or more pairs, several feeds, random message sizes
+  task automatic test_flow(string name, int ready_percent);
+    setup(name);
+    foreach (env.outs[p]) env.outs[p].ready_percent = ready_percent;
+    start_traffic();
+    env.drain();
+    finish_checks();
+  endtask
+
+  // test 2: cut-through latency on untagged in-order frames with an idle output
+  task automatic test_latency();
+    setup("latency");
+    env.board.measure_latency = 1'b1;
+    start_traffic();
+    env.drain();
+    finish_checks();
+    note($sformatf(
+         "latency: %0d frames measured, maximum %0d cycles, limit %0d",
+         env.board.latency_count,
+         env.board.latency_max,
+         env.board.latency_limit
+         ));
+    if (env.board.latency_count == 0) fail("latency: no cut-through frame was measured");
+  endtask
+
+  // test 5: framing, fcs, malformed and non-matching traffic
+  task automatic test_errors();
+    setup("errors");
+    foreach (env.outs[p]) env.outs[p].ready_percent = 70;
+    start_traffic();
+    env.drain();
+    finish_checks();
+    for (int f = 0; f < NFEEDS; f++)
+      if (env.model.feed_setup[f].enable)
+        note($sformatf("feed %0d: %0d END bad records", f, env.board.end_bad[f]));
+  endtask
+
+  // test 6: reset in mid-traffic, then an access and a frame in the first cycle after it
+  task automatic test_reset();
+    longint release_cycle;
+    logic [31:0] value;
+    jfh_frame frame;
+    jfh_feed_setup setup0;
+    setup("reset");
+    foreach (env.outs[p]) env.outs[p].ready_percent = 60;
+    env.req.ready_percent = 50;
+    start_traffic();
+
+    // reset while line 1 is inside a frame
+    repeat (400) @(negedge env.vif.clk);
+    while (env.macs[1].current == null || env.macs[1].beat < 2 || env.macs[1].gap_left > 0)
+      @(negedge env.vif.clk);
+    note("reset asserted in mid-frame");
+    env.vif.rst_n = 1'b0;
+    foreach (env.macs[i]) env.macs[i].reset_window = 1'b1;
+    repeat (3) @(negedge env.vif.clk);
+    #0.5ns;
+    env.vif.rst_n = 1'b1;
+    release_cycle = cycle;
+    env.reset_release_cycle = release_cycle;
+    env.model.clear();
+    foreach (env.model.feed_setup[f]) env.model.feed_setup[f].enable = 1'b0;
+    foreach (env.model.line_enable[i]) env.model.line_enable[i] = 1'b0;
+    env.board.clear();
+    env.deferred.delete();
+    env.in_progress.delete();
+    env.request_next_id = 0;
+
+    // the first cycle after reset is release_cycle + 2
+    until_cycle(release_cycle + 1);
+    foreach (env.macs[i]) env.macs[i].reset_window = 1'b0;
+    env.macs[1].reset_window = 1'b1;
+    if (env.macs[0].current == null && env.macs[0].queue.size() > 0) env.macs[0].queue[0].gap = 0;
+    else if (env.macs[0].current != null && env.macs[0].beat == 0) env.macs[0].gap_left = 0;
+    else note("line 0 is busy, so no frame starts in the first cycle after reset");
+    fork
+      env.apb.read(REG_ID, value);
+    join_none
+    until_cycle(release_cycle + 2);
+    if (env.apb.state != env.apb.APB_SETUP)
+      fail("the APB access did not start in the first cycle after reset");
+    #1ns;
+    if (env.vif.mac_fh_tvalid[0] && env.macs[0].beat == 0)
+      note("a frame starts on line 0 in the first cycle after reset");
+    wait fork;
+    if (value != ID_VALUE) fail($sformatf("ID reads %h after reset, expected %h", value, ID_VALUE));
+    env.macs[1].reset_window = 1'b0;
+
+    // registers are back at reset values, so traffic is ignored until the feeds are set up again
+    env.configure();
+    env.drain();
+    finish_checks();
+  endtask
+
+  // test 3: both lines of every pair at full rate with 96-byte frames
+  task automatic test_throughput();
+    longint start;
+    longint beats;
+    setup("throughput");
+    start = cycle;
+    start_traffic();
+    env.drain(3000, 2000000);
+    beats = 0;
+    foreach (env.outs[p]) beats += env.outs[p].beats;
+    note($sformatf(
+         "throughput: %0d ingress frames, %0d output beats in %0d cycles",
+         env.ingress_log.size(),
+         beats,
+         cycle - start
+         ));
+    finish_checks();
+  endtask
+
+  // test 4: a long output stall on pair 0 with both lines running
+  task automatic test_stall();
+    setup("stall");
+    start_traffic();
+    repeat (200) @(negedge env.vif.clk);
+    env.outs[0].stall_left = 3000;
+    env.drain();
+    finish_checks();
+  endtask
+
+  // test 9: losses on both lines, filled by the retransmit server
+  task automatic test_recovery(string name, bit server_answers, longint round_trip);
+    setup(name);
+    env.server.answer = server_answers;
+    env.server.round_trip = round_trip;
+    env.req.ready_percent = 70;
+    foreach (env.outs[p]) env.outs[p].ready_percent = 80;
+    start_traffic();
+    env.drain(20000, 2000000);
+    finish_checks(server_answers);
+    if (env.req.frame_cycles.size() == 0 && env.server.requests == 0)
+      fail("no retransmission request was sent");
+  endtask
+
+  task automatic run(string name);
+    case (name)
+      "basic": test_flow("basic", 100);
+      "pairs": test_flow("pairs", 75);
+      "latency": test_latency();
+      "errors": test_errors();
+      "reset": test_reset();
+      "throughput": test_throughput();
+      "stall": test_stall();
+      "recover": test_recovery("recover", 1'b1, 400);
+      "lost": test_recovery("lost", 1'b0, 400);
+      default: fail($sformatf("no test named %s", name));
+    endcase
+    env.req.close();
+  endtask
+endclass
