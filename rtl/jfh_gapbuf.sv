@@ -47,10 +47,9 @@ module jfh_gapbuf
 
   import jfh_gapbuf_pkg::*;
 
-  localparam int NSOURCES = NLANES + NPAIRS + 1;
-  localparam int NRELEASE = NPAIRS + 1;
-  localparam int MANAGER = NLANES + NPAIRS;
-  localparam int TAG_W = 2;
+  localparam int NSOURCES = NLANES + 2 * NPAIRS + 1;
+  localparam int NRELEASE = 2 * NPAIRS + 1;
+  localparam int MANAGER = NLANES + 2 * NPAIRS;
 
   // list and feed state
   list_t [NFEEDS-1:0][1:0] list_q;
@@ -101,37 +100,39 @@ module jfh_gapbuf
 
   // drains
   act_t [NPAIRS-1:0][NFEEDS-1:0] pair_act;
-  logic [NPAIRS-1:0] drain_feed_serving;
-  feed_t [NPAIRS-1:0] drain_feed_serving_feed;
+  logic [NPAIRS-1:0][NFEEDS-1:0] drain_feed_busy;
+  logic [NFEEDS-1:0] feed_loss_stop;
   logic [NPAIRS-1:0] drain_feed_dset_valid;
   jfh_dset_t [NPAIRS-1:0] drain_feed_dset;
   logic [NPAIRS-1:0] drain_feed_loss_issued;
+  feed_t [NPAIRS-1:0] drain_feed_loss_issued_feed;
   logic [NPAIRS-1:0] drain_feed_loss_done;
   feed_t [NPAIRS-1:0] drain_feed_loss_done_feed;
   logic [NPAIRS-1:0] drain_feed_mode_done;
-  logic [NPAIRS-1:0] drain_list_head_valid;
-  jfh_list_e [NPAIRS-1:0] drain_list_head_list;
-  pos_t [NPAIRS-1:0] drain_list_head_pos;
-  logic [NPAIRS-1:0] drain_list_cache_valid;
-  jfh_list_e [NPAIRS-1:0] drain_list_cache_list;
-  head_t [NPAIRS-1:0] drain_list_cache;
+  logic [NPAIRS-1:0] drain_feed_mode_ses;
+  feed_t [NPAIRS-1:0] drain_feed_mode_feed;
+  logic [NPAIRS-1:0] drain_list_update_valid;
+  feed_t [NPAIRS-1:0] drain_list_update_feed;
+  jfh_list_e [NPAIRS-1:0] drain_list_update_list;
+  pos_t [NPAIRS-1:0] drain_list_update_pos;
+  logic [NPAIRS-1:0] drain_list_update_known;
+  head_t [NPAIRS-1:0] drain_list_update_cache;
   logic [NPAIRS-1:0] drain_store_read_valid;
   logic [NPAIRS-1:0][ROW_ADDR_W-1:0] drain_store_read_row;
-  logic [NPAIRS-1:0][TAG_W-1:0] drain_store_read_tag;
+  logic [NPAIRS-1:0][DR_TAG_W-1:0] drain_store_read_tag;
   logic [NPAIRS-1:0] store_drain_read_grant;
   logic [NPAIRS-1:0] store_drain_data_valid;
-  logic [NPAIRS-1:0][TAG_W-1:0] store_drain_data_tag;
+  logic [NPAIRS-1:0][DR_TAG_W-1:0] store_drain_data_tag;
   logic [NPAIRS-1:0][ROW_W-1:0] store_drain_data;
   logic [NPAIRS-1:0] drain_link_valid;
   logic [NPAIRS-1:0][PAGE_W-1:0] drain_link_page;
   logic [NPAIRS-1:0] link_drain_grant;
   logic [NPAIRS-1:0] link_drain_data_valid;
   logic [PAGE_W-1:0] link_drain_next;
-  logic [NPAIRS-1:0] drain_release_valid;
-  logic [NPAIRS-1:0][PAGE_W-1:0] drain_release_page;
-  logic [NPAIRS-1:0] drain_release_counted;
-  feed_t [NPAIRS-1:0] drain_release_feed;
-  logic [NPAIRS-1:0] drain_rsv_release_valid;
+  logic [NPAIRS-1:0][1:0] drain_release_valid;
+  logic [NPAIRS-1:0][1:0][PAGE_W-1:0] drain_release_page;
+  logic [NPAIRS-1:0][1:0] drain_rsv_release_valid;
+  feed_t [NPAIRS-1:0][1:0] drain_rsv_release_feed;
 
   // free list and accounting
   logic [NSOURCES-1:0] release_free_valid;
@@ -141,6 +142,7 @@ module jfh_gapbuf
   feed_t [NRELEASE-1:0] release_rsv_feed;
   logic [NFEEDS-1:0] feed_active;
   logic [NFEEDS-1:0] serving;
+  logic [NFEEDS-1:0] dset_seen;
   logic [NFEEDS-1:0][1:0] writer_busy;
   logic [NFEEDS-1:0][1:0] list_nonempty;
   logic manager_valid;
@@ -209,9 +211,7 @@ module jfh_gapbuf
       end
     end
 
-    jfh_gapbuf_drain #(
-        .TAG_W(TAG_W)
-    ) u_drain (
+    jfh_gapbuf_drain u_drain (
         .clk(clk),
         .rst_n(rst_n),
         .feed_drain_act(pair_act[pair]),
@@ -219,20 +219,24 @@ module jfh_gapbuf
         .feed_drain_point(drain_point_q),
         .feed_drain_epoch(drain_epoch_q),
         .feed_drain_session(session_q),
-        .drain_feed_serving(drain_feed_serving[pair]),
-        .drain_feed_serving_feed(drain_feed_serving_feed[pair]),
+        .feed_drain_loss_stop(feed_loss_stop),
+        .feed_drain_loss_first(loss_first_q),
+        .drain_feed_busy(drain_feed_busy[pair]),
         .drain_feed_dset_valid(drain_feed_dset_valid[pair]),
         .drain_feed_dset(drain_feed_dset[pair]),
         .drain_feed_loss_issued(drain_feed_loss_issued[pair]),
+        .drain_feed_loss_issued_feed(drain_feed_loss_issued_feed[pair]),
         .drain_feed_loss_done(drain_feed_loss_done[pair]),
         .drain_feed_loss_done_feed(drain_feed_loss_done_feed[pair]),
         .drain_feed_mode_done(drain_feed_mode_done[pair]),
-        .drain_list_head_valid(drain_list_head_valid[pair]),
-        .drain_list_head_list(drain_list_head_list[pair]),
-        .drain_list_head_pos(drain_list_head_pos[pair]),
-        .drain_list_cache_valid(drain_list_cache_valid[pair]),
-        .drain_list_cache_list(drain_list_cache_list[pair]),
-        .drain_list_cache(drain_list_cache[pair]),
+        .drain_feed_mode_ses(drain_feed_mode_ses[pair]),
+        .drain_feed_mode_feed(drain_feed_mode_feed[pair]),
+        .drain_list_update_valid(drain_list_update_valid[pair]),
+        .drain_list_update_feed(drain_list_update_feed[pair]),
+        .drain_list_update_list(drain_list_update_list[pair]),
+        .drain_list_update_pos(drain_list_update_pos[pair]),
+        .drain_list_update_known(drain_list_update_known[pair]),
+        .drain_list_update_cache(drain_list_update_cache[pair]),
         .drain_store_read_valid(drain_store_read_valid[pair]),
         .drain_store_read_row(drain_store_read_row[pair]),
         .drain_store_read_tag(drain_store_read_tag[pair]),
@@ -247,10 +251,9 @@ module jfh_gapbuf
         .link_drain_next(link_drain_next),
         .drain_release_valid(drain_release_valid[pair]),
         .drain_release_page(drain_release_page[pair]),
-        .drain_release_counted(drain_release_counted[pair]),
-        .drain_release_feed(drain_release_feed[pair]),
-        .release_drain_ready(free_release_ready[NLANES+pair]),
+        .release_drain_ready(free_release_ready[NLANES+2*pair+:2]),
         .drain_rsv_release_valid(drain_rsv_release_valid[pair]),
+        .drain_rsv_release_feed(drain_rsv_release_feed[pair]),
         .gb_arb_drained_valid(gb_arb_drained_valid[pair]),
         .gb_arb_drained_feed(gb_arb_drained_feed[pair]),
         .gb_out_hdr_valid(gb_out_hdr_valid[pair]),
@@ -264,7 +267,7 @@ module jfh_gapbuf
 
   // shared store, links and free list
   jfh_gapbuf_store #(
-      .TAG_W(TAG_W)
+      .TAG_W(DR_TAG_W)
   ) u_store (
       .clk(clk),
       .rst_n(rst_n),
@@ -301,15 +304,17 @@ module jfh_gapbuf
       release_free_page[lane]  = write_release_page[lane];
     end
     for (int pair = 0; pair < NPAIRS; pair++) begin
-      release_free_valid[NLANES+pair] = drain_release_valid[pair];
-      release_free_page[NLANES+pair] = drain_release_page[pair];
-      release_rsv_valid[pair] = drain_rsv_release_valid[pair];
-      release_rsv_feed[pair] = drain_feed_serving_feed[pair];
+      for (int k = 0; k < 2; k++) begin
+        release_free_valid[NLANES+2*pair+k] = drain_release_valid[pair][k];
+        release_free_page[NLANES+2*pair+k] = drain_release_page[pair][k];
+        release_rsv_valid[2*pair+k] = drain_rsv_release_valid[pair][k];
+        release_rsv_feed[2*pair+k] = drain_rsv_release_feed[pair][k];
+      end
     end
     release_free_valid[MANAGER] = manager_valid;
-    release_free_page[MANAGER] = manager_page;
-    release_rsv_valid[NPAIRS] = manager_take && !flush_q[manager_feed];
-    release_rsv_feed[NPAIRS] = manager_feed;
+    release_free_page[MANAGER]  = manager_page;
+    release_rsv_valid[2*NPAIRS] = manager_take && !flush_q[manager_feed];
+    release_rsv_feed[2*NPAIRS]  = manager_feed;
   end
 
   jfh_gapbuf_free #(
@@ -353,14 +358,27 @@ module jfh_gapbuf
       .gb_csr_pool_pages(gb_csr_pool_pages)
   );
 
+  // a reported hole stays reported until the drain point moves or a loss arrives
+  always_comb begin
+    dset_seen = '0;
+    for (int pair = 0; pair < NPAIRS; pair++) begin
+      if (drain_feed_dset_valid[pair]) begin
+        dset_seen[drain_feed_dset[pair].feed] = 1'b1;
+      end
+    end
+    for (int lane = 0; lane < NLANES; lane++) begin
+      if (arb_gb_dset_valid[lane]) begin
+        dset_seen[arb_gb_dset[lane].feed] = 1'b1;
+      end
+    end
+  end
+
   // who is working on a list or feed
   always_comb begin
     serving = '0;
     writer_busy = '0;
     for (int pair = 0; pair < NPAIRS; pair++) begin
-      if (drain_feed_serving[pair]) begin
-        serving[drain_feed_serving_feed[pair]] = 1'b1;
-      end
+      serving = serving | drain_feed_busy[pair];
     end
     for (int lane = 0; lane < NLANES; lane++) begin
       if (write_list_active[lane] || write_list_claim[lane]) begin
@@ -373,6 +391,8 @@ module jfh_gapbuf
       end
     end
   end
+
+  assign feed_loss_stop = loss_pending_q & ~loss_issued_q;
 
   // pages of empty lists return when no writer holds the list
   always_comb begin
@@ -411,15 +431,13 @@ module jfh_gapbuf
       orphan_page_q <= '0;
     end else begin
       for (int pair = 0; pair < NPAIRS; pair++) begin
-        if (drain_list_head_valid[pair]) begin
-          list_q[drain_feed_serving_feed[pair]][drain_list_head_list[pair]].head <=
-              drain_list_head_pos[pair];
-          list_q[drain_feed_serving_feed[pair]][drain_list_head_list[pair]].known <= 1'b0;
-        end
-        if (drain_list_cache_valid[pair]) begin
-          list_q[drain_feed_serving_feed[pair]][drain_list_cache_list[pair]].cache <=
-              drain_list_cache[pair];
-          list_q[drain_feed_serving_feed[pair]][drain_list_cache_list[pair]].known <= 1'b1;
+        if (drain_list_update_valid[pair]) begin
+          list_q[drain_list_update_feed[pair]][drain_list_update_list[pair]].head <=
+              drain_list_update_pos[pair];
+          list_q[drain_list_update_feed[pair]][drain_list_update_list[pair]].known <=
+              drain_list_update_known[pair];
+          list_q[drain_list_update_feed[pair]][drain_list_update_list[pair]].cache <=
+              drain_list_update_cache[pair];
         end
       end
 
@@ -439,10 +457,10 @@ module jfh_gapbuf
           now = list_q[write_list_feed[lane]][write_list_list[lane]];
           head_now = now.head;
           for (int pair = 0; pair < NPAIRS; pair++) begin
-            if (drain_list_head_valid[pair] &&
-                (drain_feed_serving_feed[pair] == write_list_feed[lane]) &&
-                (drain_list_head_list[pair] == write_list_list[lane])) begin
-              head_now = drain_list_head_pos[pair];
+            if (drain_list_update_valid[pair] &&
+                (drain_list_update_feed[pair] == write_list_feed[lane]) &&
+                (drain_list_update_list[pair] == write_list_list[lane])) begin
+              head_now = drain_list_update_pos[pair];
             end
           end
           empty_now = !now.has_page || (head_now == now.tail);
@@ -483,18 +501,18 @@ module jfh_gapbuf
           drain_epoch_q[drain_feed_dset[pair].feed] <= drain_feed_dset[pair].epoch;
         end
         if (drain_feed_loss_issued[pair]) begin
-          loss_issued_q[drain_feed_serving_feed[pair]] <= 1'b1;
+          loss_issued_q[drain_feed_loss_issued_feed[pair]] <= 1'b1;
         end
         if (drain_feed_loss_done[pair]) begin
           loss_pending_q[drain_feed_loss_done_feed[pair]] <= 1'b0;
           loss_issued_q[drain_feed_loss_done_feed[pair]]  <= 1'b0;
         end
         if (drain_feed_mode_done[pair]) begin
-          if (drain_feed_dset_valid[pair]) begin
-            epoch_close_q[drain_feed_serving_feed[pair]] <= 1'b0;
+          if (drain_feed_mode_ses[pair]) begin
+            epoch_close_q[drain_feed_mode_feed[pair]] <= 1'b0;
           end else begin
-            disable_q[drain_feed_serving_feed[pair]] <= 1'b0;
-            flush_q[drain_feed_serving_feed[pair]]   <= 1'b0;
+            disable_q[drain_feed_mode_feed[pair]] <= 1'b0;
+            flush_q[drain_feed_mode_feed[pair]]   <= 1'b0;
           end
         end
       end
@@ -527,7 +545,7 @@ module jfh_gapbuf
       end
 
       for (int f = 0; f < NFEEDS; f++) begin
-        if (arb_feed_view[f].hole_valid || !arb_feed_view[f].hole_overflow) begin
+        if (loss_pending_q[f] || dset_seen[f] || !arb_feed_view[f].hole_overflow) begin
           hole_reported_q[f] <= 1'b0;
         end
         if (hole_valid_q && (hole_q.feed == feed_t'(f))) begin

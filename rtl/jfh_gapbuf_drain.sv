@@ -1,9 +1,7 @@
 module jfh_gapbuf_drain
   import jfh_pkg::*;
   import jfh_gapbuf_pkg::*;
-#(
-    parameter int TAG_W = 2
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -12,28 +10,32 @@ module jfh_gapbuf_drain
     input seq_t     [NFEEDS-1:0]      feed_drain_point,
     input logic     [NFEEDS-1:0]      feed_drain_epoch,
     input session_t [NFEEDS-1:0]      feed_drain_session,
+    input logic     [NFEEDS-1:0]      feed_drain_loss_stop,
+    input seq_t     [NFEEDS-1:0]      feed_drain_loss_first,
 
-    output logic      drain_feed_serving,
-    output feed_t     drain_feed_serving_feed,
-    output logic      drain_feed_dset_valid,
-    output jfh_dset_t drain_feed_dset,
-    output logic      drain_feed_loss_issued,
-    output logic      drain_feed_loss_done,
-    output feed_t     drain_feed_loss_done_feed,
-    output logic      drain_feed_mode_done,
-    output logic      drain_list_head_valid,
-    output jfh_list_e drain_list_head_list,
-    output pos_t      drain_list_head_pos,
-    output logic      drain_list_cache_valid,
-    output jfh_list_e drain_list_cache_list,
-    output head_t     drain_list_cache,
+    output logic      [NFEEDS-1:0] drain_feed_busy,
+    output logic                   drain_feed_dset_valid,
+    output jfh_dset_t              drain_feed_dset,
+    output logic                   drain_feed_loss_issued,
+    output feed_t                  drain_feed_loss_issued_feed,
+    output logic                   drain_feed_loss_done,
+    output feed_t                  drain_feed_loss_done_feed,
+    output logic                   drain_feed_mode_done,
+    output logic                   drain_feed_mode_ses,
+    output feed_t                  drain_feed_mode_feed,
+    output logic                   drain_list_update_valid,
+    output feed_t                  drain_list_update_feed,
+    output jfh_list_e              drain_list_update_list,
+    output pos_t                   drain_list_update_pos,
+    output logic                   drain_list_update_known,
+    output head_t                  drain_list_update_cache,
 
     output logic                  drain_store_read_valid,
     output logic [ROW_ADDR_W-1:0] drain_store_read_row,
-    output logic [     TAG_W-1:0] drain_store_read_tag,
+    output logic [  DR_TAG_W-1:0] drain_store_read_tag,
     input  logic                  store_drain_read_grant,
     input  logic                  store_drain_data_valid,
-    input  logic [     TAG_W-1:0] store_drain_data_tag,
+    input  logic [  DR_TAG_W-1:0] store_drain_data_tag,
     input  logic [     ROW_W-1:0] store_drain_data,
 
     output logic              drain_link_valid,
@@ -42,12 +44,11 @@ module jfh_gapbuf_drain
     input  logic              link_drain_data_valid,
     input  logic [PAGE_W-1:0] link_drain_next,
 
-    output logic               drain_release_valid,
-    output logic  [PAGE_W-1:0] drain_release_page,
-    output logic               drain_release_counted,
-    output feed_t              drain_release_feed,
-    input  logic               release_drain_ready,
-    output logic               drain_rsv_release_valid,
+    output logic  [1:0]             drain_release_valid,
+    output logic  [1:0][PAGE_W-1:0] drain_release_page,
+    input  logic  [1:0]             release_drain_ready,
+    output logic  [1:0]             drain_rsv_release_valid,
+    output feed_t [1:0]             drain_rsv_release_feed,
 
     output logic         gb_arb_drained_valid,
     output feed_t        gb_arb_drained_feed,
@@ -59,44 +60,76 @@ module jfh_gapbuf_drain
     input  logic         out_gb_word_ready
 );
 
-  localparam int RR_W = FEED_W;
   localparam int ROWQ_COUNT_W = $clog2(DR_PREFETCH_ROWS + 1);
   localparam int TOKQ_COUNT_W = $clog2(DR_TOKENS + 1);
   localparam int INFLIGHT_W = $clog2(DR_PREFETCH_ROWS + 1);
   localparam int TOKEN_W = $bits(token_t);
-  localparam int RELQ_COUNT_W = $clog2(3);
+  localparam int RELQ_DEPTH = 8;
+  localparam int RELQ_COUNT_W = $clog2(RELQ_DEPTH + 1);
+  localparam int RELQ_LIMIT = RELQ_DEPTH - DR_PREFETCH_ROWS / PAGE_ROWS - 2;
   localparam int RELQ_W = PAGE_W + FEED_W + 1;
   localparam int SKIPQ_COUNT_W = $clog2(5);
+  localparam int START_W = FEED_W + 2 + STREAM_ID_W;
+  localparam int END_W = STREAM_ROWS_W + $bits(pos_t);
+  localparam int DESC_COUNT_W = $clog2(3);
 
   typedef enum logic [2:0] {
-    R_SELECT,
-    R_ACT,
-    R_ROWS,
-    R_ADVANCE,
-    R_LINK,
-    R_END,
-    R_PEEK,
-    R_PEEK_WAIT
-  } reader_e;
+    I_SELECT,
+    I_ACT,
+    I_ADVANCE,
+    I_ROWS,
+    I_PEEK,
+    I_STREAM,
+    I_FINISH
+  } issuer_e;
+
+  typedef enum logic [1:0] {
+    P_IDLE,
+    P_ACTIVE,
+    P_STOPPED
+  } parser_e;
 
   typedef enum logic {
     E_HDR,
     E_WORDS
   } emitter_e;
 
-  reader_e reader_q;
-  reader_e link_return_q;
-  logic link_wait_q;
-  logic link_have_q;
-  logic [PAGE_W-1:0] link_next_q;
-  logic link_done;
-  logic [RR_W-1:0] rr_q;
+  // issuer state
+  issuer_e issuer_q;
+  logic [FEED_W-1:0] rr_q;
   feed_t feed_q;
   act_t act_q;
   list_t list_q;
+  logic contention_q;
   pos_t cursor_q;
   logic [FRAME_ROWS_W-1:0] rows_left_q;
+  logic [STREAM_ROWS_W-1:0] issued_q;
+  logic [STREAM_ID_W-1:0] stream_id_q;
+  logic peek_after_q;
+  logic stop_seen_q;
+  logic link_wait_q;
+  logic link_have_q;
+  logic [PAGE_W-1:0] link_page_q;
+  logic [PAGE_W-1:0] link_next_q;
   logic [INFLIGHT_W-1:0] inflight_q;
+
+  // parser state
+  parser_e parser_q;
+  feed_t parse_feed_q;
+  jfh_list_e parse_list_q;
+  logic parse_silent_q;
+  logic [STREAM_ID_W-1:0] parse_id_q;
+  logic [STREAM_ROWS_W-1:0] parsed_q;
+  logic parse_first_q;
+  logic [PAGE_W-1:0] parse_page_q;
+  pos_t parse_next_q;
+  logic [FRAME_ROWS_W-1:0] parse_rows_left_q;
+  logic parse_output_q;
+  logic parse_emitted_q;
+  seq_t parse_point_q;
+  logic parse_epoch_q;
+
+  // emitter state
   emitter_e emitter_q;
   logic [AREA_LEN_W:0] word_index_q;
   logic [1:0] slot_q;
@@ -107,6 +140,17 @@ module jfh_gapbuf_drain
   logic [NFEEDS-1:0] candidates;
   logic pick_valid;
   feed_t pick;
+  list_t live_list;
+  pos_t live_tail;
+  logic room;
+  logic at_page_end;
+  logic cross_now;
+  logic issue_ok;
+  logic row_grant;
+  logic issue_final;
+  logic parse_event;
+  logic issuer_blocked;
+
   logic token_push;
   token_t token_in;
   logic token_ready;
@@ -120,26 +164,46 @@ module jfh_gapbuf_drain
   logic [ROW_W-1:0] row_out;
   logic row_pop;
   logic [ROWQ_COUNT_W-1:0] row_count;
-  logic data_return;
-  logic peek_return;
-  logic data_grant;
-  logic room;
-  logic release_push;
-  logic release_ready;
-  logic [RELQ_W-1:0] release_out;
-  logic [RELQ_COUNT_W-1:0] release_count;
+  logic [1:0] release_push;
+  logic [1:0][RELQ_W-1:0] release_in;
+  logic [1:0] release_ready;
+  logic [1:0][RELQ_W-1:0] release_out;
+  logic [1:0][RELQ_COUNT_W-1:0] release_count;
   logic skip_push;
+  feed_t skip_in;
   logic skip_ready;
   logic skip_valid;
   feed_t skip_feed;
   logic skip_pop;
   logic [SKIPQ_COUNT_W-1:0] skip_count;
+  logic start_push;
+  logic start_ready;
+  logic start_valid;
+  logic [START_W-1:0] start_out;
+  logic start_pop;
+  logic [DESC_COUNT_W-1:0] start_count;
+  logic end_push;
+  logic end_ready;
+  logic end_valid;
+  logic [END_W-1:0] end_out;
+  logic end_pop;
+  logic [DESC_COUNT_W-1:0] end_count;
+
+  logic row_in;
+  logic tag_final;
+  logic [STREAM_ID_W-1:0] tag_id;
+  pos_t tag_pos;
+  head_t parsed_head;
+  seq_t parsed_end;
+  logic parse_header;
+  logic parse_stop;
+  logic parse_skip;
+  logic parse_emit;
+  logic parse_finish;
+  logic other_blocks;
   logic hdr_take;
   logic emit_drained;
   logic [AREA_LEN_W:0] frame_words;
-  logic [AREA_LEN_W-1:0] token_area_len;
-  logic act_blocked;
-  pos_t live_tail;
 
   // feed choice, round robin over feeds with an action
   always_comb begin
@@ -158,137 +222,174 @@ module jfh_gapbuf_drain
     end
   end
 
-  assign room = (32'(row_count) + 32'(inflight_q)) < DR_PREFETCH_ROWS;
-  assign data_return = store_drain_data_valid && !store_drain_data_tag[1];
-  assign peek_return = store_drain_data_valid && store_drain_data_tag[1];
-  assign live_tail = list_drain_state[feed_q][act_q.list].tail;
+  assign live_list = list_drain_state[feed_q][act_q.list];
+  assign live_tail = live_list.tail;
+  assign room = (32'(row_count) + 32'(inflight_q)) < DR_PREFETCH_ROWS &&
+      (32'(release_count[1]) <= RELQ_LIMIT);
+  assign at_page_end = (cursor_q.row == POS_ROW_W'(PAGE_ROWS));
 
-  // tokens need space before the action is taken
-  assign act_blocked = (reader_q == R_ACT) && (
-      ((act_q.kind == ACT_FRAME || act_q.kind == ACT_GAP || act_q.kind == ACT_SES) &&
-        !token_ready) || ((act_q.kind == ACT_SKIP) && !act_q.silent && !skip_ready));
+  // page change ahead of the cursor
+  // The issuer releases pages it passes before the first row of a stream, and
+  // the parser releases pages between rows, so a stopped stream frees nothing
+  // past its stop point.
+  assign cross_now = at_page_end && link_have_q && (link_page_q == cursor_q.page) &&
+      release_ready[0] &&
+      ((issuer_q == I_ADVANCE) || (issuer_q == I_ROWS) || (issuer_q == I_PEEK) ||
+       (issuer_q == I_STREAM && !stop_seen_q));
 
-  // store and link requests
   always_comb begin
-    drain_store_read_valid = 1'b0;
-    drain_store_read_row = row_addr(cursor_q);
-    drain_store_read_tag = '0;
-    drain_link_valid = 1'b0;
-    drain_link_page = cursor_q.page;
-    case (reader_q)
-      R_ROWS: begin
-        drain_store_read_valid = (rows_left_q != '0) &&
-            (cursor_q.row != POS_ROW_W'(PAGE_ROWS)) && room;
+    issue_ok = 1'b0;
+    issue_final = 1'b0;
+    case (issuer_q)
+      I_ROWS:   issue_ok = (rows_left_q != '0) && !at_page_end && room;
+      I_PEEK: begin
+        issue_ok = !at_page_end && (cursor_q != live_tail) && room;
+        issue_final = 1'b1;
       end
-      R_PEEK: begin
-        drain_store_read_valid = (cursor_q.row != POS_ROW_W'(PAGE_ROWS));
-        drain_store_read_tag   = {1'b1, act_q.list};
-      end
-      R_LINK: begin
-        drain_link_valid = !link_wait_q && !link_have_q;
-      end
-      default: ;
+      I_STREAM: issue_ok = !stop_seen_q && !at_page_end && (cursor_q != live_tail) && room;
+      default:  ;
     endcase
   end
 
-  assign data_grant = (reader_q == R_ROWS) && store_drain_read_grant;
+  assign drain_store_read_valid = issue_ok;
+  assign drain_store_read_row = row_addr(cursor_q);
+  assign drain_store_read_tag = {
+    issue_final, stream_id_q, cursor_q.page, cursor_q.row[ROW_IDX_W-1:0]
+  };
+  assign row_grant = issue_ok && store_drain_read_grant;
 
-  // reader
+  // link prefetch for the page under the cursor
+  assign drain_link_valid = !link_wait_q && !(link_have_q && link_page_q == cursor_q.page) &&
+      (cursor_q.page != live_tail.page) &&
+      ((issuer_q == I_ADVANCE) || (issuer_q == I_ROWS) || (issuer_q == I_PEEK) ||
+       (issuer_q == I_STREAM));
+  assign drain_link_page = cursor_q.page;
+
+  // issuer events wait for a cycle without parser events
+  assign parse_event = row_in || parse_finish;
+  assign issuer_blocked = (issuer_q == I_ACT) && (parse_event ||
+      ((act_q.kind == ACT_GAP || act_q.kind == ACT_SES) && !token_ready) ||
+      ((act_q.kind == ACT_SKIP) && contention_q && !act_q.silent && !skip_ready) ||
+      ((act_q.kind == ACT_FRAME || act_q.kind == ACT_SKIP || act_q.kind == ACT_FETCH) &&
+       !start_ready));
+
+  // issuer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reader_q <= R_SELECT;
-      link_return_q <= R_SELECT;
+      issuer_q <= I_SELECT;
+      rr_q <= '0;
+      stream_id_q <= '0;
+      stop_seen_q <= 1'b0;
       link_wait_q <= 1'b0;
       link_have_q <= 1'b0;
-      rr_q <= '0;
       inflight_q <= '0;
+      issued_q <= '0;
+      peek_after_q <= 1'b0;
+      contention_q <= 1'b0;
     end else begin
-      if (data_grant != data_return) begin
-        inflight_q <= data_grant ? inflight_q + 1'b1 : inflight_q - 1'b1;
+      if (row_grant != row_in) begin
+        inflight_q <= row_grant ? inflight_q + 1'b1 : inflight_q - 1'b1;
       end
-      case (reader_q)
-        R_SELECT: begin
+      if (row_grant) begin
+        issued_q <= issued_q + 1'b1;
+      end
+      if (drain_link_valid && link_drain_grant) begin
+        link_wait_q <= 1'b1;
+        link_have_q <= 1'b0;
+      end
+      if (link_wait_q && link_drain_data_valid) begin
+        link_wait_q <= 1'b0;
+        link_have_q <= 1'b1;
+      end
+      if (cross_now) begin
+        link_have_q <= 1'b0;
+      end
+      if (parse_stop && (tag_id == stream_id_q)) begin
+        stop_seen_q <= 1'b1;
+      end
+
+      case (issuer_q)
+        I_SELECT: begin
           if (pick_valid) begin
-            rr_q <= (32'(pick) == NFEEDS - 1) ? '0 : RR_W'(pick + 1'b1);
-            reader_q <= R_ACT;
+            rr_q <= (32'(pick) == NFEEDS - 1) ? '0 : FEED_W'(pick + 1'b1);
+            contention_q <= (candidates & ~(NFEEDS'(1) << pick)) != '0;
+            issuer_q <= I_ACT;
           end
         end
-        R_ACT: begin
-          if (!act_blocked) begin
+        I_ACT: begin
+          if (!issuer_blocked) begin
+            issued_q <= '0;
+            stop_seen_q <= 1'b0;
+            link_have_q <= 1'b0;
+            peek_after_q <= 1'b0;
             case (act_q.kind)
-              ACT_FRAME: reader_q <= R_ROWS;
-              ACT_SKIP:  reader_q <= R_ADVANCE;
-              ACT_FETCH: reader_q <= R_PEEK;
-              default:   reader_q <= R_SELECT;
+              ACT_FRAME: begin
+                if (contention_q) begin
+                  issuer_q <= I_ROWS;
+                  peek_after_q <= 1'b1;
+                end else begin
+                  issuer_q <= I_STREAM;
+                end
+              end
+              ACT_SKIP:  issuer_q <= (contention_q && !act_q.silent) ? I_ADVANCE : I_STREAM;
+              ACT_FETCH: issuer_q <= contention_q ? I_PEEK : I_STREAM;
+              default:   issuer_q <= I_SELECT;
             endcase
           end
         end
-        R_ROWS: begin
+        I_ADVANCE: begin
           if (rows_left_q == '0) begin
-            reader_q <= R_END;
-          end else if (cursor_q.row == POS_ROW_W'(PAGE_ROWS)) begin
-            link_return_q <= R_ROWS;
-            reader_q <= R_LINK;
+            issuer_q <= (cursor_q == live_tail) ? I_FINISH : I_PEEK;
           end
         end
-        R_ADVANCE: begin
-          if (rows_left_q == '0) begin
-            reader_q <= R_END;
-          end else if (cursor_q.row == POS_ROW_W'(PAGE_ROWS)) begin
-            link_return_q <= R_ADVANCE;
-            reader_q <= R_LINK;
+        I_ROWS: begin
+          if (rows_left_q == '0 || (rows_left_q == FRAME_ROWS_W'(1) && row_grant)) begin
+            issuer_q <= I_FINISH;
+            if (peek_after_q) begin
+              issuer_q <= I_PEEK;
+            end
           end
         end
-        R_LINK: begin
-          if (link_drain_grant) begin
-            link_wait_q <= 1'b1;
-          end
-          if (link_wait_q && link_drain_data_valid) begin
-            link_wait_q <= 1'b0;
-            link_have_q <= 1'b1;
-          end
-          if (link_done) begin
-            link_have_q <= 1'b0;
-            reader_q <= link_return_q;
+        I_PEEK: begin
+          if (row_grant || (cursor_q == live_tail)) begin
+            issuer_q <= I_FINISH;
           end
         end
-        R_END: begin
-          reader_q <= (cursor_q == live_tail) ? R_SELECT : R_PEEK;
-        end
-        R_PEEK: begin
-          if (cursor_q.row == POS_ROW_W'(PAGE_ROWS)) begin
-            link_return_q <= R_PEEK;
-            reader_q <= R_LINK;
-          end else if (store_drain_read_grant) begin
-            reader_q <= R_PEEK_WAIT;
+        I_STREAM: begin
+          if (stop_seen_q || (parse_stop && tag_id == stream_id_q) ||
+              (cursor_q == live_tail && !row_grant)) begin
+            issuer_q <= I_FINISH;
           end
         end
-        R_PEEK_WAIT: begin
-          if (peek_return) begin
-            reader_q <= R_SELECT;
+        I_FINISH: begin
+          if (end_push) begin
+            stream_id_q <= stream_id_q + 1'b1;
+            issuer_q <= I_SELECT;
           end
         end
-        default: reader_q <= R_SELECT;
+        default: issuer_q <= I_SELECT;
       endcase
     end
   end
 
-  // action snapshot and cursor
+  // a peek after a frame is issued only when the list holds another frame
   always_ff @(posedge clk) begin
-    if (reader_q == R_SELECT && pick_valid) begin
+    if (issuer_q == I_SELECT && pick_valid) begin
       feed_q <= pick;
       act_q  <= feed_drain_act[pick];
       list_q <= list_drain_state[pick][feed_drain_act[pick].list];
     end
-    if (reader_q == R_ACT) begin
+    if (issuer_q == I_ACT) begin
       cursor_q <= list_q.head;
       rows_left_q <= frame_rows(list_q.cache.count, list_q.cache.area_len);
     end
-    if (data_grant) begin
+    if (row_grant) begin
       cursor_q.row <= cursor_q.row + 1'b1;
-      rows_left_q  <= rows_left_q - 1'b1;
+      if (issuer_q == I_ROWS) begin
+        rows_left_q <= rows_left_q - 1'b1;
+      end
     end
-    if (reader_q == R_ADVANCE && rows_left_q != '0 && cursor_q.row != POS_ROW_W'(PAGE_ROWS)) begin
+    if (issuer_q == I_ADVANCE && rows_left_q != '0 && !at_page_end) begin
       if (32'(rows_left_q) <= PAGE_ROWS - 32'(cursor_q.row)) begin
         cursor_q.row <= cursor_q.row + POS_ROW_W'(rows_left_q);
         rows_left_q  <= '0;
@@ -297,26 +398,240 @@ module jfh_gapbuf_drain
         rows_left_q  <= rows_left_q - FRAME_ROWS_W'(POS_ROW_W'(PAGE_ROWS) - cursor_q.row);
       end
     end
+    if (drain_link_valid && link_drain_grant) begin
+      link_page_q <= cursor_q.page;
+    end
     if (link_wait_q && link_drain_data_valid) begin
       link_next_q <= link_drain_next;
     end
-    if (link_done) begin
+    if (cross_now) begin
       cursor_q <= '{page: link_next_q, row: '0};
     end
   end
 
+  // stream descriptors for the parser
+  assign start_push = (issuer_q == I_ACT) && !issuer_blocked &&
+      ((act_q.kind == ACT_FRAME) || (act_q.kind == ACT_FETCH) || (act_q.kind == ACT_SKIP));
+
+  jfh_fifo #(
+      .WIDTH(START_W),
+      .DEPTH(2)
+  ) u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(start_push),
+      .in_ready(start_ready),
+      .in_data({feed_q, act_q.list, act_q.silent, stream_id_q}),
+      .out_valid(start_valid),
+      .out_ready(start_pop),
+      .out_data(start_out),
+      .count(start_count)
+  );
+
+  assign end_push = (issuer_q == I_FINISH) && end_ready && (start_count == '0) && !link_wait_q;
+
+  jfh_fifo #(
+      .WIDTH(END_W),
+      .DEPTH(2)
+  ) u_end (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(end_push),
+      .in_ready(end_ready),
+      .in_data({issued_q, cursor_q}),
+      .out_valid(end_valid),
+      .out_ready(end_pop),
+      .out_data(end_out),
+      .count(end_count)
+  );
+
+  // parser of returned rows, in issue order
+  assign row_in = store_drain_data_valid;
+  assign tag_final = store_drain_data_tag[DR_TAG_W-1];
+  assign tag_id = store_drain_data_tag[DR_TAG_W-2-:STREAM_ID_W];
+  assign tag_pos = '{
+          page: store_drain_data_tag[ROW_IDX_W+:PAGE_W],
+          row: POS_ROW_W'(store_drain_data_tag[ROW_IDX_W-1:0])
+      };
+  assign parsed_head = '{
+          seq: seq_t'(store_drain_data[0+:WORD_W]),
+          count: store_drain_data[2*WORD_W+:COUNT_W],
+          area_len: store_drain_data[2*WORD_W+16+:AREA_LEN_W],
+          epoch: store_drain_data[2*WORD_W+32]
+      };
+  assign parsed_end = parsed_head.seq + seq_t'(parsed_head.count);
+  assign parse_header = row_in && (parser_q == P_ACTIVE) && (parse_rows_left_q == '0);
+
+  always_comb begin
+    list_t other;
+    logic  other_nonempty;
+    other = list_drain_state[parse_feed_q][!parse_list_q];
+    other_nonempty = other.has_page && (other.head != other.tail);
+    other_blocks = other_nonempty && (!other.known ||
+        ((other.cache.epoch == parse_epoch_q) && seq_before(other.cache.seq, parsed_head.seq)));
+  end
+
+  // header decisions
+  always_comb begin
+    parse_stop = 1'b0;
+    parse_skip = 1'b0;
+    parse_emit = 1'b0;
+    if (parse_header) begin
+      if (tag_final) begin
+        parse_stop = 1'b1;
+      end else if (parse_silent_q) begin
+        parse_skip = 1'b1;
+      end else if (parsed_head.epoch != parse_epoch_q) begin
+        parse_stop = 1'b1;
+      end else if (feed_drain_loss_stop[parse_feed_q] && seq_at_or_before(
+              feed_drain_loss_first[parse_feed_q], parse_point_q
+          )) begin
+        parse_stop = 1'b1;
+      end else if (((parsed_head.count == '0) && seq_at_or_before(
+              parsed_head.seq, parse_point_q
+          )) || ((parsed_head.count != '0) && seq_at_or_before(
+              parsed_end, parse_point_q
+          ))) begin
+        parse_skip = skip_ready;
+        parse_stop = !skip_ready;
+      end else if (seq_at_or_before(
+              parsed_head.seq, parse_point_q
+          ) && !other_blocks && token_ready &&
+              !(parse_emitted_q && ((candidates & ~(NFEEDS'(1) << parse_feed_q)) != '0))) begin
+        parse_emit = 1'b1;
+      end else begin
+        parse_stop = 1'b1;
+      end
+    end
+  end
+
+  assign parse_finish = (parser_q != P_IDLE) && end_valid &&
+      ((parsed_q + STREAM_ROWS_W'(row_in)) == end_out[END_W-1-:STREAM_ROWS_W]);
+  assign end_pop = parse_finish;
+  assign start_pop = (parser_q == P_IDLE) && start_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parser_q <= P_IDLE;
+      parsed_q <= '0;
+      parse_first_q <= 1'b1;
+      parse_rows_left_q <= '0;
+      parse_output_q <= 1'b0;
+      parse_emitted_q <= 1'b0;
+    end else begin
+      case (parser_q)
+        P_IDLE: begin
+          if (start_pop) begin
+            parser_q <= P_ACTIVE;
+            parsed_q <= '0;
+            parse_first_q <= 1'b1;
+            parse_rows_left_q <= '0;
+            parse_output_q <= 1'b0;
+            parse_emitted_q <= 1'b0;
+          end
+        end
+        P_ACTIVE, P_STOPPED: begin
+          if (row_in) begin
+            parsed_q <= parsed_q + 1'b1;
+          end
+          if (row_in && parser_q == P_ACTIVE) begin
+            parse_first_q <= 1'b0;
+            if (parse_rows_left_q != '0) begin
+              parse_rows_left_q <= parse_rows_left_q - 1'b1;
+            end else if (parse_emit || parse_skip) begin
+              parse_rows_left_q <= frame_rows(parsed_head.count, parsed_head.area_len) - 1'b1;
+              parse_output_q <= parse_emit;
+              if (parse_emit) begin
+                parse_emitted_q <= 1'b1;
+              end
+            end
+          end
+          if (parse_stop) begin
+            parser_q <= P_STOPPED;
+          end
+          if (parse_finish) begin
+            parser_q <= P_IDLE;
+          end
+        end
+        default: parser_q <= P_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_pop) begin
+      parse_feed_q <= start_out[START_W-1-:FEED_W];
+      parse_list_q <= jfh_list_e'(start_out[STREAM_ID_W+1]);
+      parse_silent_q <= start_out[STREAM_ID_W];
+      parse_id_q <= start_out[STREAM_ID_W-1:0];
+      parse_point_q <= feed_drain_point[start_out[START_W-1-:FEED_W]];
+      parse_epoch_q <= feed_drain_epoch[start_out[START_W-1-:FEED_W]];
+    end
+    if (row_in && parser_q == P_ACTIVE) begin
+      parse_page_q <= tag_pos.page;
+    end
+    if (parse_emit && seq_before(parse_point_q, parsed_end)) begin
+      parse_point_q <= parsed_end;
+    end
+  end
+
+  // rows of emitted frames go to the emitter
+  assign row_push = row_in && (parser_q == P_ACTIVE) &&
+      ((parse_rows_left_q != '0) ? parse_output_q : parse_emit);
+
+  // page releases, issuer before a stream's first row and parser between rows
+  assign release_push[0] = cross_now && (issued_q == '0);
+  assign release_in[0] = {cursor_q.page, feed_q, !act_q.silent};
+  assign release_push[1] = row_in && (parser_q == P_ACTIVE) && !parse_first_q &&
+      (tag_pos.page != parse_page_q);
+  assign release_in[1] = {parse_page_q, parse_feed_q, !parse_silent_q};
+
+  for (genvar k = 0; k < 2; k++) begin : g_release
+    jfh_fifo #(
+        .WIDTH(RELQ_W),
+        .DEPTH(RELQ_DEPTH)
+    ) u_release (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(release_push[k]),
+        .in_ready(release_ready[k]),
+        .in_data(release_in[k]),
+        .out_valid(drain_release_valid[k]),
+        .out_ready(release_drain_ready[k]),
+        .out_data(release_out[k]),
+        .count(release_count[k])
+    );
+
+    assign drain_release_page[k] = release_out[k][RELQ_W-1-:PAGE_W];
+    assign drain_rsv_release_valid[k] = release_push[k] && release_in[k][0];
+    assign drain_rsv_release_feed[k] = release_in[k][1+:FEED_W];
+  end
+
   // events to the feed and list state
-  assign drain_feed_serving = (reader_q != R_SELECT);
-  assign drain_feed_serving_feed = feed_q;
+  always_comb begin
+    drain_feed_busy = '0;
+    if (issuer_q != I_SELECT) begin
+      drain_feed_busy[feed_q] = 1'b1;
+    end
+    if (parser_q != P_IDLE) begin
+      drain_feed_busy[parse_feed_q] = 1'b1;
+    end
+  end
 
   always_comb begin
     drain_feed_dset_valid = 1'b0;
     drain_feed_dset = '{feed: feed_q, epoch: feed_drain_epoch[feed_q], seq: act_q.target};
     drain_feed_loss_issued = 1'b0;
+    drain_feed_loss_issued_feed = feed_q;
     drain_feed_mode_done = 1'b0;
-    if (reader_q == R_ACT && !act_blocked) begin
+    drain_feed_mode_ses = 1'b0;
+    drain_feed_mode_feed = feed_q;
+    if (parse_emit) begin
+      drain_feed_dset_valid = seq_before(parse_point_q, parsed_end);
+      drain_feed_dset = '{feed: parse_feed_q, epoch: parse_epoch_q, seq: parsed_end};
+    end else if (issuer_q == I_ACT && !issuer_blocked) begin
       case (act_q.kind)
-        ACT_FRAME, ACT_GAP: begin
+        ACT_GAP: begin
           drain_feed_dset_valid  = 1'b1;
           drain_feed_loss_issued = act_q.loss;
         end
@@ -325,6 +640,7 @@ module jfh_gapbuf_drain
           drain_feed_dset.seq   = seq_t'(1);
           drain_feed_dset.epoch = !feed_drain_epoch[feed_q];
           drain_feed_mode_done  = 1'b1;
+          drain_feed_mode_ses   = 1'b1;
         end
         ACT_DONE: begin
           drain_feed_mode_done = 1'b1;
@@ -334,60 +650,39 @@ module jfh_gapbuf_drain
     end
   end
 
-  // the head moves at the end of a frame and again when a peek crosses a page
-  assign link_done = (reader_q == R_LINK) && link_have_q && release_ready;
-  assign drain_list_head_valid = (reader_q == R_END) || (link_done && (link_return_q == R_PEEK));
-  assign drain_list_head_list = act_q.list;
-  assign drain_list_head_pos = (reader_q == R_END) ? cursor_q : '{page: link_next_q, row: '0};
-
-  assign drain_list_cache_valid = (reader_q == R_PEEK_WAIT) && peek_return;
-  assign drain_list_cache_list = jfh_list_e'(store_drain_data_tag[0]);
-  assign drain_list_cache = '{
-          seq: seq_t'(store_drain_data[0+:WORD_W]),
-          count: store_drain_data[2*WORD_W+:COUNT_W],
-          area_len: store_drain_data[2*WORD_W+16+:AREA_LEN_W],
-          epoch: store_drain_data[2*WORD_W+32]
-      };
-
-  // crossed pages return to the free list
-  assign release_push = link_done;
-
-  jfh_fifo #(
-      .WIDTH(RELQ_W),
-      .DEPTH(2)
-  ) u_release (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(release_push),
-      .in_ready(release_ready),
-      .in_data({cursor_q.page, feed_q, !act_q.silent}),
-      .out_valid(drain_release_valid),
-      .out_ready(release_drain_ready),
-      .out_data(release_out),
-      .count(release_count)
-  );
-
-  assign drain_release_page = release_out[RELQ_W-1-:PAGE_W];
-  assign drain_release_feed = release_out[1+:FEED_W];
-  assign drain_release_counted = release_out[0];
-  assign drain_rsv_release_valid = release_push && !act_q.silent;
+  // the head moves where a stream stops, or to its end
+  always_comb begin
+    drain_list_update_valid = 1'b0;
+    drain_list_update_feed  = parse_feed_q;
+    drain_list_update_list  = parse_list_q;
+    drain_list_update_pos   = tag_pos;
+    drain_list_update_known = 1'b1;
+    drain_list_update_cache = parsed_head;
+    if (parse_stop) begin
+      drain_list_update_valid = 1'b1;
+    end else if (parse_finish && parser_q == P_ACTIVE) begin
+      drain_list_update_valid = 1'b1;
+      drain_list_update_known = 1'b0;
+      drain_list_update_pos   = end_out[0+:$bits(pos_t)];
+    end
+  end
 
   // segment tokens in output order
   always_comb begin
-    token_in = '0;
-    token_in.feed = feed_q;
-    token_in.loss = act_q.loss;
+    token_in   = '0;
     token_push = 1'b0;
-    if (reader_q == R_ACT && !act_blocked) begin
+    if (parse_emit) begin
+      token_push = 1'b1;
+      token_in.kind = SEG_FRAME;
+      token_in.feed = parse_feed_q;
+      token_in.seq = parsed_head.seq;
+      token_in.count = parsed_head.count;
+      token_in.trim = COUNT_W'(parse_point_q - parsed_head.seq);
+      token_in.area_len = parsed_head.area_len;
+    end else if (issuer_q == I_ACT && !issuer_blocked) begin
+      token_in.feed = feed_q;
+      token_in.loss = act_q.loss;
       case (act_q.kind)
-        ACT_FRAME: begin
-          token_push = 1'b1;
-          token_in.kind = SEG_FRAME;
-          token_in.seq = list_q.cache.seq;
-          token_in.count = list_q.cache.count;
-          token_in.trim = act_q.trim;
-          token_in.area_len = list_q.cache.area_len;
-        end
         ACT_GAP: begin
           token_push = 1'b1;
           token_in.kind = SEG_GAP;
@@ -419,8 +714,6 @@ module jfh_gapbuf_drain
       .count(token_count)
   );
 
-  assign row_push = data_return;
-
   jfh_fifo #(
       .WIDTH(ROW_W),
       .DEPTH(DR_PREFETCH_ROWS)
@@ -437,8 +730,10 @@ module jfh_gapbuf_drain
   );
 
   // skipped frames are reported between handoffs
-  assign skip_push = (reader_q == R_ACT) && !act_blocked && (act_q.kind == ACT_SKIP) &&
-      !act_q.silent;
+  assign skip_push = parse_skip ? !parse_silent_q :
+      ((issuer_q == I_ACT) && !issuer_blocked && (act_q.kind == ACT_SKIP) && contention_q &&
+       !act_q.silent);
+  assign skip_in = parse_skip ? parse_feed_q : feed_q;
 
   jfh_fifo #(
       .WIDTH(FEED_W),
@@ -448,7 +743,7 @@ module jfh_gapbuf_drain
       .rst_n(rst_n),
       .in_valid(skip_push),
       .in_ready(skip_ready),
-      .in_data(feed_q),
+      .in_data(skip_in),
       .out_valid(skip_valid),
       .out_ready(skip_pop),
       .out_data(skip_feed),
@@ -456,8 +751,7 @@ module jfh_gapbuf_drain
   );
 
   // emitter
-  assign token_area_len = token_out.area_len;
-  assign frame_words = area_words(token_area_len);
+  assign frame_words = area_words(token_out.area_len);
 
   always_comb begin
     gb_out_hdr_valid = 1'b0;

@@ -18,6 +18,11 @@ package jfh_gapbuf_pkg;
   localparam int DR_PREFETCH_ROWS = 8;
   localparam int DR_TOKENS = 4;
 
+  // drain streams and their read tags
+  localparam int STREAM_ID_W = 2;
+  localparam int STREAM_ROWS_W = ROW_ADDR_W + 1;
+  localparam int DR_TAG_W = 1 + STREAM_ID_W + PAGE_W + ROW_IDX_W;
+
   // a row position in a list chain, row PAGE_ROWS meaning the end of the page
   typedef struct packed {
     logic [PAGE_W-1:0] page;

@@ -40,6 +40,8 @@ module jfh_gapbuf_rsv
   logic [2:0][SUM_W-1:0] recent_q;
   logic [NLANES-1:0] ok_q;
   logic [NFEEDS-1:0] pressure_q;
+  logic [NLANES-1:0] refused_q;
+  jfh_rsv_req_t [NLANES-1:0] refused_feed_q;
 
   logic [NLANES-1:0] grant;
   logic [SUM_W-1:0] grant_terms;
@@ -121,6 +123,8 @@ module jfh_gapbuf_rsv
       total_s3_q <= '0;
       recent_q <= '0;
       ok_q <= '0;
+      refused_q <= '0;
+      refused_feed_q <= '0;
       pressure_q <= '0;
     end else begin
       used_q <= used_next;
@@ -149,10 +153,12 @@ module jfh_gapbuf_rsv
       recent_q[1] <= recent_q[0];
       recent_q[2] <= recent_q[1];
       ok_q <= grant;
+      refused_q <= arb_gb_rsv_valid & ~grant;
+      refused_feed_q <= arb_gb_rsv;
       pressure_q <= '0;
       for (int i = 0; i < NLANES; i++) begin
-        if (arb_gb_rsv_valid[i] && !grant[i]) begin
-          pressure_q[arb_gb_rsv[i].feed] <= 1'b1;
+        if (refused_q[i]) begin
+          pressure_q[refused_feed_q[i].feed] <= 1'b1;
         end
       end
     end
