@@ -23,6 +23,9 @@ rtl/jfh_gapbuf_rsv.sv
 rtl/jfh_gapbuf_write.sv
 rtl/jfh_gapbuf_drain.sv
 rtl/jfh_gapbuf.sv
+rtl/jfh_out_pkg.sv
+rtl/jfh_out_walk.sv
+rtl/jfh_out_beat.sv
 rtl/jfh_out.sv
 rtl/jfh_recover_rr.sv
 rtl/jfh_recover_feed.sv

@@ -1,5 +1,6 @@
 module jfh_out
   import jfh_pkg::*;
+  import jfh_out_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -25,5 +26,109 @@ module jfh_out
     output logic                       out_app_tvalid,
     input  logic                       app_out_tready
 );
+
+  jfh_word_t [BUF_DEPTH-1:0] walk_beat_word;
+  slot_t walk_beat_write_slot;
+  slot_t walk_beat_walk_slot;
+  slot_t beat_walk_release_slot;
+
+  logic walk_fifo_item_valid;
+  jfh_out_item_t walk_fifo_item;
+  logic fifo_walk_item_ready;
+  logic walk_fifo_seg_valid;
+  jfh_out_seg_t walk_fifo_seg;
+  logic fifo_walk_seg_ready;
+
+  logic fifo_beat_item_valid;
+  jfh_out_item_t fifo_beat_item;
+  logic beat_fifo_item_pop;
+  logic fifo_beat_seg_valid;
+  jfh_out_seg_t fifo_beat_seg;
+  logic beat_fifo_seg_pop;
+
+  // split the area into records
+  jfh_out_walk u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_out_ct_start(arb_out_ct_start),
+      .arb_out_ct_hdr(arb_out_ct_hdr),
+      .arb_out_ct_valid(arb_out_ct_valid),
+      .arb_out_ct_word(arb_out_ct_word),
+      .out_arb_ct_ready(out_arb_ct_ready),
+      .out_arb_idle(out_arb_idle),
+      .gb_out_hdr_valid(gb_out_hdr_valid),
+      .gb_out_hdr(gb_out_hdr),
+      .out_gb_hdr_ready(out_gb_hdr_ready),
+      .gb_out_word_valid(gb_out_word_valid),
+      .gb_out_word(gb_out_word),
+      .out_gb_word_ready(out_gb_word_ready),
+      .walk_beat_word(walk_beat_word),
+      .walk_beat_write_slot(walk_beat_write_slot),
+      .walk_beat_walk_slot(walk_beat_walk_slot),
+      .beat_walk_release_slot(beat_walk_release_slot),
+      .walk_beat_item_valid(walk_fifo_item_valid),
+      .walk_beat_item(walk_fifo_item),
+      .beat_walk_item_ready(fifo_walk_item_ready),
+      .walk_beat_seg_valid(walk_fifo_seg_valid),
+      .walk_beat_seg(walk_fifo_seg),
+      .beat_walk_seg_ready(fifo_walk_seg_ready)
+  );
+
+  // record and segment queues
+  // the queue occupancy is not needed, their ready outputs carry it
+  /* verilator lint_off PINCONNECTEMPTY */
+  jfh_fifo #(
+      .WIDTH($bits(jfh_out_item_t)),
+      .DEPTH(ITEM_DEPTH)
+  ) u_item_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(walk_fifo_item_valid),
+      .in_ready(fifo_walk_item_ready),
+      .in_data(walk_fifo_item),
+      .out_valid(fifo_beat_item_valid),
+      .out_ready(beat_fifo_item_pop),
+      .out_data(fifo_beat_item),
+      .count()
+  );
+
+  jfh_fifo #(
+      .WIDTH($bits(jfh_out_seg_t)),
+      .DEPTH(SEG_DEPTH)
+  ) u_seg_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(walk_fifo_seg_valid),
+      .in_ready(fifo_walk_seg_ready),
+      .in_data(walk_fifo_seg),
+      .out_valid(fifo_beat_seg_valid),
+      .out_ready(beat_fifo_seg_pop),
+      .out_data(fifo_beat_seg),
+      .count()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // realign and register the output
+  jfh_out_beat u_beat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .walk_beat_word(walk_beat_word),
+      .walk_beat_write_slot(walk_beat_write_slot),
+      .walk_beat_walk_slot(walk_beat_walk_slot),
+      .beat_walk_release_slot(beat_walk_release_slot),
+      .walk_beat_item_valid(fifo_beat_item_valid),
+      .walk_beat_item(fifo_beat_item),
+      .beat_walk_item_pop(beat_fifo_item_pop),
+      .walk_beat_seg_valid(fifo_beat_seg_valid),
+      .walk_beat_seg(fifo_beat_seg),
+      .beat_walk_seg_pop(beat_fifo_seg_pop),
+      .out_app_tdata(out_app_tdata),
+      .out_app_tkeep(out_app_tkeep),
+      .out_app_tlast(out_app_tlast),
+      .out_app_tuser(out_app_tuser),
+      .out_app_tvalid(out_app_tvalid),
+      .app_out_tready(app_out_tready)
+  );
 
 endmodule

@@ -1,0 +1,165 @@
+// the checker samples rst_n to disable its properties, which the design resets on asynchronously
+/* verilator lint_off SYNCASYNCNET */
+module jfh_out_chk
+  import jfh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic         arb_out_ct_start,
+    // only the kind and buffered fields of a header are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input jfh_seg_hdr_t arb_out_ct_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         arb_out_ct_valid,
+    input jfh_word_t    arb_out_ct_word,
+    input logic         out_arb_ct_ready,
+    input logic         out_arb_idle,
+
+    input logic         gb_out_hdr_valid,
+    input jfh_seg_hdr_t gb_out_hdr,
+    input logic         out_gb_hdr_ready,
+    input logic         gb_out_word_valid,
+    input jfh_word_t    gb_out_word,
+    input logic         out_gb_word_ready,
+
+    input logic          [WORD_W-1:0] out_app_tdata,
+    input logic          [KEEP_W-1:0] out_app_tkeep,
+    input logic                       out_app_tlast,
+    input jfh_out_user_t              out_app_tuser,
+    input logic                       out_app_tvalid,
+    input logic                       app_out_tready
+);
+
+  localparam int BEATS_W = COUNT_W - 3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // record tracking
+  logic out_fire;
+  logic in_record_q;
+  logic [BEATS_W-1:0] beats_q;
+  jfh_out_user_t user_q;
+  logic [BEATS_W-1:0] msg_last_beat;
+  logic [KEEP_W-1:0] msg_last_keep;
+
+  assign out_fire = out_app_tvalid && app_out_tready;
+  assign msg_last_beat = BEATS_W'((out_app_tuser.length - 1'b1) >> 3);
+  assign msg_last_keep = (out_app_tuser.length[2:0] == 3'd0) ? '1 :
+      KEEP_W'((9'd1 << out_app_tuser.length[2:0]) - 9'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_record_q <= 1'b0;
+      beats_q <= '0;
+      user_q <= '0;
+    end else if (out_fire) begin
+      in_record_q <= !out_app_tlast;
+      beats_q <= out_app_tlast ? '0 : beats_q + 1'b1;
+      user_q <= out_app_tuser;
+    end
+  end
+
+  // output handshake
+  a_out_valid_hold :
+  assert property (out_app_tvalid && !app_out_tready |=> out_app_tvalid);
+
+  a_out_stable :
+  assert property (out_app_tvalid && !app_out_tready |=> $stable(
+      out_app_tdata
+  ) && $stable(
+      out_app_tkeep
+  ) && $stable(
+      out_app_tlast
+  ) && $stable(
+      out_app_tuser
+  ));
+
+  a_out_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |-> !out_app_tvalid);
+
+  // record framing
+  a_user_constant :
+  assert property (out_app_tvalid && in_record_q |-> out_app_tuser == user_q);
+
+  a_record_starts_kind :
+  assert property (out_app_tvalid && in_record_q |-> out_app_tuser.kind == REC_MSG);
+
+  a_msg_nonempty :
+  assert property (out_app_tvalid && out_app_tuser.kind == REC_MSG |-> out_app_tuser.length != '0);
+
+  a_msg_last :
+  assert property (out_app_tvalid && out_app_tuser.kind == REC_MSG |->
+      out_app_tlast == (beats_q == msg_last_beat));
+
+  a_msg_keep :
+  assert property (out_app_tvalid && out_app_tuser.kind == REC_MSG |->
+      out_app_tkeep == (out_app_tlast ? msg_last_keep : '1));
+
+  a_msg_flags :
+  assert property (out_app_tvalid && out_app_tuser.kind == REC_MSG |->
+      !out_app_tuser.good && !out_app_tuser.fcs_error && !out_app_tuser.framing_error &&
+      !out_app_tuser.end_of_session);
+
+  a_single_beat :
+  assert property (out_app_tvalid && out_app_tuser.kind != REC_MSG |->
+      out_app_tlast && out_app_tkeep == '1);
+
+  a_end_word :
+  assert property (out_app_tvalid && out_app_tuser.kind == REC_END |->
+      out_app_tdata == '0 &&
+      out_app_tuser.good == !(out_app_tuser.fcs_error || out_app_tuser.framing_error));
+
+  a_gap_fields :
+  assert property (out_app_tvalid && out_app_tuser.kind == REC_GAP |->
+      out_app_tuser.length == '0 && out_app_tuser.timestamp == '0 && out_app_tuser.buffered &&
+      !out_app_tuser.good && !out_app_tuser.end_of_session);
+
+  a_ses_fields :
+  assert property (out_app_tvalid && out_app_tuser.kind == REC_SES |->
+      out_app_tuser.seq == '0 && out_app_tuser.length == '0 && out_app_tuser.timestamp == '0 &&
+      out_app_tuser.buffered && !out_app_tuser.good);
+
+  // cut-through channel
+  a_ct_start_idle :
+  assert property (arb_out_ct_start |-> out_arb_idle);
+
+  a_ct_hdr :
+  assert property (arb_out_ct_start |->
+      arb_out_ct_hdr.kind == SEG_FRAME && !arb_out_ct_hdr.buffered);
+
+  a_ct_word_hold :
+  assert property (arb_out_ct_valid && !out_arb_ct_ready |=> arb_out_ct_valid && $stable(
+      arb_out_ct_word
+  ));
+
+  // drain channel
+  a_gb_yields :
+  assert property (arb_out_ct_start |-> !out_gb_hdr_ready);
+
+  a_gb_hdr_hold :
+  assert property (gb_out_hdr_valid && !out_gb_hdr_ready |=> gb_out_hdr_valid && $stable(
+      gb_out_hdr
+  ));
+
+  a_gb_hdr_buffered :
+  assert property (gb_out_hdr_valid |-> gb_out_hdr.buffered);
+
+  a_gb_word_hold :
+  assert property (gb_out_word_valid && !out_gb_word_ready |=> gb_out_word_valid && $stable(
+      gb_out_word
+  ));
+
+  a_gb_word_good :
+  assert property (gb_out_word_valid && gb_out_word.last |->
+      !gb_out_word.status.fcs_error && !gb_out_word.status.framing_error);
+
+  a_one_word_source :
+  assert property (!(out_arb_ct_ready && out_gb_word_ready));
+
+endmodule
+
+bind jfh_out jfh_out_chk u_out_chk (.*);
