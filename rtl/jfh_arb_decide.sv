@@ -420,6 +420,8 @@ module jfh_arb_decide
         decide_feed_update_s3.write_fill = 1'b1;
         decide_feed_update_s3.fill = new_fill_s3_q;
         decide_feed_update_s3.pop_hole = cmp_s3_q.has_hole && cmp_s3_q.end_ge_hole;
+        decide_feed_update_s3.fill_to_expected = cmp_s3_q.has_hole && cmp_s3_q.end_ge_hole &&
+            !cmp_s3_q.has_next && !cmp_s3_q.overflow;
         decide_feed_update_s3.take_head = 1'b1;
         decide_feed_update_s3.fill_list = 1'b1;
       end

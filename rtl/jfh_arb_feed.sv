@@ -160,6 +160,12 @@ module jfh_arb_feed
           epoch_set = 1'b1;
         end else begin
           evt.opened = cur_q.tail.pushed;
+
+          // a fill that closed the last hole stopped at the saved N
+          if (!cur_q.tail.pushed && !nx.overflow && (nx.fill == cur_q.tail.saved_expected) &&
+              ((nx.hole_count - HOLE_COUNT_W'(nx.head.popped)) == '0)) begin
+            nx.fill = nx.expected;
+          end
           if (cur_q.tail.cut) begin
             feed_tab_end_dset_valid = 1'b1;
             feed_tab_end_dset = '{
@@ -259,7 +265,8 @@ module jfh_arb_feed
           end
         end else begin
           if (upd.push_hole) begin
-            if (nx.hole_count == HOLE_COUNT_W'(HOLE_DEPTH)) begin
+            // once a hole is missing from the FIFO, later holes would jump it
+            if ((nx.hole_count == HOLE_COUNT_W'(HOLE_DEPTH)) || nx.overflow) begin
               nx.overflow = 1'b1;
               nx.tail.pushed = 1'b0;
             end else begin
@@ -278,8 +285,10 @@ module jfh_arb_feed
           if (upd.write_expected) begin
             nx.expected = upd.expected;
           end
+          // the tail lock may have ended since the decision read it
           if (upd.write_fill) begin
-            nx.fill = upd.fill;
+            nx.fill = !upd.fill_to_expected ? upd.fill :
+                nx.tail.valid ? nx.tail.saved_expected : nx.expected;
           end
         end
       end
@@ -301,8 +310,12 @@ module jfh_arb_feed
     end
 
     // hole found by the drain past the FIFO's depth
+    // a fill still on its way to the buffer can make the report stale
     if (gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED)) &&
-        (gb_arb_hole.epoch == nx.epoch) && (nx.hole_count == '0)) begin
+        (gb_arb_hole.epoch == nx.epoch) && (nx.hole_count == '0) &&
+        seq_before(
+            feed_tab_frontier, gb_arb_hole.last_end
+        )) begin
       nx.holes[nx.hole_head] = {gb_arb_hole.first, gb_arb_hole.last_end};
       nx.hole_count = HOLE_COUNT_W'(1);
       if (seq_before(nx.gap_hi, gb_arb_hole.last_end)) begin

@@ -215,51 +215,64 @@ module jfh_arb_feedtab
   assign tab_lane_dirty = dirty_q;
   assign tab_lane_close_pending = epoch_pending;
 
-  // drain point sets per lane, a frame end ahead of a queued first-frame set
+  // drain point sets per lane, kept in order through a queue with two write ports
+  localparam int DSET_DEPTH = 4;
+  localparam int DSET_PTR_W = $clog2(DSET_DEPTH);
+
   for (genvar l = 0; l < NLANES; l++) begin : g_dset
-    logic push;
-    jfh_dset_t push_data;
-    logic queue_ready;
-    logic queue_valid;
-    jfh_dset_t queue_data;
-    logic end_valid;
+    logic update_valid_l;
+    jfh_dset_t update_data;
+    logic end_valid_l;
     jfh_dset_t end_data;
-    logic [2:0] queue_count;
+    jfh_dset_t entry_q[DSET_DEPTH];
+    logic [DSET_PTR_W-1:0] read_ptr_q;
+    logic [DSET_PTR_W-1:0] write_ptr_q;
+    logic [DSET_PTR_W:0] count_q;
+    logic pop;
+    logic [1:0] pushes;
 
     always_comb begin
-      push = 1'b0;
-      push_data = '0;
-      end_valid = 1'b0;
+      update_valid_l = 1'b0;
+      update_data = '0;
+      end_valid_l = 1'b0;
       end_data = '0;
       for (int f = 0; f < NFEEDS; f++) begin
         if (update_dset_valid[f] && (update[f].lane == LANE_W'(l))) begin
-          push = 1'b1;
-          push_data = update_dset[f];
+          update_valid_l = 1'b1;
+          update_data = update_dset[f];
         end
         if (end_dset_valid[f] && (end_dset_lane[f] == LANE_W'(l))) begin
-          end_valid = 1'b1;
-          end_data  = end_dset[f];
+          end_valid_l = 1'b1;
+          end_data = end_dset[f];
         end
       end
     end
 
-    jfh_fifo #(
-        .WIDTH($bits(jfh_dset_t)),
-        .DEPTH(4)
-    ) u_queue (
-        .clk(clk),
-        .rst_n(rst_n),
-        .in_valid(push),
-        .in_ready(queue_ready),
-        .in_data(push_data),
-        .out_valid(queue_valid),
-        .out_ready(!end_valid),
-        .out_data(queue_data),
-        .count(queue_count)
-    );
+    assign pop = count_q != '0;
+    assign pushes = 2'(update_valid_l) + 2'(end_valid_l);
+    assign arb_gb_dset_valid[l] = pop;
+    assign arb_gb_dset[l] = entry_q[read_ptr_q];
 
-    assign arb_gb_dset_valid[l] = end_valid || queue_valid;
-    assign arb_gb_dset[l] = end_valid ? end_data : queue_data;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_ptr_q <= '0;
+        write_ptr_q <= '0;
+        count_q <= '0;
+      end else begin
+        read_ptr_q <= read_ptr_q + DSET_PTR_W'(pop);
+        write_ptr_q <= write_ptr_q + DSET_PTR_W'(pushes);
+        count_q <= count_q + (DSET_PTR_W + 1)'(pushes) - (DSET_PTR_W + 1)'(pop);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (update_valid_l) begin
+        entry_q[write_ptr_q] <= update_data;
+      end
+      if (end_valid_l) begin
+        entry_q[write_ptr_q+DSET_PTR_W'(update_valid_l)] <= end_data;
+      end
+    end
   end
 
 endmodule

@@ -81,6 +81,7 @@ package jfh_arb_pkg;
     logic write_expected;
     seq_t expected;
     logic write_fill;
+    logic fill_to_expected;
     seq_t fill;
     logic push_hole;
     jfh_arb_range_t hole;
