@@ -46,6 +46,7 @@ module jfh_out_walk
   slot_t walk_slot_q;
   logic in_open_q;
   logic in_ct_q;
+  logic run_q;
 
   logic [POS_W-1:0] field_pos_q;
   logic [POS_W-1:0] area_pos_q;
@@ -65,7 +66,9 @@ module jfh_out_walk
   logic frame_take;
   jfh_seg_hdr_t hdr;
 
-  assign out_arb_idle = (walk_state_q == WALK_IDLE) && beat_walk_seg_ready && beat_walk_item_ready;
+  // run_q keeps both header channels closed while the lane is in reset
+  assign out_arb_idle = run_q && (walk_state_q == WALK_IDLE) && beat_walk_seg_ready &&
+      beat_walk_item_ready;
   assign out_gb_hdr_ready = out_arb_idle && !arb_out_ct_start;
   assign ct_take = arb_out_ct_start && out_arb_idle;
   assign gb_take = gb_out_hdr_valid && out_gb_hdr_ready;
@@ -295,6 +298,7 @@ module jfh_out_walk
   // control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      run_q <= 1'b0;
       walk_state_q <= WALK_IDLE;
       write_slot_q <= '0;
       walk_slot_q <= '0;
@@ -310,6 +314,7 @@ module jfh_out_walk
       error_q <= 1'b0;
       status_q <= '0;
     end else begin
+      run_q <= 1'b1;
       walk_state_q <= walk_state_next;
 
       if (in_fire) begin

@@ -81,6 +81,10 @@ module jfh_out_chk
   a_out_reset_quiet :
   assert property (disable iff (1'b0) !rst_n |-> !out_app_tvalid);
 
+  a_reset_closed :
+  assert property (disable iff (1'b0) !rst_n |->
+      !out_arb_idle && !out_gb_hdr_ready && !out_arb_ct_ready && !out_gb_word_ready);
+
   // record framing
   a_user_constant :
   assert property (out_app_tvalid && in_record_q |-> out_app_tuser == user_q);
