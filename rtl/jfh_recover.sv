@@ -142,7 +142,8 @@ module jfh_recover
   assign token_full = (token_count_q >= token_capacity);
   assign token_available = rate_unlimited || (token_count_q != '0);
   assign token_refill = token_fill_q || (csr_cfg.req_burst != token_burst_q);
-  assign token_tick = !token_full && (token_interval_q == csr_cfg.req_interval - 1'b1);
+  // compare with at-least so that lowering the interval in mid-count cannot skip the tick
+  assign token_tick = !token_full && (token_interval_q >= csr_cfg.req_interval - 1'b1);
   assign token_take = tx_accept && !rate_unlimited && (token_count_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
