@@ -77,7 +77,10 @@ module jfh_gapbuf
   logic [NLANES-1:0] write_list_active;
   feed_t [NLANES-1:0] write_list_feed;
   jfh_list_e [NLANES-1:0] write_list_list;
+  logic [NLANES-1:0] write_list_held;
   logic [NLANES-1:0] write_list_commit;
+  feed_t [NLANES-1:0] write_list_commit_feed;
+  jfh_list_e [NLANES-1:0] write_list_commit_list;
   pos_t [NLANES-1:0] write_list_start;
   pos_t [NLANES-1:0] write_list_end;
   head_t [NLANES-1:0] write_list_head;
@@ -176,7 +179,10 @@ module jfh_gapbuf
         .write_list_active(write_list_active[lane]),
         .write_list_feed(write_list_feed[lane]),
         .write_list_list(write_list_list[lane]),
+        .write_list_held(write_list_held[lane]),
         .write_list_commit(write_list_commit[lane]),
+        .write_list_commit_feed(write_list_commit_feed[lane]),
+        .write_list_commit_list(write_list_commit_list[lane]),
         .write_list_start(write_list_start[lane]),
         .write_list_end(write_list_end[lane]),
         .write_list_head(write_list_head[lane]),
@@ -384,6 +390,9 @@ module jfh_gapbuf
       if (write_list_active[lane] || write_list_claim[lane]) begin
         writer_busy[write_list_feed[lane]][write_list_list[lane]] = 1'b1;
       end
+      if (write_list_held[lane]) begin
+        writer_busy[write_list_commit_feed[lane]][write_list_commit_list[lane]] = 1'b1;
+      end
     end
     for (int f = 0; f < NFEEDS; f++) begin
       for (int l = 0; l < 2; l++) begin
@@ -454,25 +463,25 @@ module jfh_gapbuf
           list_t now;
           pos_t  head_now;
           logic  empty_now;
-          now = list_q[write_list_feed[lane]][write_list_list[lane]];
+          now = list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]];
           head_now = now.head;
           for (int pair = 0; pair < NPAIRS; pair++) begin
             if (drain_list_update_valid[pair] &&
-                (drain_list_update_feed[pair] == write_list_feed[lane]) &&
-                (drain_list_update_list[pair] == write_list_list[lane])) begin
+                (drain_list_update_feed[pair] == write_list_commit_feed[lane]) &&
+                (drain_list_update_list[pair] == write_list_commit_list[lane])) begin
               head_now = drain_list_update_pos[pair];
             end
           end
           empty_now = !now.has_page || (head_now == now.tail);
-          list_q[write_list_feed[lane]][write_list_list[lane]].has_page <= 1'b1;
-          list_q[write_list_feed[lane]][write_list_list[lane]].tail <= write_list_end[lane];
+          list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].has_page <= 1'b1;
+          list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].tail <= write_list_end[lane];
           if (empty_now) begin
-            list_q[write_list_feed[lane]][write_list_list[lane]].head  <= write_list_start[lane];
-            list_q[write_list_feed[lane]][write_list_list[lane]].known <= 1'b1;
-            list_q[write_list_feed[lane]][write_list_list[lane]].cache <= write_list_head[lane];
+            list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].head  <= write_list_start[lane];
+            list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].known <= 1'b1;
+            list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].cache <= write_list_head[lane];
             if (now.has_page && (write_list_start[lane].page != now.tail.page)) begin
-              orphan_valid_q[write_list_feed[lane]][write_list_list[lane]] <= 1'b1;
-              orphan_page_q[write_list_feed[lane]][write_list_list[lane]]  <= now.tail.page;
+              orphan_valid_q[write_list_commit_feed[lane]][write_list_commit_list[lane]] <= 1'b1;
+              orphan_page_q[write_list_commit_feed[lane]][write_list_commit_list[lane]]  <= now.tail.page;
             end
           end
         end

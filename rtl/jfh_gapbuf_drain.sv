@@ -140,6 +140,9 @@ module jfh_gapbuf_drain
   logic [NFEEDS-1:0] candidates;
   logic pick_valid;
   feed_t pick;
+  logic take_pick;
+  pos_t issue_pos;
+  logic [FRAME_ROWS_W-1:0] act_rows;
   list_t live_list;
   pos_t live_tail;
   logic room;
@@ -222,6 +225,8 @@ module jfh_gapbuf_drain
     end
   end
 
+  assign take_pick = pick_valid && ((issuer_q == I_SELECT) || end_push);
+  assign act_rows = frame_rows(list_q.cache.count, list_q.cache.area_len);
   assign live_list = list_drain_state[feed_q][act_q.list];
   assign live_tail = live_list.tail;
   assign room = (32'(row_count) + 32'(inflight_q)) < DR_PREFETCH_ROWS &&
@@ -241,6 +246,10 @@ module jfh_gapbuf_drain
     issue_ok = 1'b0;
     issue_final = 1'b0;
     case (issuer_q)
+      I_ACT: begin
+        issue_ok = !issuer_blocked && (act_q.kind == ACT_FRAME) && contention_q &&
+            (list_q.head.row != POS_ROW_W'(PAGE_ROWS)) && room;
+      end
       I_ROWS:   issue_ok = (rows_left_q != '0) && !at_page_end && room;
       I_PEEK: begin
         issue_ok = !at_page_end && (cursor_q != live_tail) && room;
@@ -251,10 +260,11 @@ module jfh_gapbuf_drain
     endcase
   end
 
+  assign issue_pos = (issuer_q == I_ACT) ? list_q.head : cursor_q;
   assign drain_store_read_valid = issue_ok;
-  assign drain_store_read_row = row_addr(cursor_q);
+  assign drain_store_read_row = row_addr(issue_pos);
   assign drain_store_read_tag = {
-    issue_final, stream_id_q, cursor_q.page, cursor_q.row[ROW_IDX_W-1:0]
+    issue_final, stream_id_q, issue_pos.page, issue_pos.row[ROW_IDX_W-1:0]
   };
   assign row_grant = issue_ok && store_drain_read_grant;
 
@@ -290,7 +300,7 @@ module jfh_gapbuf_drain
       if (row_grant != row_in) begin
         inflight_q <= row_grant ? inflight_q + 1'b1 : inflight_q - 1'b1;
       end
-      if (row_grant) begin
+      if (row_grant && issuer_q != I_ACT) begin
         issued_q <= issued_q + 1'b1;
       end
       if (drain_link_valid && link_drain_grant) begin
@@ -308,24 +318,26 @@ module jfh_gapbuf_drain
         stop_seen_q <= 1'b1;
       end
 
+      if (take_pick) begin
+        rr_q <= (32'(pick) == NFEEDS - 1) ? '0 : FEED_W'(pick + 1'b1);
+        contention_q <= (candidates & ~(NFEEDS'(1) << pick)) != '0;
+      end
       case (issuer_q)
         I_SELECT: begin
-          if (pick_valid) begin
-            rr_q <= (32'(pick) == NFEEDS - 1) ? '0 : FEED_W'(pick + 1'b1);
-            contention_q <= (candidates & ~(NFEEDS'(1) << pick)) != '0;
+          if (take_pick) begin
             issuer_q <= I_ACT;
           end
         end
         I_ACT: begin
           if (!issuer_blocked) begin
-            issued_q <= '0;
+            issued_q <= STREAM_ROWS_W'(row_grant);
             stop_seen_q <= 1'b0;
             link_have_q <= 1'b0;
             peek_after_q <= 1'b0;
             case (act_q.kind)
               ACT_FRAME: begin
                 if (contention_q) begin
-                  issuer_q <= I_ROWS;
+                  issuer_q <= (row_grant && (act_rows == FRAME_ROWS_W'(1))) ? I_PEEK : I_ROWS;
                   peek_after_q <= 1'b1;
                 end else begin
                   issuer_q <= I_STREAM;
@@ -364,7 +376,7 @@ module jfh_gapbuf_drain
         I_FINISH: begin
           if (end_push) begin
             stream_id_q <= stream_id_q + 1'b1;
-            issuer_q <= I_SELECT;
+            issuer_q <= take_pick ? I_ACT : I_SELECT;
           end
         end
         default: issuer_q <= I_SELECT;
@@ -374,16 +386,19 @@ module jfh_gapbuf_drain
 
   // a peek after a frame is issued only when the list holds another frame
   always_ff @(posedge clk) begin
-    if (issuer_q == I_SELECT && pick_valid) begin
+    if (take_pick) begin
       feed_q <= pick;
       act_q  <= feed_drain_act[pick];
       list_q <= list_drain_state[pick][feed_drain_act[pick].list];
     end
     if (issuer_q == I_ACT) begin
       cursor_q <= list_q.head;
-      rows_left_q <= frame_rows(list_q.cache.count, list_q.cache.area_len);
+      rows_left_q <= act_rows;
     end
-    if (row_grant) begin
+    if (row_grant && issuer_q == I_ACT) begin
+      cursor_q.row <= list_q.head.row + 1'b1;
+      rows_left_q  <= act_rows - 1'b1;
+    end else if (row_grant) begin
       cursor_q.row <= cursor_q.row + 1'b1;
       if (issuer_q == I_ROWS) begin
         rows_left_q <= rows_left_q - 1'b1;

@@ -19,7 +19,10 @@ module jfh_gapbuf_write
     output logic      write_list_active,
     output feed_t     write_list_feed,
     output jfh_list_e write_list_list,
+    output logic      write_list_held,
     output logic      write_list_commit,
+    output feed_t     write_list_commit_feed,
+    output jfh_list_e write_list_commit_list,
     output pos_t      write_list_start,
     output pos_t      write_list_end,
     output head_t     write_list_head,
@@ -55,12 +58,11 @@ module jfh_gapbuf_write
     W_START,
     W_RUN,
     W_FLUSH,
-    W_HEADER,
-    W_COMMIT,
-    W_SPARE,
+    W_HANDOFF,
     W_RELEASE
   } state_e;
 
+  // frame being received
   state_e state_q;
   jfh_wr_hdr_t hdr_q;
   logic has_page_q;
@@ -82,12 +84,24 @@ module jfh_gapbuf_write
   logic [WORD_W-1:0] area0_q;
   logic [WORD_W-1:0] row0_word3_q;
   logic [ROW_WORDS-1:0][WORD_W-1:0] accum_q;
+
+  // frame waiting for its header row and commit
+  logic back_valid_q;
+  logic back_commit_q;
+  jfh_wr_hdr_t back_hdr_q;
+  pos_t back_start_q;
+  pos_t back_end_q;
+  logic [ROW_W-1:0] back_row_q;
+  logic [RSV_W-1:0] back_return_q;
+
   logic retire_valid_q;
   jfh_retire_t retire_q;
 
   logic hdr_take;
+  list_t tail_info;
   logic word_take;
   logic word_last;
+  logic word_good;
   logic stage_push;
   logic [ROW_W-1:0] stage_push_row;
   logic stage_ready;
@@ -100,6 +114,12 @@ module jfh_gapbuf_write
   logic take_spare;
   logic [ROW_W-1:0] header_row;
   logic rows_done;
+  logic back_free;
+  logic handoff;
+  logic back_write;
+  logic release_done;
+
+  assign back_free = !back_valid_q || back_commit_q;
 
   // header accept
   assign gb_arb_wr_hdr_ready = (state_q == W_IDLE);
@@ -109,11 +129,22 @@ module jfh_gapbuf_write
   assign write_list_feed = hdr_take ? arb_gb_wr_hdr.feed : hdr_q.feed;
   assign write_list_list = hdr_take ? arb_gb_wr_hdr.list : hdr_q.list;
 
+  // a frame of the same list still waiting for its commit sets the tail
+  always_comb begin
+    tail_info = list_write_state;
+    if (back_valid_q && (arb_gb_wr_hdr.feed == back_hdr_q.feed) &&
+        (arb_gb_wr_hdr.list == back_hdr_q.list)) begin
+      tail_info.has_page = 1'b1;
+      tail_info.tail = back_end_q;
+    end
+  end
+
   // word accept
-  assign gb_arb_wr_word_ready = (state_q == W_RUN || state_q == W_START) &&
-      (hdr_q.count != '0) && !words_done_q && stage_ready;
+  assign gb_arb_wr_word_ready = ((state_q == W_RUN) || (state_q == W_START)) &&
+      !words_done_q && stage_ready;
   assign word_take = arb_gb_wr_word_valid && gb_arb_wr_word_ready;
   assign word_last = word_take && arb_gb_wr_word.last;
+  assign word_good = !arb_gb_wr_word.status.fcs_error && !arb_gb_wr_word.status.framing_error;
 
   always_comb begin
     stage_push = 1'b0;
@@ -139,12 +170,14 @@ module jfh_gapbuf_write
       .count(stage_count)
   );
 
+  assign rows_done = (stage_count == '0);
+
   // page for the first row, or for a row past the end of a page
   assign start_need_page = (state_q == W_START);
-  assign cross_need_page = (state_q != W_START) && (state_q != W_IDLE) && stage_valid &&
+  assign cross_need_page = ((state_q == W_RUN) || (state_q == W_FLUSH)) && stage_valid &&
       good_q && (cursor_q.row == POS_ROW_W'(PAGE_ROWS));
-  assign write_free_alloc = !spare_valid_q && (pages_left_q != '0) && (start_need_page ||
-      (((state_q == W_RUN) || (state_q == W_FLUSH)) && (cursor_q.row == POS_ROW_W'(PAGE_ROWS))));
+  assign write_free_alloc = !spare_valid_q && (pages_left_q != '0) &&
+      (start_need_page || cross_need_page);
 
   always_comb begin
     write_link_valid = 1'b0;
@@ -161,13 +194,19 @@ module jfh_gapbuf_write
     end
   end
 
-  // row writes, header row last
+  // row writes, the header row of the waiting frame first
+  assign back_write = back_valid_q && !back_commit_q;
+
   always_comb begin
     write_store_valid = 1'b0;
     write_store_row = row_addr(cursor_q);
     write_store_data = stage_row;
     stage_pop = 1'b0;
-    if (state_q != W_START && state_q != W_IDLE && stage_valid) begin
+    if (back_write) begin
+      write_store_valid = 1'b1;
+      write_store_row   = row_addr(back_start_q);
+      write_store_data  = back_row_q;
+    end else if ((state_q == W_RUN || state_q == W_FLUSH) && stage_valid) begin
       if (!good_q) begin
         stage_pop = 1'b1;
       end else if (cursor_q.row != POS_ROW_W'(PAGE_ROWS)) begin
@@ -175,25 +214,40 @@ module jfh_gapbuf_write
         stage_pop = store_write_grant;
       end
     end
-    if (state_q == W_HEADER) begin
-      write_store_valid = 1'b1;
-      write_store_row   = row_addr(start_q);
-      write_store_data  = header_row;
+    if (state_q == W_RELEASE && stage_valid) begin
+      stage_pop = 1'b1;
     end
   end
 
   always_comb begin
     logic [WORD_W-1:0] word2;
+    logic [WORD_W-1:0] word3;
+    logic [WORD_W-1:0] area0;
+    logic eos;
+    area0 = area0_q;
+    word3 = row0_word3_q;
+    eos   = eos_q;
+    if (word_last) begin
+      eos = arb_gb_wr_word.status.end_of_session;
+      if (in_row0_q && slot_q == 2'd2) begin
+        area0 = arb_gb_wr_word.data;
+      end else if (in_row0_q) begin
+        word3 = arb_gb_wr_word.data;
+      end
+    end
     word2 = '0;
     word2[15:0] = 16'(hdr_q.count);
     word2[31:16] = 16'(hdr_q.area_len);
     word2[32] = hdr_q.epoch;
-    word2[33] = eos_q;
-    word2[63:48] = area0_q[63:48];
-    header_row = {row0_word3_q, word2, hdr_q.timestamp, WORD_W'(hdr_q.seq)};
+    word2[33] = eos;
+    word2[63:48] = area0[63:48];
+    header_row = {word3, word2, hdr_q.timestamp, WORD_W'(hdr_q.seq)};
   end
 
-  assign rows_done = !stage_valid && (stage_count == '0);
+  // a good frame moves to the commit slot once its other rows are written
+  assign handoff = back_free && !spare_valid_q && (
+      ((state_q == W_RUN) && word_last && word_good && !stage_push && rows_done) ||
+      ((state_q == W_FLUSH) && good_q && rows_done));
 
   // frame state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -208,10 +262,7 @@ module jfh_gapbuf_write
       words_done_q <= 1'b0;
       in_row0_q <= 1'b1;
       slot_q <= 2'd2;
-      retire_valid_q <= 1'b0;
     end else begin
-      retire_valid_q <= 1'b0;
-
       if (free_write_grant) begin
         spare_valid_q <= 1'b1;
         pages_left_q  <= pages_left_q - 1'b1;
@@ -224,100 +275,94 @@ module jfh_gapbuf_write
       end
 
       if (word_take) begin
-        if (in_row0_q) begin
-          if (slot_q == 2'd3) begin
-            in_row0_q <= 1'b0;
-          end
-          slot_q <= slot_q + 2'd1;
-        end else begin
-          slot_q <= slot_q + 2'd1;
+        if (in_row0_q && slot_q == 2'd3) begin
+          in_row0_q <= 1'b0;
         end
+        slot_q <= slot_q + 2'd1;
         if (word_last) begin
-          good_q <= !arb_gb_wr_word.status.fcs_error && !arb_gb_wr_word.status.framing_error;
+          good_q <= word_good;
           words_done_q <= 1'b1;
         end
       end
 
       case (state_q)
-        W_IDLE: begin
-          if (hdr_take) begin
-            pages_left_q <= arb_gb_wr_hdr.pages;
-            used_q <= '0;
-            log_count_q <= '0;
-            good_q <= 1'b1;
-            words_done_q <= (arb_gb_wr_hdr.count == '0);
-            in_row0_q <= 1'b1;
-            slot_q <= 2'd2;
-            if (!list_write_state.has_page ||
-                (list_write_state.tail.row == POS_ROW_W'(PAGE_ROWS))) begin
-              state_q <= W_START;
-            end else if (arb_gb_wr_hdr.count == '0) begin
-              state_q <= W_FLUSH;
-            end else begin
-              state_q <= W_RUN;
-            end
-          end
-        end
+        W_IDLE:  ;
         W_START: begin
           if (take_spare) begin
             state_q <= (words_done_q || word_last) ? W_FLUSH : W_RUN;
           end
         end
         W_RUN: begin
-          if (word_last) begin
+          if (handoff) begin
+            state_q <= W_IDLE;
+          end else if (word_last) begin
             state_q <= W_FLUSH;
           end
         end
         W_FLUSH: begin
-          if (rows_done) begin
-            if (good_q) begin
-              state_q <= W_HEADER;
-            end else begin
-              release_index_q <= '0;
-              state_q <= W_RELEASE;
+          if (handoff) begin
+            state_q <= W_IDLE;
+          end else if (!good_q && rows_done) begin
+            release_index_q <= '0;
+            state_q <= W_RELEASE;
+          end else if (good_q && rows_done) begin
+            state_q <= W_HANDOFF;
+          end
+        end
+        W_HANDOFF: begin
+          if (spare_valid_q) begin
+            if (release_write_ready) begin
+              spare_valid_q <= 1'b0;
             end
-          end
-        end
-        W_HEADER: begin
-          if (store_write_grant) begin
-            state_q <= W_COMMIT;
-          end
-        end
-        W_COMMIT: begin
-          retire_valid_q <= 1'b1;
-          state_q <= spare_valid_q ? W_SPARE : W_IDLE;
-        end
-        W_SPARE: begin
-          if (release_write_ready) begin
-            spare_valid_q <= 1'b0;
+          end else if (back_free) begin
             state_q <= W_IDLE;
           end
         end
         W_RELEASE: begin
-          if (release_index_q == log_count_q) begin
-            if (!spare_valid_q) begin
-              retire_valid_q <= 1'b1;
-              state_q <= W_IDLE;
-            end else if (release_write_ready) begin
+          if (release_index_q != log_count_q) begin
+            if (release_write_ready) begin
+              release_index_q <= release_index_q + 1'b1;
+            end
+          end else if (spare_valid_q) begin
+            if (release_write_ready) begin
               spare_valid_q <= 1'b0;
             end
-          end else if (release_write_ready) begin
-            release_index_q <= release_index_q + 1'b1;
+          end else if (release_done) begin
+            state_q <= W_IDLE;
           end
         end
         default: state_q <= W_IDLE;
       endcase
+
+      if (hdr_take) begin
+        pages_left_q <= arb_gb_wr_hdr.pages;
+        used_q <= '0;
+        log_count_q <= '0;
+        good_q <= 1'b1;
+        words_done_q <= (arb_gb_wr_hdr.count == '0);
+        in_row0_q <= 1'b1;
+        slot_q <= 2'd2;
+        if (!tail_info.has_page || (tail_info.tail.row == POS_ROW_W'(PAGE_ROWS))) begin
+          state_q <= W_START;
+        end else begin
+          state_q <= (arb_gb_wr_hdr.count == '0) ? W_FLUSH : W_RUN;
+        end
+      end
     end
   end
+
+  // a bad frame retires after the good frame ahead of it has committed
+  assign release_done = (state_q == W_RELEASE) && (release_index_q == log_count_q) &&
+      !spare_valid_q && !back_valid_q;
 
   // frame fields and row assembly
   always_ff @(posedge clk) begin
     if (hdr_take) begin
       hdr_q <= arb_gb_wr_hdr;
-      has_page_q <= list_write_state.has_page;
-      tail_q <= list_write_state.tail;
-      start_q <= list_write_state.tail;
-      cursor_q <= '{page: list_write_state.tail.page, row: list_write_state.tail.row + 1'b1};
+      has_page_q <= tail_info.has_page;
+      tail_q <= tail_info.tail;
+      start_q <= tail_info.tail;
+      cursor_q <= '{page: tail_info.tail.page, row: tail_info.tail.row + 1'b1};
       eos_q <= 1'b0;
       area0_q <= '0;
       row0_word3_q <= '0;
@@ -335,7 +380,7 @@ module jfh_gapbuf_write
         cursor_q <= '{page: spare_q, row: '0};
       end
     end
-    if (stage_pop && good_q && !take_spare) begin
+    if (stage_pop && good_q && (state_q != W_RELEASE) && !take_spare) begin
       cursor_q.row <= cursor_q.row + 1'b1;
     end
     if (word_take) begin
@@ -356,35 +401,66 @@ module jfh_gapbuf_write
     end
   end
 
+  // commit slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_valid_q   <= 1'b0;
+      back_commit_q  <= 1'b0;
+      retire_valid_q <= 1'b0;
+    end else begin
+      retire_valid_q <= back_commit_q || release_done;
+      if (back_commit_q) begin
+        back_valid_q  <= 1'b0;
+        back_commit_q <= 1'b0;
+      end else if (back_write && store_write_grant) begin
+        back_commit_q <= 1'b1;
+      end
+      if (handoff || (state_q == W_HANDOFF && !spare_valid_q && back_free)) begin
+        back_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handoff || (state_q == W_HANDOFF && !spare_valid_q && back_free)) begin
+      back_hdr_q <= hdr_q;
+      back_start_q <= start_q;
+      back_end_q <= cursor_q;
+      back_row_q <= header_row;
+      back_return_q <= hdr_q.pages - used_q;
+    end
+    if (back_commit_q) begin
+      retire_q <= '{feed: back_hdr_q.feed, list: back_hdr_q.list, good: 1'b1};
+    end else if (release_done) begin
+      retire_q <= '{feed: hdr_q.feed, list: hdr_q.list, good: 1'b0};
+    end
+  end
+
   // page returns
-  assign write_release_valid = (state_q == W_SPARE) ||
+  assign write_release_valid = ((state_q == W_HANDOFF) && spare_valid_q) ||
       ((state_q == W_RELEASE) && ((release_index_q != log_count_q) || spare_valid_q));
   assign write_release_page = ((state_q == W_RELEASE) && (release_index_q != log_count_q)) ?
       log_q[release_index_q] : spare_q;
 
-  // retire and list commit
-  always_ff @(posedge clk) begin
-    if (state_q == W_COMMIT || state_q == W_RELEASE) begin
-      retire_q <= '{feed: hdr_q.feed, list: hdr_q.list, good: (state_q == W_COMMIT)};
-    end
-  end
-
   assign gb_arb_retire_valid = retire_valid_q;
   assign gb_arb_retire = retire_q;
 
-  assign write_list_commit = (state_q == W_COMMIT);
-  assign write_list_start = start_q;
-  assign write_list_end = cursor_q;
+  // list commit
+  assign write_list_held = back_valid_q;
+  assign write_list_commit = back_commit_q;
+  assign write_list_commit_feed = back_hdr_q.feed;
+  assign write_list_commit_list = back_hdr_q.list;
+  assign write_list_start = back_start_q;
+  assign write_list_end = back_end_q;
   assign write_list_head = '{
-          seq: hdr_q.seq,
-          count: hdr_q.count,
-          area_len: hdr_q.area_len,
-          epoch: hdr_q.epoch
+          seq: back_hdr_q.seq,
+          count: back_hdr_q.count,
+          area_len: back_hdr_q.area_len,
+          epoch: back_hdr_q.epoch
       };
 
-  assign write_rsv_return_valid = write_list_commit ||
-      ((state_q == W_RELEASE) && (release_index_q == log_count_q) && !spare_valid_q);
-  assign write_rsv_return_feed = hdr_q.feed;
-  assign write_rsv_return_pages = write_list_commit ? hdr_q.pages - used_q : hdr_q.pages;
+  assign write_rsv_return_valid = back_commit_q || release_done;
+  assign write_rsv_return_feed = back_commit_q ? back_hdr_q.feed : hdr_q.feed;
+  assign write_rsv_return_pages = back_commit_q ? back_return_q : hdr_q.pages;
 
 endmodule
