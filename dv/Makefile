@@ -6,7 +6,8 @@ TB_BUILD ?= $(ROOT)/build/tb
 JOBS ?= $(shell nproc)
 SEED ?= 1
 
-SMALL_TESTS := basic pairs latency errors reset stall recover lost
+SMALL_TESTS := basic pairs latency errors reset abort abortbuf straddle sametime skew opposite \
+               stall drain heartbeat heartlost reqlat recover lost bigfill session registers
 LARGE_TESTS := throughput
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \

@@ -58,6 +58,8 @@ package jfh_model_pkg;
     bit           sent;
     bit           cut_by_reset;
     bit           classified;
+    bit           refused;
+    bit           flush;
     longint       first_cycle;
     longint       word7_cycle;
     longint       last_cycle;
@@ -122,6 +124,10 @@ package jfh_model_pkg;
     u64_t frontier;
     u64_t hole_start[$];
     u64_t hole_end[$];
+    u64_t lost_first[$];
+    u64_t lost_end[$];
+    bit hole_open_valid;
+    longint hole_open_cycle;
     u64_t last_progress[2];
     bit progress_valid[2];
   endclass
@@ -292,8 +298,14 @@ package jfh_model_pkg;
         st.frontier = st.hole_start[0];
     endfunction
 
+    longint now;
+
     function void open_hole(int f, u64_t first, u64_t last_end);
       jfh_feed_state st = state[f];
+      if (st.hole_start.size() == 0 && !st.hole_open_valid) begin
+        st.hole_open_valid = 1'b1;
+        st.hole_open_cycle = now;
+      end
       st.hole_start.push_back(first);
       st.hole_end.push_back(last_end);
       feed_gaps[f]++;
@@ -384,7 +396,11 @@ package jfh_model_pkg;
           advance_frontier(frame.feed, 1'b0);
         end
         DECIDE_SESSION: begin
-          foreach (st.hole_start[i]) feed_lost[frame.feed]++;
+          foreach (st.hole_start[i]) begin
+            feed_lost[frame.feed]++;
+            st.lost_first.push_back(i == 0 ? st.frontier : st.hole_start[i]);
+            st.lost_end.push_back(st.hole_end[i]);
+          end
           st.hole_start.delete();
           st.hole_end.delete();
           st.previous_valid = 1'b1;

@@ -337,6 +337,228 @@ def case_recovery(name, seed, description):
     return case
 
 
+def straddle_frames(case, feed, lines, time, lost=False):
+    """A sends [s, s+10) and [s+10, s+20), B sends [s+5, s+15) and [s+15, s+20)."""
+    messages = feed.messages(case.rng, 20, 1, 30)
+    s = feed.next
+    feed.next += 20
+    a = [frame(feed, s, messages[:10]), frame(feed, s + 10, messages[10:])]
+    b = [frame(feed, s + 5, messages[5:15]), frame(feed, s + 15, messages[15:])]
+    start = lines.put(0, time, a[0])
+    lines.put(1, start + 40, b[0])
+    start = lines.put(0, start + 90, a[1])
+    lines.put(1, start + 40, b[1])
+    return start + 150
+
+
+def case_abort():
+    case = Case("abort", 19, "the winner aborts after three messages, cut through and buffered")
+    feed = case.feed(0, 0)
+    lines = Lines(case)
+    time = 0
+    for index in range(24):
+        messages = feed.messages(case.rng, 8 if index % 4 == 2 else 3, 20, 40)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        fcs = 1 if index % 4 == 2 else 0
+        start = lines.put(0, time, data, fcs)
+        lines.put(1, start + (2 if index % 8 == 2 else 12), data)
+        time = start + beats(data) + 80
+    return case
+
+
+def case_straddle():
+    case = Case("straddle", 20, "line B's frames straddle the expected sequence")
+    feed = case.feed(0, 0)
+    lines = Lines(case)
+    time = 0
+    for _ in range(10):
+        time = straddle_frames(case, feed, lines, time)
+    return case
+
+
+def case_sametime():
+    case = Case("sametime", 21, "A and B headers of one feed 0 to 3 cycles apart")
+    feed = case.feed(0, 0)
+    lines = Lines(case)
+    time = 0
+    for index in range(40):
+        messages = feed.messages(case.rng, case.rng.randint(1, 6), 1, 40)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        skew = index % 4
+        if index % 8 >= 4:
+            start = lines.put(1, time, data)
+            lines.put(0, start + skew, data)
+        else:
+            start = lines.put(0, time, data)
+            lines.put(1, start + skew, data)
+        time = start + beats(data) + 40
+    return case
+
+
+def case_skew():
+    case = Case("skew", 22, "A leads B by three frames and loses one, which B fills")
+    feed = case.feed(0, 0, hold=20000)
+    lines = Lines(case)
+    time = 0
+    frames = []
+    for index in range(60):
+        messages = feed.messages(case.rng, case.rng.randint(1, 4), 1, 30)
+        frames.append(frame(feed, feed.next, messages))
+        feed.next += len(messages)
+    for index, data in enumerate(frames):
+        if index not in (20, 41):
+            lines.put(0, time, data)
+        if index >= 3:
+            lines.put(1, time, frames[index - 3])
+        time += 24
+    for data in frames[-3:]:
+        lines.put(1, time, data)
+        time += 24
+    return case
+
+
+def case_opposite():
+    case = Case("opposite", 23, "two feeds on one pair with opposite skews")
+    feeds = [case.feed(0, 0), case.feed(1, 0)]
+    lines = Lines(case)
+    schedule = []
+    time = 0
+    for index in range(80):
+        feed = feeds[index % 2]
+        messages = feed.messages(case.rng, case.rng.randint(1, 5), 1, 40)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        lead, lag = (0, 1) if feed.index == 0 else (1, 0)
+        schedule.append((lead, time, data))
+        schedule.append((lag, time + 45, data))
+        time += beats(data) + 12
+    for line in (0, 1):
+        for entry in sorted((e for e in schedule if e[0] == line), key=lambda e: e[1]):
+            lines.put(line, entry[1], entry[2])
+    return case
+
+
+def case_bigfill():
+    case = Case("bigfill", 24, "1,514-byte live appends while 96-byte responses fill the gap")
+    feed = case.feed(0, 0, hold=500, retries=3)
+    lines = Lines(case)
+    time = 0
+    for index in range(30):
+        if index < 10 or index >= 14:
+            lengths = fill_area(case.rng, 1514 - 62, 100, 400)
+        else:
+            lengths = fill_area(case.rng, 96 - 62, 1, 30)
+        messages = []
+        for length in lengths:
+            body = bytes(case.rng.randrange(256) for _ in range(length))
+            feed.store[(feed.session, feed.next + len(messages))] = body
+            messages.append(body)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        if not 10 <= index < 14:
+            start = lines.put(0, time, data)
+            lines.put(1, start + 20, data)
+            time = start + beats(data) + 4
+    return case
+
+
+def case_heartbeat(name, seed, description):
+    case = Case(name, seed, description)
+    feed = case.feed(0, 0, hold=800, retries=1)
+    lines = Lines(case)
+    time = 0
+    for index in range(30):
+        messages = feed.messages(case.rng, case.rng.randint(1, 4), 1, 30)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        if index in (9, 10, 20):
+            continue
+        if index in (11, 21):
+            beat = frame(feed, feed.next - len(messages), [], flags=HEARTBEAT)
+            start = lines.put(0, time, beat)
+            lines.put(1, start + 6, beat)
+            time = start + 2000
+            continue
+        start = lines.put(0, time, data)
+        lines.put(1, start + 10, data)
+        time = start + beats(data) + 60
+    return case
+
+
+def case_drain():
+    case = Case("drain", 25, "a loss on both lines, buffered frames behind it, then one fill")
+    feeds = [case.feed(0, 0, hold=400, retries=3), case.feed(1, 1, hold=400, retries=3)]
+    lines = Lines(case)
+    for feed in feeds:
+        time = 0
+        a, b = 2 * feed.pair, 2 * feed.pair + 1
+        for index in range(120):
+            messages = feed.messages(case.rng, case.rng.randint(1, 3), 1, 20)
+            data = frame(feed, feed.next, messages)
+            feed.next += len(messages)
+            if index not in (10, 11):
+                start = lines.put(a, time, data)
+                lines.put(b, start + 5, data)
+            time += 16
+    return case
+
+
+def case_reqlat():
+    case = Case("reqlat", 26, "gaps with no hold, for the request latency")
+    feed = case.feed(0, 0, hold=0, retries=2)
+    lines = Lines(case)
+    time = 0
+    for index in range(60):
+        messages = feed.messages(case.rng, case.rng.randint(1, 4), 1, 30)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        if index % 10 != 5:
+            start = lines.put(0, time, data)
+            lines.put(1, start, data)
+        time += beats(data) + 1500 if index % 10 == 5 else beats(data) + 30
+    return case
+
+
+def case_session():
+    case = Case("session", 27, "a session change with a sequence reset while a gap is open")
+    feed = case.feed(0, 0, hold=3000, retries=1)
+    lines = Lines(case)
+    time = 0
+    old = []
+    for index in range(12):
+        messages = feed.messages(case.rng, 3, 1, 30)
+        old.append(frame(feed, feed.next, messages))
+        feed.next += 3
+    feed.session += 0x100
+    feed.next = 1
+    new = []
+    for index in range(12):
+        messages = feed.messages(case.rng, 3, 1, 30)
+        new.append(frame(feed, feed.next, messages,
+                         flags=END_OF_SESSION if index == 11 else 0))
+        feed.next += 3
+    # a hole at old frame 8; line B lags by 400 cycles and still carries the old session
+    for index, data in enumerate(old):
+        if index != 8:
+            lines.put(0, time, data)
+            lines.put(1, time + 400, data)
+        time += 40
+    for data in new:
+        lines.put(0, time, data)
+        lines.put(1, time + 400, data)
+        time += 40
+    return case
+
+
+def case_registers():
+    case = Case("registers", 28, "traffic for the register test, enabled and disabled mid-frame")
+    feeds = [case.feed(0, 0), case.feed(1, 1)]
+    in_order(case, feeds, 120, (5, 30), (10, 60), 1, 60, 8)
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -345,6 +567,13 @@ def main():
     for builder in (case_basic, case_pairs, case_latency, case_errors, case_reset,
                     case_throughput, case_stall):
         builder().write(args.folder)
+    for builder in (case_abort, case_straddle, case_sametime, case_skew, case_opposite,
+                    case_bigfill, case_drain, case_reqlat, case_session, case_registers):
+        builder().write(args.folder)
+    case_heartbeat("heartbeat", 29, "heartbeats reveal gaps, filled by the server").write(
+        args.folder)
+    case_heartbeat("heartlost", 29, "heartbeats reveal gaps, the server stays silent").write(
+        args.folder)
     case_recovery("recover", 18, "frames lost on both lines, answered by the server").write(
         args.folder)
     case_recovery("lost", 18, "frames lost on both lines, the server stays silent").write(

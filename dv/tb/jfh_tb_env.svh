@@ -17,6 +17,13 @@ class jfh_scoreboard;
   longint        end_bad          [];
   jfh_frame_list by_timestamp     [u64_t];
   bit            check_model_gaps;
+  longint        fresh_after      [];
+
+  // idle cycles between drained records whose data had arrived
+  bit            measure_drain;
+  longint        drain_idle_max;
+  longint        drain_count;
+  jfh_record     last_record      [];
 
   // latency of the first message beat after ingress word 7
   bit            measure_latency;
@@ -29,6 +36,7 @@ class jfh_scoreboard;
     this.model = model;
     this.nfeeds = nfeeds;
     pending = new[npairs];
+    last_record = new[npairs];
     latency_limit = 6;
     check_model_gaps = 1'b1;
     clear();
@@ -44,6 +52,7 @@ class jfh_scoreboard;
     gap_sequences = new[nfeeds];
     ses_records = new[nfeeds];
     end_bad = new[nfeeds];
+    fresh_after = new[nfeeds];
     by_timestamp.delete();
   endfunction
 
@@ -110,6 +119,19 @@ class jfh_scoreboard;
     if (model.feed_setup[f].pair != p && record.user.kind != REC_GAP && record.user.kind != REC_SES)
       fail($sformatf(
            "%s: feed %0d belongs to pair %0d", record.describe(), f, model.feed_setup[f].pair));
+
+    if (record.user.kind == REC_MSG || record.user.kind == REC_END) begin
+      jfh_frame source = find(record.user.timestamp, f, record.user.seq, 1'b1);
+      if (source != null && fresh_after[f] > 0 && source.first_cycle < fresh_after[f])
+        fail($sformatf("%s: a frame from before the feed was enabled again", record.describe()));
+      if (measure_drain && record.user.buffered && source != null && last_record[p] != null &&
+          source.last_cycle + 8 < last_record[p].last_cycle) begin
+        longint idle = record.first_cycle - last_record[p].last_cycle - 1;
+        drain_count++;
+        if (idle > drain_idle_max) drain_idle_max = idle;
+      end
+    end
+    last_record[p] = record;
 
     case (record.user.kind)
       REC_MSG: begin
@@ -194,22 +216,7 @@ class jfh_scoreboard;
           fail($sformatf("%s: implausible count", record.describe()));
         if (record.user.length != 0 || record.user.timestamp != 0)
           fail($sformatf("%s: length or timestamp not zero", record.describe()));
-        if (check_model_gaps && model.has_hole(
-                f
-            ) && model.state[f].frontier == record.user.seq) begin
-          u64_t first;
-          u64_t last_end;
-          model.declare_loss(f, first, last_end);
-          if (model.wrap(last_end - first) != count)
-            fail($sformatf(
-                 "%s: the model's head gap is [%0d, %0d)", record.describe(), first, last_end));
-        end else if (check_model_gaps) begin
-          fail($sformatf(
-               "%s: the model has no open gap there (F %0d)",
-               record.describe(),
-               model.state[f].frontier
-               ));
-        end
+        check_gap(record, count);
         gap_records[f]++;
         gap_sequences[f] += count;
         next[f] = model.wrap(record.user.seq + count);
@@ -226,6 +233,31 @@ class jfh_scoreboard;
         started[f] = 1'b1;
       end
     endcase
+  endfunction
+
+  // a GAP covers what the model lost at a session change, or the model's head gap
+  function void check_gap(jfh_record record, u64_t count);
+    int f = int'(record.user.feed);
+    jfh_feed_state st = model.state[f];
+    u64_t first;
+    u64_t last_end;
+    if (!check_model_gaps) return;
+    if (st.lost_first.size() > 0 && st.lost_first[0] == record.user.seq) begin
+      first = st.lost_first.pop_front();
+      last_end = st.lost_end.pop_front();
+      if (model.wrap(last_end - first) != count)
+        fail($sformatf("%s: the session change lost [%0d, %0d)", record.describe(), first, last_end
+             ));
+      return;
+    end
+    if (!model.has_hole(f) || st.frontier != record.user.seq) begin
+      fail($sformatf("%s: the model has no open gap there (F %0d)", record.describe(), st.frontier
+           ));
+      return;
+    end
+    model.declare_loss(f, first, last_end);
+    if (model.wrap(last_end - first) != count)
+      fail($sformatf("%s: the model's head gap is [%0d, %0d)", record.describe(), first, last_end));
   endfunction
 
   function void commit(jfh_record record);
@@ -252,23 +284,25 @@ endclass
 
 class jfh_env;
   virtual jfh_tb_if        vif;
-  jfh_mac                  macs                [];
+  jfh_mac                  macs                    [];
   jfh_apb                  apb;
-  jfh_out_mon              outs                [];
+  jfh_out_mon              outs                    [];
   jfh_req_mon              req;
   jfh_server               server;
   jfh_model                model;
   jfh_scoreboard           board;
   jfh_global_cfg_t         global_cfg;
-  jfh_frame                ingress_log         [$ ];
-  jfh_frame                in_progress         [$ ];
-  jfh_frame                deferred            [$ ];
+  jfh_frame                ingress_log             [$ ];
+  jfh_frame                in_progress             [$ ];
+  jfh_frame                deferred                [$ ];
   longint                  reset_release_cycle;
   string                   case_name;
   int                      request_ids;
   bit                      request_id_known;
   logic             [15:0] request_next_id;
+  bit                      measure_request_latency;
   longint                  request_latency_max;
+  longint                  request_latency_count;
 
   function new(virtual jfh_tb_if vif);
     this.vif = vif;
@@ -385,6 +419,7 @@ class jfh_env;
       progress = 1'b0;
       foreach (deferred[i]) begin
         if (!blocked(deferred[i])) begin
+          model.now = cycle;
           model.commit(deferred[i]);
           deferred.delete(i);
           progress = 1'b1;
@@ -408,7 +443,25 @@ class jfh_env;
     request_next_id = 0;
     repeat (2) @(negedge vif.clk);
     foreach (macs[i]) macs[i].reset_window = 1'b0;
+    repeat (3) @(negedge vif.clk);
+    send_flush();
   endtask
+
+  // an ARP frame on every line, so the first frame of a test never depends on how an ingress
+  // treats its first tlast after reset
+  function void send_flush();
+    foreach (macs[i]) begin
+      jfh_frame frame = new();
+      frame.line = i;
+      frame.flush = 1'b1;
+      frame.id = -2;
+      put48(frame.data, 48'hffff_ffff_ffff);
+      put48(frame.data, 48'h0200_0000_1001);
+      put16(frame.data, 'h0806);
+      for (int j = 0; j < 46; j++) frame.data.push_back(8'(j));
+      macs[i].queue.push_front(frame);
+    end
+  endfunction
 
   // registers
   function logic [ADDR_W-1:0] line_reg(int line, int offset);
@@ -467,6 +520,24 @@ class jfh_env;
       forget_feed(f);
       board.started[f] = 1'b0;
     end
+  endtask
+
+  task automatic feed_status(int f, output logic [31:0] value);
+    apb.read(feed_reg(f, FEED_STATUS), value);
+  endtask
+
+  task automatic wait_feed_idle(int f, longint limit);
+    logic [31:0] value;
+    longint start = cycle;
+    do begin
+      feed_status(f, value);
+      if (cycle - start > limit) begin
+        fail($sformatf(
+             "feed %0d still busy %0d cycles after disable (FEED_STATUS %h)", f, limit, value));
+        return;
+      end
+    end while (value[STATUS_BUSY_BIT]);
+    note($sformatf("feed %0d idle %0d cycles after disable", f, cycle - start));
   endtask
 
   task automatic read_counter(logic [ADDR_W-1:0] addr, output longint value);
@@ -658,5 +729,11 @@ class jfh_env;
            ));
     if (count == 0) fail($sformatf("request of feed %0d with count zero", feed));
     note($sformatf("request feed %0d first %0d count %0d", feed, first, count));
+    if (measure_request_latency && model.state[feed].hole_open_valid) begin
+      longint latency = at_cycle - model.state[feed].hole_open_cycle;
+      model.state[feed].hole_open_valid = 1'b0;
+      request_latency_count++;
+      if (latency > request_latency_max) request_latency_max = latency;
+    end
   endfunction
 endclass

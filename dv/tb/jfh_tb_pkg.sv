@@ -11,23 +11,21 @@ package jfh_tb_pkg;
 
   longint cycle;
   int errors;
-  int warnings;
+  int shown;
+  bit final_phase;
 
+  // traffic errors are shown up to a limit, final checks always
   function automatic void fail(string message);
     errors++;
-    if (errors <= 40) $display("ERROR   cycle %0d: %s", cycle, message);
-    if (errors == 40) $display("ERROR   further errors are counted only");
+    if (shown < 40 || final_phase) begin
+      $display("ERROR   cycle %0d: %s", cycle, message);
+      shown++;
+      if (shown == 40 && !final_phase) $display("NOTE    further traffic errors are counted only");
+    end
   endfunction
 
   function automatic void note(string message);
     $display("NOTE    cycle %0d: %s", cycle, message);
-  endfunction
-
-  function automatic string hex_string(const ref bytes_t data, input int first, input int length);
-    string text = "";
-    for (int i = first; i < first + length && i < data.size(); i++)
-    text = {text, $sformatf("%02x", data[i])};
-    return text;
   endfunction
 
   function automatic void put16(ref bytes_t data, input int value);
@@ -118,8 +116,7 @@ package jfh_tb_pkg;
       vif.mac_fh_tvalid[line] = 1'b0;
       vif.mac_fh_tlast[line]  = 1'b0;
       vif.mac_fh_tuser[line]  = 1'b0;
-      if (!enabled) return;
-      if (current == null && queue.size() > 0) begin
+      if (current == null && queue.size() > 0 && (enabled || queue[0].flush)) begin
         current = queue.pop_front();
         gap_left = current.gap;
         beat = 0;
@@ -146,14 +143,16 @@ package jfh_tb_pkg;
 
     function void sample ();
       if (!vif.mac_fh_tvalid[line] || current == null) return;
+      // outside reset a refused beat is flagged and the frame is still followed by the model
       if (!vif.fh_mac_tready[line]) begin
         lost_beats++;
-        if (!reset_window && !current.cut_by_reset)
+        if (reset_window) current.cut_by_reset = 1'b1;
+        else if (!current.refused)
           fail(
               $sformatf(
               "line %0d frame %0d: beat %0d sent while fh_mac_tready is low", line, current.id, beat
               ));
-        current.cut_by_reset = 1'b1;
+        current.refused = 1'b1;
       end
       if (beat == 0) begin
         current.first_cycle = cycle;

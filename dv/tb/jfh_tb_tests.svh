@@ -105,6 +105,7 @@ class jfh_tests;
   endtask
 
   task automatic finish_checks(bit expect_no_gap = 1'b1);
+    final_phase = 1'b1;
     env.board.final_check(1'b1);
     check_feeds(expect_no_gap);
     check_expected_registers();
@@ -248,6 +249,112 @@ class jfh_tests;
       fail("no retransmission request was sent");
   endtask
 
+  // feed status after traffic: no gap, no lock
+  task automatic check_status_idle();
+    for (int f = 0; f < NFEEDS; f++) begin
+      logic [31:0] value;
+      if (!env.model.feed_setup[f].enable) continue;
+      env.apb.read(env.feed_reg(f, FEED_STATUS), value);
+      if (!value[STATUS_ENABLED_BIT] || value[STATUS_GAP_BIT] || value[STATUS_HEAD_LOCK_BIT] ||
+          value[STATUS_TAIL_LOCK_BIT])
+        fail($sformatf(
+             "feed %0d FEED_STATUS %h after traffic: expected enabled, no gap, no lock", f, value));
+    end
+  endtask
+
+  // test 7: arbitration corner cases
+  task automatic test_arbitration(string name, int ready_percent, longint stall_at = 0,
+                                  longint stall_cycles = 0);
+    setup(name);
+    foreach (env.outs[p]) env.outs[p].ready_percent = ready_percent;
+    start_traffic();
+    if (stall_cycles > 0) begin
+      repeat (stall_at) @(negedge env.vif.clk);
+      env.outs[0].stall_left = stall_cycles;
+    end
+    env.drain();
+    finish_checks();
+    check_status_idle();
+  endtask
+
+  // test 8: drain idle cycles after a fill
+  task automatic test_drain();
+    env.board.measure_drain = 1'b1;
+    test_recovery("drain", 1'b1, 300);
+    note($sformatf(
+         "drain: %0d drained records measured, maximum idle %0d cycles",
+         env.board.drain_count,
+         env.board.drain_idle_max
+         ));
+    if (env.board.drain_count == 0) fail("drain: no drained record was measured");
+    if (env.board.drain_idle_max > 2)
+      fail($sformatf(
+           "drain: %0d idle cycles between drained records, limit 2", env.board.drain_idle_max));
+  endtask
+
+  // test 9: request latency with no hold
+  task automatic test_request_latency();
+    env.measure_request_latency = 1'b1;
+    test_recovery("reqlat", 1'b1, 300);
+    note($sformatf(
+         "request latency: %0d gaps measured, maximum %0d cycles, limit 32",
+         env.request_latency_count,
+         env.request_latency_max
+         ));
+    if (env.request_latency_count == 0) fail("request latency: no request was measured");
+    if (env.request_latency_max > 32)
+      fail($sformatf("request latency %0d cycles, limit 32", env.request_latency_max));
+  endtask
+
+  // test 9: session change with a sequence reset while a gap is open, B lagging
+  task automatic test_session();
+    setup("session");
+    env.server.answer = 1'b0;
+    start_traffic();
+    env.drain(20000, 2000000);
+    finish_checks(1'b0);
+    if (env.board.ses_records[0] != 1)
+      fail($sformatf("%0d SES records for feed 0, expected 1", env.board.ses_records[0]));
+  endtask
+
+  // test 10: register refusal, disable mid-frame, reconfigure and enable
+  task automatic test_registers();
+    logic [31:0] value;
+    jfh_feed_setup setup0;
+    longint enable_cycle;
+    setup("registers");
+    setup0 = env.model.feed_setup[0];
+
+    // configuration of an enabled feed is refused
+    env.apb.read(REG_ID, value);
+    if (value != ID_VALUE) fail($sformatf("ID reads %h, expected %h", value, ID_VALUE));
+    env.apb.write(env.feed_reg(0, FEED_GROUP), 32'hEF0A_7777, 1'b1);
+    env.apb.write(env.feed_reg(0, FEED_PORT), 32'd1234, 1'b1);
+    value = env.feed_ctrl_value(setup0, 1'b1);
+    value[CTRL_PAIR_LSB+:CTRL_PAIR_W] = 1;
+    env.apb.write(env.feed_reg(0, FEED_CTRL), value, 1'b1);
+    env.apb.read(env.feed_reg(0, FEED_GROUP), value);
+    if (value != setup0.group) fail($sformatf("refused FEED_GROUP write changed it to %h", value));
+
+    start_traffic();
+    repeat (1500) @(negedge env.vif.clk);
+
+    // disable in the middle of a frame of the feed
+    while (env.macs[0].current == null || env.macs[0].beat < 3) @(negedge env.vif.clk);
+    env.enable_feed(0, 1'b0);
+    note("feed 0 disabled in mid-frame");
+    env.wait_feed_idle(0, 20000);
+    setup0.port = setup0.port + 100;
+    env.enable_feed(0, 1'b1);
+    enable_cycle = cycle;
+    env.board.fresh_after[0] = enable_cycle;
+    env.drain();
+    final_phase = 1'b1;
+    env.board.final_check(1'b1);
+    check_feeds();
+    check_counters();
+  endtask
+
   task automatic run(string name);
     case (name)
       "basic": test_flow("basic", 100);
@@ -257,6 +364,22 @@ class jfh_tests;
       "reset": test_reset();
       "throughput": test_throughput();
       "stall": test_stall();
+      "abort": test_arbitration("abort", 100);
+      "abortbuf": test_arbitration("abort", 60, 300, 1500);
+      "straddle": test_arbitration("straddle", 100);
+      "sametime": test_arbitration("sametime", 100);
+      "skew": test_arbitration("skew", 90);
+      "opposite": test_arbitration("opposite", 80);
+      "bigfill": begin
+        env.server.messages_per_frame = 3;
+        test_recovery("bigfill", 1'b1, 500);
+      end
+      "drain": test_drain();
+      "heartbeat": test_recovery("heartbeat", 1'b1, 300);
+      "heartlost": test_recovery("heartlost", 1'b0, 300);
+      "reqlat": test_request_latency();
+      "session": test_session();
+      "registers": test_registers();
       "recover": test_recovery("recover", 1'b1, 400);
       "lost": test_recovery("lost", 1'b0, 400);
       default: fail($sformatf("no test named %s", name));

@@ -1,0 +1,167 @@
+Top-level verification
+======================
+
+The top-level testbench drives ``jfh_top`` from behavioral models of the
+MACs, the PTP time unit, firmware on APB, the application and the retransmit
+server. It is written from the interface specification and the port list of
+``jfh_top`` alone. Every test is self-checking, runs from random initial
+state (``--x-initial unique --x-assign unique`` and
+``+verilator+rand+reset+2``) with assertions on, and uses a fixed seed.
+
+Testbench
+---------
+
+The testbench is a set of plain SystemVerilog classes in ``dv/tb`` around one
+virtual interface. One loop advances every model once per cycle. It drives
+inputs after the falling edge of ``clk`` and samples just before the next
+rising edge, so a beat counts as transferred in the cycle whose rising edge
+takes it.
+
+===================  =========================================================
+model                behavior
+===================  =========================================================
+MAC, per line        plays frames from byte arrays as 64-bit beats, byte 0 in
+                     ``tdata[7:0]``, with ``tkeep``, ``tlast`` and the FCS
+                     error in ``tuser`` at ``tlast``. Idle cycles before each
+                     frame give A/B skew. A beat is never held back, and a beat
+                     offered while ``fh_mac_tready`` is low out of reset is an
+                     error.
+PTP time             ``ptp_fh_time`` counts picoseconds and advances by 2,560
+                     every cycle.
+APB requester        APB4 setup and access phases, checks ``pready`` and
+                     ``pslverr`` against what each test expects.
+record monitor       one per pair, with a ``tready`` duty cycle and stalls on
+                     demand, assembles records from beats and ``tuser``.
+request monitor      assembles request frames under a random ``tready``,
+                     writes them to a pcap file and checks every field.
+retransmit server    answers each request on the recovery line after a
+                     round trip, from the messages that the publisher sent,
+                     and can drop, split, repack or delay its responses.
+===================  =========================================================
+
+Before each test the testbench sends one ARP frame on every line. The frame
+matches no feed, so a test never depends on whether an ingress discards its
+first frame after reset.
+
+Reference model and scoreboard
+------------------------------
+
+The transaction-level model in ``dv/model`` classifies every ingress frame
+by the acceptance, matching and status rules of the specification and
+counts frames, FCS aborts and malformed frames per line. It then applies the
+decision rules of each feed in decision order. A frame whose word 7 arrives
+while a frame of the same feed from the other line is still arriving waits
+for that frame's end, and line A goes first in a tie. The model gives the
+expected sequence N, the holes, the duplicate and trimmed counts, and the
+gap, recovered and lost counts.
+
+The scoreboard reads the record streams. A MSG record must come from an
+ingress frame of its feed with the same timestamp and cover that frame's
+message with the same bytes. Records of one frame keep one feed, consecutive
+sequences and one timestamp, and the END names the first sequence, the number
+of MSG records and the frame's status. At END good the messages commit, and
+each feed's committed sequences must follow each other with no repeat. A GAP
+must start at the next uncommitted sequence and match the model's head gap,
+or a range that a session change declared lost. An SES record restarts the
+feed at sequence 1. At the end of a test every feed must have delivered up to
+the model's N, and every counter read over APB must equal the model.
+
+The bound checker ``jfh_top_chk`` watches the ports of ``jfh_top``: quiet
+outputs in reset, ``fh_mac_tready`` high from the first cycle after reset,
+APB without wait states, stable beats under backpressure, contiguous
+``tkeep``, a constant ``tuser`` within a record, and single-beat END, GAP and
+SES records.
+
+Stimulus
+--------
+
+``dv/scripts/jfh_gen.py`` builds every frame with scapy and writes one case
+file per test into ``dv/tests/cases``. Each record is one line.
+
+======  ==========================================================
+record  content
+======  ==========================================================
+``G``   global register name and value in hexadecimal
+``C``   feed, pair, group, port, quota_kib, hold_ns and retries
+``F``   line, idle cycles before the frame, FCS error flag, frame
+        bytes in hexadecimal
+``M``   feed, session, sequence and message bytes, as the publisher
+        sent them, for the retransmit server
+======  ==========================================================
+
+Frames that the server builds at run time are assembled in SystemVerilog with
+their own header checksum.
+
+Tests
+-----
+
+=============  ==============================================================  ==================
+test           what it checks                                                  covers
+=============  ==============================================================  ==================
+basic          one feed on two lines in order, B behind A, end to end          build order
+pairs          both pairs, three feeds each, random sizes, VLAN tags and       build order
+               skews, 75 % ``tready``
+latency        first message beat within 6 cycles of ingress word 7,           latency target
+               maximum reported
+errors         FCS, zero length, count mismatch, truncated frames, checksum,   DR-10
+               options, fragments, length mismatches, short frames, traffic
+               for no feed, heartbeats; counters checked
+reset          reset in mid-frame, APB access and a frame in the first cycle   reset rules
+               after reset, random ``tready`` on every output
+throughput     large build, every line at full rate with 96-byte frames and    throughput target
+               1- to 30-byte messages, A/B duplicates with skew
+stall          3,000-cycle stall of pair 0 while both lines run                output held
+abort          the winner ends bad after more than three messages, cut        corner case 1
+               through; B's deferred copy must commit exactly once
+abortbuf       the same with the output stalled, so the winner is buffered     corner case 1, DR-8
+straddle       B's frames straddle the expected sequence                       corner case 2
+sametime       A and B headers 0 to 3 cycles apart, in both orders             DR-3
+skew           A leads by three frames and loses two, B fills                  DR-5
+opposite       two feeds on one pair with opposite skews                       DR-1
+drain          losses on both lines with buffered frames behind, one fill;     drain target,
+               idle cycles between drained records measured                    DR-13
+heartbeat      heartbeats reveal gaps that the server fills                    corner case 4, DR-4
+heartlost      the same with a silent server, so the gaps end in GAP           corner case 4, DR-4
+reqlat         hold 0, request within 32 cycles of the revealing frame         request target
+recover        losses on both lines filled by the server                       recovery
+lost           the same with a silent server, GAP after the retries            corner case 3
+bigfill        1,514-byte live appends while short responses fill a gap        DR-11
+session        session change with a sequence reset while a gap is open, B     corner case 5, DR-6
+               lagging on the old session
+registers      ID, refusal of configuration writes to an enabled feed,         DR-7
+               disable in mid-frame, reconfigure, enable; no old frame in
+               the new feed
+=============  ==============================================================  ==================
+
+The drain and request-latency limits are checked only where the data had
+already arrived, so a drained record that waits for its frame at the ingress
+does not count as idle.
+
+Cover points
+------------
+
+Each test reports its measured figures in its log: the maximum cut-through
+latency, the maximum request latency, the maximum drain idle time, the output
+beats and ingress frames of the throughput test, and the number of END bad,
+GAP and SES records per feed. A test that measured nothing for its target
+fails.
+
+Running
+-------
+
+``make -C dv test`` builds the small and large testbenches in
+``build/tb`` and runs every test. It prints ``PASS`` or ``FAIL`` per test and
+a final line of the form ``N passed, N failed``. A test passes only when it
+prints its own pass line, no assertion fired, and tshark found every IPv4
+header checksum of its captured requests correct. A missing tshark fails the
+test. ``make -C dv gen`` rebuilds the case files with scapy.
+
+Not yet covered
+---------------
+
+The following planned checks are not yet written: the register reset values
+of every register, counters of mixed traffic on every line, disable with open
+gaps and buffered data, the quota and floor exhaustion cases, the 20 us round
+trip at ``quota_kib`` 64, every pair draining at once, retries and the loss
+bound timing, the rate limiter with many feeds gapped, the recovery MAC holding
+``tready`` low, and the 8-bit proof build.
