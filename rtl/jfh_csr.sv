@@ -69,9 +69,10 @@ module jfh_csr
   logic global_refuse;
 
   // floor admission
-  logic enable_pending_q;
-  logic enable_pending;
-  logic [FLOOR_W:0] floor_needed;
+  localparam int NEEDED_W = FLOOR_W + $clog2(ENABLE_SETTLE + 1);
+  logic [ENABLE_SETTLE-2:0] enable_recent_q;
+  logic [ENABLE_SETTLE-1:0] enable_pending;
+  logic [NEEDED_W-1:0] floor_needed;
   logic floor_fits;
 
   // the low address bits and pprot take no part in decoding
@@ -113,17 +114,25 @@ module jfh_csr
 
   // floor admission
   assign any_held = |feed_held;
-  assign enable_pending = (|csr_feed_clear) || enable_pending_q;
-  assign floor_needed = enable_pending ? {cfg_q.floor_pages, 1'b0} : {1'b0, cfg_q.floor_pages};
-  assign floor_fits = ({1'b0, gb_csr_pool_pages} >= floor_needed);
+  assign enable_pending = {enable_recent_q, |csr_feed_clear};
 
-  // the buffer status lags an accepted enable by up to two cycles, so the floor of
-  // a feed enabled in that window is counted again
+  // a floor is counted once more for every enable the buffer status may not show yet
+  always_comb begin
+    floor_needed = NEEDED_W'(cfg_q.floor_pages);
+    for (int i = 0; i < ENABLE_SETTLE; i++) begin
+      if (enable_pending[i]) begin
+        floor_needed = floor_needed + NEEDED_W'(cfg_q.floor_pages);
+      end
+    end
+  end
+
+  assign floor_fits = (NEEDED_W'(gb_csr_pool_pages) >= floor_needed);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_pending_q <= 1'b0;
+      enable_recent_q <= '0;
     end else begin
-      enable_pending_q <= |csr_feed_clear;
+      enable_recent_q <= enable_pending[ENABLE_SETTLE-2:0];
     end
   end
 

@@ -39,7 +39,11 @@ package jfh_csr_pkg;
   localparam logic [ADDR_W:0] FEED_END = (ADDR_W + 1)'(FEED_BASE) + (ADDR_W + 1)'(NFEEDS * FEED_STRIDE);
 
   // cycles a disabled feed stays busy while jfh_arb and jfh_gapbuf pick up the disable
-  localparam int DISABLE_SETTLE = 3;
+  localparam int DISABLE_SETTLE = 7;
+
+  // cycles an accepted enable is counted against the pool, because the buffer status
+  // reaches its new floor sum through a three-stage adder tree
+  localparam int ENABLE_SETTLE = 4;
 
   // answer of a register slice to the address in the setup phase
   typedef struct packed {

@@ -484,6 +484,9 @@ module jfh_csr_tb
                  "disable again");
     write_expect(feed_addr(f, FEED_CTRL), ctrl_value(1, NPAIRS - 1, 3, 64, 2000), 1'b1,
                  "enable right after a disable");
+    idle(2);
+    write_expect(feed_addr(f, FEED_CTRL), ctrl_value(1, NPAIRS - 1, 3, 64, 2000), 1'b1,
+                 "enable during the settle time");
     idle(4);
     write_expect(feed_addr(f, FEED_CTRL), ctrl_value(1, NPAIRS - 1, 3, 64, 2000), 1'b0,
                  "enable after the settle time");
@@ -534,6 +537,18 @@ module jfh_csr_tb
     check(csr_feed_cfg[g].enable == 1'b0, "feed 0 disabled");
     start = clear_pulses[g];
     check(start == 1, "feed 0 cleared once");
+
+    // three enables in a row see two floors in flight
+    if (NFEEDS > 2) begin
+      idle(10);
+      pool_pages = (PAGE_W + 1)'(3 * floor_pages - 1);
+      write_expect(feed_addr(0, FEED_CTRL), ctrl_value(1, 0, 0, 0, 0), 1'b0, "first of three");
+      write_expect(feed_addr(1, FEED_CTRL), ctrl_value(1, 0, 0, 0, 0), 1'b0, "second of three");
+      write_expect(feed_addr(2, FEED_CTRL), ctrl_value(1, 0, 0, 0, 0), 1'b1, "third of three");
+      idle(4);
+      write_expect(feed_addr(2, FEED_CTRL), ctrl_value(1, 0, 0, 0, 0), 1'b0, "third, later");
+      pool_pages = (PAGE_W + 1)'(NPAGES);
+    end
   endtask
 
   task automatic test_reset_access();
