@@ -130,11 +130,13 @@ module jfh_arb
     );
   end
 
-  // recovery lane
+  // recovery lane, whose cut-through outputs stay low
+  /* verilator lint_off UNUSEDSIGNAL */
   logic rec_ct_start;
   jfh_seg_hdr_t rec_ct_hdr;
   logic rec_ct_valid;
   jfh_word_t rec_ct_word;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   jfh_arb_lane #(
       .LANE(REC_LANE),

@@ -13,7 +13,8 @@ module jfh_arb_decide
     input logic           lane_decide_line_s1,
     input jfh_frame_hdr_t lane_decide_hdr_s1,
     input jfh_arb_feed_t  lane_decide_state_s1,
-    input jfh_feed_cfg_t  lane_decide_cfg_s1,
+    input logic           lane_decide_enable_s1,
+    input pair_t          lane_decide_pair_s1,
     input seq_t           lane_decide_drain_seq_s1,
     input logic           lane_decide_drain_epoch_s1,
     input logic           lane_decide_close_s1,
@@ -95,7 +96,13 @@ module jfh_arb_decide
     logic [COUNT_W-1:0] trim_expected;
   } values_t;
 
+  // the entry is read whole and the stages carry whole records, synthesis trims the rest
+  /* verilator lint_off UNUSEDSIGNAL */
   jfh_arb_feed_t st;
+  compare_t cmp_s3_q;
+  values_t val_s3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   seq_t frontier;
   seq_t last_end;
   logic [HOLE_PTR_W-1:0] eff_head;
@@ -122,8 +129,6 @@ module jfh_arb_decide
   logic rsv_s3_q;
   logic [COUNT_W-1:0] trim_s3_q;
   seq_t new_fill_s3_q;
-  compare_t cmp_s3_q;
-  values_t val_s3_q;
   logic [RSV_W-1:0] pages_s3_q;
 
   // state seen by the compare stage
@@ -139,8 +144,8 @@ module jfh_arb_decide
 
   // serial compares
   always_comb begin
-    cmp.enabled = lane_decide_cfg_s1.enable && !st.closed &&
-        (RECOVERY || (lane_decide_cfg_s1.pair == pair_t'(LANE)));
+    cmp.enabled = lane_decide_enable_s1 && !st.closed &&
+        (RECOVERY || (lane_decide_pair_s1 == pair_t'(LANE)));
     cmp.started = st.started;
     cmp.session_current = lane_decide_hdr_s1.session == st.session;
     cmp.session_previous = st.prev_valid && (lane_decide_hdr_s1.session == st.prev_session);

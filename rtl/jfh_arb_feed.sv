@@ -7,7 +7,10 @@ module jfh_arb_feed
     input logic clk,
     input logic rst_n,
 
+    // only enable and pair matter here
+    /* verilator lint_off UNUSEDSIGNAL */
     input jfh_feed_cfg_t csr_feed_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic          csr_feed_clear,
 
     input logic            lane_feed_update_valid_s3,

@@ -40,7 +40,10 @@ module jfh_arb_lane
     output jfh_seg_hdr_t arb_out_ct_hdr,
     output logic         arb_out_ct_valid,
     output jfh_word_t    arb_out_ct_word,
+    // the recovery lane has no output engine
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         out_arb_ct_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         out_arb_idle,
 
     output logic         arb_gb_rsv_valid,
@@ -70,19 +73,20 @@ module jfh_arb_lane
   // line buffers
   logic [NL-1:0] lb_overflow;
   logic [NL-1:0] cand_valid;
-  logic [NL-1:0] cand_live;
   jfh_frame_hdr_t [NL-1:0] cand_hdr;
   logic [NL-1:0] cand_ended;
   logic [NL-1:0] cand_good;
   logic [NL-1:0] cand_retry;
-  logic [NL-1:0] cand_end_now;
+  // entry indices serve only the output engine, absent from the recovery lane
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NL-1:0][HDRQ_W-1:0] cand_entry;
+  logic [NL-1:0][HDRQ_W-1:0] head_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   feed_t [NL-1:0] early_feed;
-  logic [NL-1:0] early_live;
+  logic [NL-1:0] early_read;
   logic [NL-1:0] lb_done;
   logic [NL-1:0] lb_defer;
   logic [NL-1:0] head_valid;
-  logic [NL-1:0][HDRQ_W-1:0] head_entry;
   jfh_arb_kind_e [NL-1:0] head_kind;
   logic [NL-1:0] head_marker;
   jfh_wr_hdr_t [NL-1:0] head_wr_hdr;
@@ -130,15 +134,13 @@ module jfh_arb_lane
         .rx_arb_word(rx_arb_word[i]),
         .linebuf_csr_overflow(lb_overflow[i]),
         .cand_valid(cand_valid[i]),
-        .cand_live(cand_live[i]),
         .cand_hdr(cand_hdr[i]),
         .cand_ended(cand_ended[i]),
         .cand_good(cand_good[i]),
         .cand_retry(cand_retry[i]),
-        .cand_end_now(cand_end_now[i]),
         .cand_entry(cand_entry[i]),
+        .early_read(early_read[i]),
         .early_feed(early_feed[i]),
-        .early_live(early_live[i]),
         .decide_done(lb_done[i]),
         .decide_defer(lb_defer[i]),
         .decide_kind(kind_s3),
@@ -166,19 +168,24 @@ module jfh_arb_lane
 
   // table read one cycle ahead of the decision
   jfh_arb_feed_t [NL-1:0] read_state_q;
-  jfh_feed_cfg_t [NL-1:0] read_cfg_q;
+  logic [NL-1:0] read_enable_q;
+  pair_t [NL-1:0] read_pair_q;
   seq_t [NL-1:0] read_drain_seq_q;
   logic [NL-1:0] read_drain_epoch_q;
   logic [NL-1:0] read_close_q;
   feed_t [NL-1:0] read_feed_q;
+  logic [NL-1:0] read_fresh_q;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NL; i++) begin
-      read_state_q[i] <= tab_lane_state[early_feed[i]];
-      read_cfg_q[i] <= csr_feed_cfg[early_feed[i]];
-      read_drain_seq_q[i] <= gb_arb_drain_seq[early_feed[i]];
-      read_drain_epoch_q[i] <= gb_arb_drain_epoch[early_feed[i]];
-      read_close_q[i] <= tab_lane_close_pending[early_feed[i]];
+      if (early_read[i]) begin
+        read_state_q[i] <= tab_lane_state[early_feed[i]];
+        read_enable_q[i] <= csr_feed_cfg[early_feed[i]].enable;
+        read_pair_q[i] <= csr_feed_cfg[early_feed[i]].pair;
+        read_drain_seq_q[i] <= gb_arb_drain_seq[early_feed[i]];
+        read_drain_epoch_q[i] <= gb_arb_drain_epoch[early_feed[i]];
+        read_close_q[i] <= tab_lane_close_pending[early_feed[i]];
+      end
     end
   end
 
@@ -194,15 +201,21 @@ module jfh_arb_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_feed_q <= '0;
+      read_fresh_q <= '0;
+      read_feed_q  <= '0;
     end else begin
-      read_feed_q <= early_feed;
+      read_fresh_q <= early_read;
+      for (int i = 0; i < NL; i++) begin
+        if (early_read[i]) begin
+          read_feed_q[i] <= early_feed[i];
+        end
+      end
     end
   end
 
   always_comb begin
     for (int i = 0; i < NL; i++) begin
-      ready[i] = cand_valid[i] && !inflight_q[i] && (backoff_q[i] == '0) &&
+      ready[i] = cand_valid[i] && !inflight_q[i] && (backoff_q[i] == '0) && read_fresh_q[i] &&
           (read_feed_q[i] == cand_hdr[i].feed) && !tab_lane_dirty[cand_hdr[i].feed];
     end
     pick = 1'b0;
@@ -251,7 +264,8 @@ module jfh_arb_lane
       .lane_decide_line_s1(pick),
       .lane_decide_hdr_s1(cand_hdr[pick]),
       .lane_decide_state_s1(read_state_q[pick]),
-      .lane_decide_cfg_s1(read_cfg_q[pick]),
+      .lane_decide_enable_s1(read_enable_q[pick]),
+      .lane_decide_pair_s1(read_pair_q[pick]),
       .lane_decide_drain_seq_s1(read_drain_seq_q[pick]),
       .lane_decide_drain_epoch_s1(read_drain_epoch_q[pick]),
       .lane_decide_close_s1(read_close_q[pick]),
@@ -357,11 +371,14 @@ module jfh_arb_lane
 
   // buffer engine order, one entry per buffered frame or marker in decision order
   logic bufq_push;
-  logic bufq_in_ready;
   logic bufq_valid;
   logic bufq_pop;
   logic bufq_line;
+  // the queue holds one entry per line buffer header, so it cannot be full at a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic bufq_in_ready;
   logic [$clog2(BUFQ_DEPTH+1)-1:0] bufq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign bufq_push = done_s3 && (kind_s3 == KIND_BUF);
 
   jfh_fifo #(
@@ -427,36 +444,28 @@ module jfh_arb_lane
   );
 
   // output engine for cut-through frames
-  logic ct_active_q;
-  logic ct_line_q;
-  logic [HDRQ_W-1:0] ct_entry_q;
-  logic ct_active;
   logic ct_line;
-  logic [HDRQ_W-1:0] ct_entry;
-  logic ct_at_head;
   logic ct_read;
   logic [AREA_WORDS_W-1:0] ct_index;
   logic ct_done;
 
   if (RECOVERY) begin : g_no_output
-    assign ct_active = 1'b0;
     assign ct_line = 1'b0;
-    assign ct_entry = '0;
-    assign ct_at_head = 1'b0;
     assign ct_read = 1'b0;
     assign ct_index = '0;
     assign ct_done = 1'b0;
     assign cut_busy = 1'b1;
     assign arb_out_ct_valid = 1'b0;
     assign arb_out_ct_word = '0;
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ct_active_q <= 1'b0;
-        ct_line_q   <= 1'b0;
-        ct_entry_q  <= '0;
-      end
-    end
   end else begin : g_output
+    logic ct_active_q;
+    logic ct_line_q;
+    logic [HDRQ_W-1:0] ct_entry_q;
+    logic ct_active;
+    logic [HDRQ_W-1:0] ct_entry;
+    logic ct_at_head;
+
+    // the engine may read in the cycle it starts, before the entry is resolved
     assign ct_active = ct_active_q || ct_start;
     assign ct_line = ct_active_q ? ct_line_q : line_s2;
     assign ct_entry = ct_active_q ? ct_entry_q : cand_entry[line_s2];

@@ -15,15 +15,13 @@ module jfh_arb_linebuf
     output logic linebuf_csr_overflow,
 
     output logic                        cand_valid,
-    output logic                        cand_live,
     output jfh_frame_hdr_t              cand_hdr,
     output logic                        cand_ended,
     output logic                        cand_good,
     output logic                        cand_retry,
-    output logic                        cand_end_now,
     output logic           [HDRQ_W-1:0] cand_entry,
+    output logic                        early_read,
     output feed_t                       early_feed,
-    output logic                        early_live,
 
     input logic                      decide_done,
     input logic                      decide_defer,
@@ -43,7 +41,10 @@ module jfh_arb_linebuf
     output logic          [AREA_WORDS_W-1:0] head_words,
     output logic          [AREA_WORDS_W-1:0] head_avail,
     input  logic                             read,
+    // the proof build's buffer is shorter than a full area, whose frames are dropped at the header
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [AREA_WORDS_W-1:0] read_index,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic          [      WORD_W-1:0] read_data,
     input  logic                             retire,
 
@@ -94,10 +95,11 @@ module jfh_arb_linebuf
   logic word_old;
   logic word_new;
   logic word_skip;
-  jfh_status_t live_status;
+  logic cand_end_now;
+  logic cand_fcs_error;
+  logic cand_framing_error;
   logic word_write;
   logic word_last;
-  logic [HDRQ_W-1:0] word_entry;
   logic [AREA_WORDS_W-1:0] word_count;
   logic [LB_ADDR_W-1:0] write_addr;
   logic [PTR_W-1:0] decide_next;
@@ -119,7 +121,6 @@ module jfh_arb_linebuf
   assign word_old = rx_arb_word_valid && recv_active_q;
   assign word_skip = rx_arb_word_valid && !recv_active_q && recv_drop_q;
   assign word_new = rx_arb_word_valid && !recv_active_q && !recv_drop_q && accept;
-  assign word_entry = word_old ? recv_entry_q : tail_index;
   assign word_count = word_old ? recv_count_q : '0;
   assign word_write = (word_old || word_new) &&
       (word_count < (word_old ? alloc_q[recv_entry_q] : need_words));
@@ -136,13 +137,13 @@ module jfh_arb_linebuf
   // candidate for the decision
   always_comb begin
     cand_valid = 1'b0;
-    cand_live = 1'b0;
     cand_hdr = rx_arb_hdr;
     cand_ended = 1'b0;
     cand_good = 1'b0;
     cand_retry = 1'b0;
     cand_end_now = 1'b0;
-    live_status = rx_arb_word.status;
+    cand_fcs_error = rx_arb_word.status.fcs_error;
+    cand_framing_error = rx_arb_word.status.framing_error;
     if (decide_q != tail_q) begin
       cand_valid = 1'b1;
       cand_hdr.feed = feed_q[decide_index];
@@ -154,11 +155,13 @@ module jfh_arb_linebuf
       cand_retry = retry_q[decide_index];
       cand_end_now = word_old && word_last && (recv_entry_q == decide_index);
       cand_ended = ended_q[decide_index] || cand_end_now;
-      live_status = cand_end_now ? rx_arb_word.status : status_q[decide_index];
-      cand_good = !live_status.fcs_error && !live_status.framing_error;
+      if (!cand_end_now) begin
+        cand_fcs_error = status_q[decide_index].fcs_error;
+        cand_framing_error = status_q[decide_index].framing_error;
+      end
+      cand_good = !cand_fcs_error && !cand_framing_error;
     end else if (accept) begin
       cand_valid = 1'b1;
-      cand_live = 1'b1;
       cand_end_now = word_new && word_last;
       cand_ended = cand_end_now;
       cand_good = !rx_arb_word.status.fcs_error && !rx_arb_word.status.framing_error;
@@ -167,15 +170,14 @@ module jfh_arb_linebuf
 
   // feed to read ahead for the next candidate
   assign decide_next = decide_q + PTR_W'(decide_done);
+  assign early_read  = (decide_next != tail_q) || accept || rx_arb_early_valid;
   always_comb begin
-    early_live = 1'b0;
     if (decide_next != tail_q) begin
       early_feed = feed_q[decide_next[HDRQ_W-1:0]];
     end else if (accept) begin
       early_feed = rx_arb_hdr.feed;
     end else begin
       early_feed = rx_arb_early_feed;
-      early_live = rx_arb_early_valid;
     end
   end
 

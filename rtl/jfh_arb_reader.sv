@@ -29,7 +29,10 @@ module jfh_arb_reader
   logic issue;
   logic issue_last;
   jfh_word_t fetched;
+  // a read is issued only while the skid buffer has room for its data
+  /* verilator lint_off UNUSEDSIGNAL */
   logic skid_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic skid_valid;
   jfh_word_t skid_word;
   logic skid_push;
