@@ -245,6 +245,16 @@ module jfh_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_arb_loss_valid && arb_rec_loss_ready |-> !state[rec_arb_loss_feed].head.valid);
 
+  close_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_gb_close_valid |-> !$isunknown(
+      arb_gb_close
+  ));
+
+  loss_in_current_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_gb_close_valid && (arb_gb_close.kind == CLOSE_LOSS) |->
+      arb_gb_close.epoch == state[arb_gb_close.feed].epoch);
+
   close_kind_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       arb_gb_close_valid |-> arb_gb_close.kind inside {CLOSE_LOSS, CLOSE_EPOCH, CLOSE_DISABLE});
