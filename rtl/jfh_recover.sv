@@ -86,7 +86,7 @@ module jfh_recover
   feed_t loss_offer_feed_q;
   logic loss_take;
 
-  // recovery timeout in cycles, rounded up at 25/64 cycles per ns
+  // recovery timeout in cycles, ceil(25 * recov_timeout_ns / 64)
   assign timeout_scaled = ((TIMEOUT_NS_W + 6)'(csr_cfg.recov_timeout_ns) << 4) +
                           ((TIMEOUT_NS_W + 6)'(csr_cfg.recov_timeout_ns) << 3) +
                           (TIMEOUT_NS_W + 6)'(csr_cfg.recov_timeout_ns) +

@@ -70,7 +70,7 @@ module jfh_recover_feed
   logic [LOST_PENDING_W-1:0] lost_sum;
   logic lost_emit;
 
-  // hold limit in cycles, rounded up at 25/64 cycles per ns
+  // hold limit in cycles, ceil(25 * hold_ns / 64)
   assign hold_scaled = ((HOLD_NS_W + 6)'(csr_feed_cfg.hold_ns) << 4) +
                        ((HOLD_NS_W + 6)'(csr_feed_cfg.hold_ns) << 3) +
                        (HOLD_NS_W + 6)'(csr_feed_cfg.hold_ns) + (HOLD_NS_W + 6)'(63);
@@ -111,6 +111,8 @@ module jfh_recover_feed
   end
 
   // life cycle
+  // a timer loaded with L cycles expires L + 1 cycles after the view showed its cause, so it
+  // never runs short of the configured time
   assign timer_expired = (timer_q == '0);
 
   always_comb begin
