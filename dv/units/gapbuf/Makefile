@@ -19,6 +19,7 @@ build: $(OUT)/small/Vjfh_gapbuf_tb $(OUT)/proof/Vjfh_gapbuf_tb
 # the whole file list first; when another unit does not parse, the unit alone with its wrappers
 $(OUT)/%/Vjfh_gapbuf_tb: $(TB) jfh_gapbuf_tests.svh $(wildcard $(ROOT)/rtl/*.sv) $(DV)
 	mkdir -p $(OUT)
+	rm -f $@
 	cd $(ROOT) && verilator $(VFLAGS) -j $(JOBS) -Mdir $(OUT)/$* -f rtl/jfh_$*.f $(DV) $(TB) \
 	  >$(OUT)/$*.build.log 2>&1 || { \
 	  echo "whole list of the $* build failed, building the unit alone"; \

@@ -155,6 +155,7 @@ module jfh_gapbuf_tb;
   int idle_run[NPAIRS];
   int idle_max[NPAIRS];
   bit measure_idle;
+  bit trace;
 
   function automatic void fail(string message);
     errors++;
@@ -383,6 +384,10 @@ module jfh_gapbuf_tb;
     if (view_hole_valid[f] && cycle - view_hole_cycle[f] <= HOLE_VIEW_LATENCY) return;
     void'(r.skip_covered());
     l = r.lower_head();
+    if (trace) begin
+      $display("@%0d hole report feed %0d [%0d,%0d) D=%0d entries %0d", cycle, f, hole.first,
+               hole.last_end, r.drain_seq, r.entries());
+    end
     if (view_hole_valid[f] || !view_hole_overflow[f] || view_head_locked[f]) begin
       fail($sformatf("feed %0d hole reported while the view forbids it", f));
     end else if (r.ready_head() >= 0 || r.loss_pending || r.close_mode != 0 || l < 0) begin
@@ -415,6 +420,14 @@ module jfh_gapbuf_tb;
         if (gb_arb_retire_valid[l]) begin
           jfh_gb_frame frame;
           last_retire = cycle;
+          if (trace)
+            $display(
+                "@%0d lane %0d retire feed %0d good %0d",
+                cycle,
+                l,
+                gb_arb_retire[l].feed,
+                gb_arb_retire[l].good
+            );
           if (retire_queue[l].size() == 0) begin
             fail($sformatf("lane %0d retire without a completed write", l));
           end else begin
@@ -457,11 +470,19 @@ module jfh_gapbuf_tb;
         sink_hdr_prev[p]   = gb_out_hdr[p];
         sink_word_stall[p] = gb_out_word_valid[p] && !out_gb_word_ready[p];
         sink_word_prev[p]  = gb_out_word[p];
+        if (trace && hdr_xfer) begin
+          $display("@%0d pair %0d hdr kind %0d feed %0d seq %0d count %0d trim %0d value %0d",
+                   cycle, p, gb_out_hdr[p].kind, gb_out_hdr[p].feed, gb_out_hdr[p].seq,
+                   gb_out_hdr[p].count, gb_out_hdr[p].trim, gb_out_hdr[p].value);
+        end
+        if (trace && word_xfer)
+          $display("@%0d pair %0d word last %0d", cycle, p, gb_out_word[p].last);
         if (hdr_xfer) check_header(p, gb_out_hdr[p]);
         if (word_xfer) check_word(p, gb_out_word[p]);
         if (hdr_xfer || word_xfer) begin
           if (idle_run_active[p] && measure_idle && idle_run[p] > idle_max[p]) begin
             idle_max[p] = idle_run[p];
+            if (trace) $display("@%0d pair %0d new idle maximum %0d", cycle, p, idle_run[p]);
           end
           idle_run[p] = 0;
           idle_run_active[p] = sink_in_frame[p] || pair_has_work(p);
@@ -505,15 +526,6 @@ module jfh_gapbuf_tb;
             gb_arb_loss_pending[f]) begin
           fail($sformatf("feed %0d loss pending high with no loss open", f));
         end
-        if (gb_rec_pressure[f] && !(refusal_open[f] || cycle - refusal_cycle[f] <= PRESSURE_WINDOW))
-        begin
-          fail($sformatf("feed %0d pressure without a refusal", f));
-        end
-        if (gb_rec_pressure[f]) refusal_open[f] = 1'b0;
-        if (refusal_open[f] && cycle - refusal_cycle[f] > PRESSURE_WINDOW) begin
-          fail($sformatf("feed %0d refusal without pressure", f));
-          refusal_open[f] = 1'b0;
-        end
       end
 
       // reservation answers
@@ -555,6 +567,18 @@ module jfh_gapbuf_tb;
           end
         end
         rsv_previous[l] = null;
+      end
+
+      for (int f = 0; f < NFEEDS; f++) begin
+        if (gb_rec_pressure[f] && !(refusal_open[f] || cycle - refusal_cycle[f] <= PRESSURE_WINDOW))
+        begin
+          fail($sformatf("feed %0d pressure without a refusal", f));
+        end
+        if (gb_rec_pressure[f]) refusal_open[f] = 1'b0;
+        if (refusal_open[f] && cycle - refusal_cycle[f] > PRESSURE_WINDOW) begin
+          fail($sformatf("feed %0d refusal without pressure", f));
+          refusal_open[f] = 1'b0;
+        end
       end
 
       // reservations presented in the ended cycle, in lane order
@@ -744,14 +768,14 @@ module jfh_gapbuf_tb;
   endtask
 
   task automatic enable_feed(int f, int pair, int quota_kib);
-    csr_feed_cfg[f].enable = 1'b1;
-    csr_feed_cfg[f].pair = pair_t'(pair);
-    csr_feed_cfg[f].quota_kib = QUOTA_KIB_W'(quota_kib);
-    csr_feed_cfg[f].group = 32'hEF0A_0400 + 32'(f);
-    csr_feed_cfg[f].port = 16'd31000 + 16'(f);
-    csr_feed_clear[f] = 1'b1;
+    csr_feed_cfg[f].enable <= 1'b1;
+    csr_feed_cfg[f].pair <= pair_t'(pair);
+    csr_feed_cfg[f].quota_kib <= QUOTA_KIB_W'(quota_kib);
+    csr_feed_cfg[f].group <= 32'hEF0A_0400 + 32'(f);
+    csr_feed_cfg[f].port <= 16'd31000 + 16'(f);
+    csr_feed_clear[f] <= 1'b1;
     tick();
-    csr_feed_clear[f] = 1'b0;
+    csr_feed_clear[f] <= 1'b0;
     feed_ref[f].clear();
     feed_epoch[f] = 1'b0;
     view_hole_valid[f] = 1'b0;
@@ -969,6 +993,7 @@ module jfh_gapbuf_tb;
       idle_max[p] = 0;
     end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
+    trace = $test$plusargs("TRACE");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("NAME=%s", run_name)) run_name = {"gapbuf_", test_name};
     void'($urandom(seed));

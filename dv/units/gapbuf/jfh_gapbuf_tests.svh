@@ -1,5 +1,3 @@
-// directed and random tests of jfh_gapbuf, included in the testbench module
-
 localparam int ONE_PAGE_AREA = (4 * PAGE_ROWS - 2) * KEEP_W - KEEP_W;
 
 function automatic int small_count();
@@ -71,7 +69,7 @@ endtask
 
 task automatic test_basic();
   seq_t next[NFEEDS];
-  csr_cfg.floor_pages = (SEQ_W == 8) ? '0 : 4;
+  csr_cfg.floor_pages <= (SEQ_W == 8) ? '0 : 4;
   for (int f = 0; f < NFEEDS; f++) begin
     enable_feed(f, f % NPAIRS, big_quota_kib());
     next[f] = seq_base() + seq_t'(f * 7);
@@ -96,7 +94,7 @@ task automatic test_ports();
   seq_t next[NFEEDS];
   seq_t hole_start[NFEEDS][$];
   seq_t hole_end[NFEEDS][$];
-  csr_cfg.floor_pages = 4;
+  csr_cfg.floor_pages <= 4;
   for (int f = 0; f < NFEEDS; f++) begin
     enable_feed(f, f % NPAIRS, big_quota_kib());
     next[f] = seq_base() + seq_t'(100 * f);
@@ -154,7 +152,7 @@ endtask
 task automatic test_dr1();
   seq_t base;
   base = seq_base();
-  csr_cfg.floor_pages = 4;
+  csr_cfg.floor_pages <= 4;
   enable_feed(0, 0, big_quota_kib());
   dset(0, base);
   hold_sinks(1);
@@ -184,7 +182,7 @@ endtask
 task automatic test_dr2();
   seq_t base;
   base = (SEQ_W == 8) ? seq_t'(250) : seq_t'(64'hFFFF_FFFF_FFFF_FFF8);
-  csr_cfg.floor_pages = '0;
+  csr_cfg.floor_pages <= '0;
   enable_feed(0, 0, big_quota_kib());
 
   // first frame cut through, then an appended one must follow it
@@ -218,7 +216,7 @@ endtask
 task automatic test_dr4();
   seq_t base;
   base = seq_base();
-  csr_cfg.floor_pages = '0;
+  csr_cfg.floor_pages <= '0;
   enable_feed(0, 0, big_quota_kib());
   dset(0, base);
 
@@ -253,7 +251,7 @@ endtask
 task automatic test_dr8();
   seq_t next[NFEEDS];
   jfh_gb_frame frame;
-  csr_cfg.floor_pages = 4;
+  csr_cfg.floor_pages <= 4;
   for (int f = 0; f < NFEEDS; f++) begin
     enable_feed(f, f % NPAIRS, big_quota_kib());
     next[f] = seq_base();
@@ -313,7 +311,7 @@ task automatic test_dr13();
   seq_t base;
   int   covered;
   base = seq_base();
-  csr_cfg.floor_pages = 4;
+  csr_cfg.floor_pages <= 4;
   enable_feed(0, 0, big_quota_kib());
   dset(0, base);
   hold_sinks(0);
@@ -340,7 +338,7 @@ endtask
 task automatic test_dr12();
   seq_t next[NFEEDS];
   int frames;
-  csr_cfg.floor_pages = 4;
+  csr_cfg.floor_pages <= 4;
   for (int f = 0; f < NFEEDS; f++) begin
     enable_feed(f, f % NPAIRS, big_quota_kib());
     next[f] = seq_base();
@@ -383,31 +381,31 @@ task automatic fill_pages(int f, int lane, jfh_list_e list, int frames);
 endtask
 
 task automatic test_quota();
-  csr_cfg.floor_pages = 4;
+  csr_cfg.floor_pages <= 4;
   enable_feed(0, 0, 4);
   enable_feed(1, 1 % NPAIRS, 4);
   dset(0, seq_base());
   dset(1, seq_base());
 
   // quota of 16 pages, frames held behind a hole
-  next[0] = seq_base() + 100;
+  page_next[0] = seq_base() + 100;
   fill_pages(0, 0, LIST_BUF, 16);
   if (refusals[0] != 0) fail($sformatf("%0d refusals within the quota", refusals[0]));
-  send(make_frame(0, LIST_BUF, next[0], 10, ONE_PAGE_AREA));
+  send(make_frame(0, LIST_BUF, page_next[0], 10, ONE_PAGE_AREA));
   wait_written();
   tick(10);
   if (refusals[0] != 1) fail("frame beyond the quota was not refused");
 
   // half-page frames share pages and unused pages return at retire, so 31 fit in 16 pages
   // and the 32nd is refused because its reservation assumes a fresh page
-  next[1] = seq_base() + 100;
+  page_next[1] = seq_base() + 100;
   for (int i = 0; i < 31; i++) begin
-    send(make_frame(1, LIST_BUF, next[1], 4, ONE_PAGE_AREA / 2 - 10), 1 % NPAIRS);
-    next[1] += 4;
+    send(make_frame(1, LIST_BUF, page_next[1], 4, ONE_PAGE_AREA / 2 - 10), 1 % NPAIRS);
+    page_next[1] += 4;
     wait_written();
   end
   if (refusals[1] != 0) fail($sformatf("feed 1 refused %0d packed frames", refusals[1]));
-  send(make_frame(1, LIST_BUF, next[1], 4, ONE_PAGE_AREA / 2 - 10), 1 % NPAIRS);
+  send(make_frame(1, LIST_BUF, page_next[1], 4, ONE_PAGE_AREA / 2 - 10), 1 % NPAIRS);
   wait_written();
   tick(10);
   if (refusals[1] != 1) fail("packed frame beyond the quota was not refused");
@@ -423,10 +421,10 @@ task automatic test_floor();
   int floor_pages;
   int pool;
   floor_pages = 100;
-  csr_cfg.floor_pages = (PAGE_W + 1)'(floor_pages);
+  csr_cfg.floor_pages <= (PAGE_W + 1)'(floor_pages);
   for (int f = 0; f < NFEEDS; f++) begin
     enable_feed(f, f % NPAIRS, 1023);
-    next[f] = seq_base() + 100;
+    page_next[f] = seq_base() + 100;
     dset(f, seq_base());
   end
   tick(10);
@@ -440,7 +438,7 @@ task automatic test_floor();
   fill_pages(0, 0, LIST_BUF, floor_pages + pool);
   if (refusals[0] != 0)
     fail($sformatf("feed 0 refused %0d frames within floor and pool", refusals[0]));
-  send(make_frame(0, LIST_BUF, next[0], 10, ONE_PAGE_AREA));
+  send(make_frame(0, LIST_BUF, page_next[0], 10, ONE_PAGE_AREA));
   wait_written();
   tick(10);
   if (refusals[0] != 1) fail("feed 0 beyond floor and pool was not refused");
@@ -450,7 +448,7 @@ task automatic test_floor();
   // another feed still gets exactly its floor
   fill_pages(1, 1 % NPAIRS, LIST_BUF, floor_pages);
   if (refusals[1] != 0) fail($sformatf("feed 1 refused %0d frames within its floor", refusals[1]));
-  send(make_frame(1, LIST_BUF, next[1], 10, ONE_PAGE_AREA));
+  send(make_frame(1, LIST_BUF, page_next[1], 10, ONE_PAGE_AREA));
   wait_written();
   tick(10);
   if (refusals[1] != 1) fail("feed 1 beyond its floor was not refused");
@@ -469,11 +467,11 @@ endtask
 task automatic test_all_pages();
   int per_feed;
   int feeds;
-  csr_cfg.floor_pages = '0;
+  csr_cfg.floor_pages <= '0;
   feeds = (NFEEDS < 4) ? NFEEDS : 4;
   for (int f = 0; f < feeds; f++) begin
     enable_feed(f, f % NPAIRS, 1023);
-    next[f] = seq_base() + 100;
+    page_next[f] = seq_base() + 100;
     dset(f, seq_base());
   end
   per_feed = NPAGES / feeds;
@@ -487,7 +485,7 @@ task automatic test_all_pages();
     fail($sformatf(
          "store full but %0d free and %0d pool pages", gb_csr_free_pages, gb_csr_pool_pages));
   end
-  send(make_frame(1, LIST_BUF, next[1], 1, 3), 1 % NPAIRS);
+  send(make_frame(1, LIST_BUF, page_next[1], 1, 3), 1 % NPAIRS);
   wait_written();
   tick(10);
   if (refusals[1] != 1) fail("reservation with the store full was not refused");
@@ -499,7 +497,7 @@ endtask
 task automatic test_close_loss();
   seq_t base;
   base = seq_base();
-  csr_cfg.floor_pages = 4;
+  csr_cfg.floor_pages <= 4;
   enable_feed(0, 0, big_quota_kib());
   dset(0, base);
   hold_sinks(1);
@@ -528,7 +526,7 @@ task automatic test_close_epoch();
   session_t session;
   base = seq_base();
   session = session_t'(64'h0123_4567_89AB_CDEF);
-  csr_cfg.floor_pages = 4;
+  csr_cfg.floor_pages <= 4;
   enable_feed(0, 0, big_quota_kib());
   dset(0, base);
   hold_sinks(1);
@@ -569,7 +567,7 @@ endtask
 task automatic test_close_disable();
   seq_t base;
   base = seq_base();
-  csr_cfg.floor_pages = 4;
+  csr_cfg.floor_pages <= 4;
   enable_feed(0, 0, big_quota_kib());
   dset(0, base);
   hold_sinks(1);
@@ -580,7 +578,7 @@ task automatic test_close_disable();
   wait_written();
   tick(20);
   if (!gb_csr_feed_busy[0]) fail("feed with buffered data not busy");
-  csr_feed_cfg[0].enable = 1'b0;
+  csr_feed_cfg[0].enable <= 1'b0;
   view_busy[0] = 1'b1;
   close(CLOSE_DISABLE, 0);
   hold_sinks(0);
@@ -602,7 +600,7 @@ endtask
 task automatic test_hole_report();
   seq_t base;
   base = seq_base();
-  csr_cfg.floor_pages = 4;
+  csr_cfg.floor_pages <= 4;
   enable_feed(0, 0, big_quota_kib());
   dset(0, base);
   view_hole_overflow[0] = 1'b1;
@@ -638,7 +636,7 @@ task automatic test_random(int rounds);
   seq_t hole_end[NFEEDS][$];
   int last_count[NFEEDS];
   int limit;
-  csr_cfg.floor_pages = (SEQ_W == 8) ? '0 : 8;
+  csr_cfg.floor_pages <= (SEQ_W == 8) ? '0 : 8;
   limit = (SEQ_W == 8) ? 2 : 64;
   hdr_ready_percent = 60;
   word_ready_percent = 75;

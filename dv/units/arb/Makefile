@@ -1,0 +1,53 @@
+ROOT := $(abspath ../../..)
+OUT ?= $(ROOT)/build/units/arb
+JOBS ?= $(shell nproc)
+SEEDS ?= 1 2 3
+TESTS := in_order straddle replay fill overflow heartbeat session enable loss dr3 tail_rule \
+  fill_owner line_buffer
+PROOF_TESTS := in_order straddle dr3 fill heartbeat
+TB := $(CURDIR)/jfh_arb_tb_pkg.sv $(CURDIR)/jfh_arb_tb.sv
+DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)
+DV_UNIT := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/jfh_arb*.sv)
+VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+  --x-assign unique -O2 --top-module jfh_arb_tb -I$(CURDIR)
+RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
+
+.PHONY: test build clean
+
+build: $(OUT)/small/Vjfh_arb_tb $(OUT)/proof/Vjfh_arb_tb
+
+# the whole file list first; when another unit does not parse, the unit alone with its wrappers
+$(OUT)/%/Vjfh_arb_tb: $(TB) jfh_arb_tests.svh $(wildcard $(ROOT)/rtl/*.sv) $(DV)
+	mkdir -p $(OUT)
+	rm -f $@
+	cd $(ROOT) && verilator $(VFLAGS) -j $(JOBS) -Mdir $(OUT)/$* -f rtl/jfh_$*.f $(DV) $(TB) \
+	  >$(OUT)/$*.build.log 2>&1 || { \
+	  echo "whole list of the $* build failed, building the unit alone"; \
+	  grep -m3 Error $(OUT)/$*.build.log; \
+	  grep -E 'define|jfh_(pkg|reg_pkg|fifo|ram_1p|ram_1r1w|reset_sync|arb[a-z_]*)\.sv' rtl/jfh_$*.f \
+	    >$(OUT)/$*.unit.f; \
+	  verilator $(VFLAGS) -j $(JOBS) -Mdir $(OUT)/$* -f $(OUT)/$*.unit.f $(DV_UNIT) $(TB) \
+	    >$(OUT)/$*.unit.build.log 2>&1 || { tail -30 $(OUT)/$*.unit.build.log; exit 1; }; }
+
+$(OUT):
+	mkdir -p $(OUT)
+
+test: | $(OUT)
+	@$(MAKE) --no-print-directory build || true
+	@pass=0; fail=0; \
+	run() { build=$$1; test=$$2; seed=$$3; name=$$4; \
+	  log=$(OUT)/$$name.log; \
+	  if [ -x $(OUT)/$$build/Vjfh_arb_tb ]; then \
+	    $(OUT)/$$build/Vjfh_arb_tb $(RUN_FLAGS) +TEST=$$test +SEED=$$seed +NAME=$$name \
+	      >$$log 2>&1; \
+	  else echo "build $$build failed" >$$log; fi; \
+	  grep -E '^ERROR' $$log | head -8; \
+	  if grep -qx "PASS $$name" $$log; then echo "PASS $$name"; pass=$$((pass + 1)); \
+	  else echo "FAIL $$name"; fail=$$((fail + 1)); fi; }; \
+	for t in $(TESTS); do run small $$t 1 arb_$$t; done; \
+	for s in $(SEEDS); do run small random $$s arb_random_s$$s; done; \
+	for t in $(PROOF_TESTS); do run proof $$t 1 arb_proof_$$t; done; \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+clean:
+	rm -rf $(OUT)

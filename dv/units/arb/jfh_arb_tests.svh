@@ -1,0 +1,408 @@
+localparam int LINE_A = 0;
+localparam int LINE_B = 1;
+localparam session_t SESSION_ONE = session_t'(64'h5E55);
+localparam session_t SESSION_TWO = session_t'(64'hA11C_E000_0000_0002);
+
+task automatic wait_rx(int extra = 20);
+  while (!rx_idle()) tick();
+  tick(extra);
+endtask
+
+task automatic wait_decided(jfh_arb_frame frame);
+  while (!frame.decided) tick();
+endtask
+
+task automatic wait_ended(jfh_arb_frame frame);
+  while (!frame.ended) tick();
+endtask
+
+function automatic jfh_arb_frame copy_frame(jfh_arb_frame frame, int line);
+  jfh_arb_frame other;
+  other = make_frame(line, frame.feed, frame.seq, frame.count, frame.session);
+  other.area_len = frame.area_len;
+  other.data = frame.data;
+  other.words_to_send = frame.words_to_send;
+  return other;
+endfunction
+
+function automatic jfh_arb_frame sized_frame(int line, int f, seq_t seq, int count, int area_len,
+                                             session_t session = SESSION_ONE);
+  jfh_arb_frame frame;
+  frame = make_frame(line, f, seq, count, session);
+  frame.area_len = area_len;
+  frame.fill_random();
+  return frame;
+endfunction
+
+task automatic test_in_order();
+  seq_t s;
+  enable_feed(0, 0);
+  s = 1000;
+  for (int i = 0; i < 20; i++) begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, s, $urandom_range(6, 1));
+    send(frame);
+    send(copy_frame(frame, LINE_B), $urandom_range(12, 1));
+    s += seq_t'(frame.count);
+  end
+  settle();
+  expect_delivered(0, s, "in order");
+  checkpoint("in order");
+endtask
+
+task automatic test_straddle();
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 10);
+  wait_rx();
+  send_new(LINE_B, 0, 1005, 10);
+  wait_rx();
+  send_new(LINE_A, 0, 1015, 5);
+  settle();
+  checkpoint("straddle cut through");
+
+  // straddling appends behind a busy output
+  out_hold[0] = 1'b1;
+  send_new(LINE_A, 0, 1020, 10);
+  wait_rx();
+  send_new(LINE_B, 0, 1025, 10);
+  wait_rx();
+  send_new(LINE_B, 0, 1020, 10);
+  wait_rx(60);
+  out_hold[0] = 1'b0;
+  settle();
+  expect_delivered(0, 1035, "straddle");
+  checkpoint("straddle append");
+endtask
+
+task automatic test_replay();
+  jfh_arb_frame frame;
+  enable_feed(0, 0);
+
+  // the cut-through winner aborts after several messages went out
+  frame = sized_frame(LINE_A, 0, 1000, 8, 200);
+  frame.fcs_error = 1'b1;
+  send(frame);
+  send(copy_frame(frame, LINE_B), 2);
+  settle();
+  expect_delivered(0, 1008, "replay after cut-through abort");
+  checkpoint("replay cut-through");
+
+  // a framing error ends the winner early
+  frame = sized_frame(LINE_A, 0, 1008, 6, 120);
+  send(copy_frame(frame, LINE_B), 3);
+  frame.framing_error = 1'b1;
+  frame.words_to_send = 4;
+  send(frame);
+  settle();
+  expect_delivered(0, 1014, "replay after framing error");
+  checkpoint("replay framing");
+
+  // the winner is buffered and aborts
+  out_hold[0] = 1'b1;
+  frame = sized_frame(LINE_A, 0, 1014, 6, 100);
+  frame.fcs_error = 1'b1;
+  send(frame);
+  send(copy_frame(frame, LINE_B), 3);
+  wait_rx(60);
+  out_hold[0] = 1'b0;
+  settle();
+  expect_delivered(0, 1020, "replay after buffered abort");
+  checkpoint("replay buffered");
+
+  // the winner ends good and the deferred copy is a duplicate
+  frame = sized_frame(LINE_B, 0, 1020, 6, 100);
+  send(frame);
+  send(copy_frame(frame, LINE_A), 1);
+  settle();
+  expect_delivered(0, 1026, "deferred duplicate");
+  checkpoint("replay good");
+endtask
+
+task automatic test_fill();
+  jfh_arb_frame frame;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 10);
+  send_new(LINE_A, 0, 1020, 10);
+  wait_rx();
+  send_new(LINE_B, 0, 1010, 10);
+  settle();
+  send_new(LINE_A, 0, 1030, 10);
+  settle();
+  expect_delivered(0, 1040, "live fill");
+  checkpoint("live fill");
+
+  // recovery fills only at the head gap
+  send_new(LINE_A, 0, 1040, 10);
+  send_new(LINE_A, 0, 1060, 10);
+  wait_rx();
+  send_new(REC_LINE, 0, 1045, 15);
+  settle();
+  send_new(REC_LINE, 0, 1045, 15);
+  send(make_frame(REC_LINE, 0, 1070, 5, SESSION_TWO));
+  send_new(REC_LINE, 0, 2000, 5);
+  settle();
+  expect_delivered(0, 1070, "recovery fill");
+  checkpoint("recovery fill");
+endtask
+
+task automatic test_overflow();
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 10);
+  send_new(LINE_A, 0, 1012, 8);
+  send_new(LINE_A, 0, 1022, 8);
+  send_new(LINE_A, 0, 1032, 8);
+  wait_rx();
+  send_new(LINE_B, 0, 1010, 2);
+  wait_rx();
+  send_new(LINE_B, 0, 1020, 2);
+  wait_rx(300);
+  if (!arb_feed_view[0].hole_overflow) fail("hole FIFO overflow not shown in the view");
+  if (arb_feed_view[0].hole_valid) fail("hole FIFO not empty after two fills");
+  report_hole(0, 1030, 1032);
+  tick(20);
+  send_new(LINE_B, 0, 1030, 2);
+  settle();
+  expect_delivered(0, 1040, "overflow");
+  checkpoint("overflow");
+  if (arb_feed_view[0].hole_overflow) fail("overflow flag not cleared with the backlog empty");
+endtask
+
+task automatic test_heartbeat();
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 10);
+  send_new(LINE_A, 0, 1020, 0);
+  send_new(LINE_A, 0, 1015, 0);
+  wait_rx();
+  send_new(LINE_B, 0, 1010, 10);
+  wait_rx();
+  send_new(LINE_A, 0, 1020, 10);
+  settle();
+  checkpoint("heartbeat fill");
+
+  send_new(LINE_A, 0, 1040, 0);
+  wait_rx(40);
+  declare_loss(0);
+  settle();
+  send_new(LINE_A, 0, 1040, 5);
+  settle();
+  expect_delivered(0, 1045, "heartbeat");
+  checkpoint("heartbeat loss");
+endtask
+
+task automatic test_session();
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 10);
+  send_new(LINE_A, 0, 1020, 10);
+  wait_rx();
+  send(make_frame(LINE_A, 0, 5, 3, SESSION_TWO));
+  wait_rx();
+  send_new(LINE_B, 0, 1000, 10);
+  send_new(LINE_B, 0, 1020, 10);
+  wait_rx(40);
+  declare_loss(0);
+  wait_rx(200);
+  send(make_frame(LINE_A, 0, 8, 4, SESSION_TWO));
+  settle();
+  expect_delivered(0, 12, "session");
+  if (stream_sessions[0] != 1 || closes_seen[0][int'(CLOSE_EPOCH)] != 1) begin
+    fail($sformatf(
+         "%0d SES and %0d epoch closes", stream_sessions[0], closes_seen[0][int'(CLOSE_EPOCH)]));
+  end
+  checkpoint("session");
+endtask
+
+task automatic test_enable();
+  enable_feed(0, 0);
+  send_new(REC_LINE, 0, 400, 5);
+  wait_rx();
+  send_new(LINE_B, 0, 500, 5);
+  send_new(LINE_A, 0, 500, 5, 3);
+  settle();
+  checkpoint("first frame");
+
+  out_hold[0] = 1'b1;
+  send_new(LINE_A, 0, 505, 5);
+  send_new(LINE_A, 0, 515, 5);
+  wait_rx(40);
+  disable_feed(0);
+  tick(4);
+  send_new(LINE_A, 0, 520, 5);
+  wait_rx(40);
+  out_hold[0] = 1'b0;
+  settle();
+  if (closes_seen[0][int'(CLOSE_DISABLE)] != 1) fail("no disable close");
+  if (arb_feed_view[0].busy) fail("feed busy after its data drained");
+  expect_delivered(0, 520, "disable");
+
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 10, 5);
+  settle();
+  expect_delivered(0, 15, "enable again");
+  checkpoint("enable again");
+endtask
+
+task automatic test_loss();
+  jfh_arb_frame frame;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 10);
+  send_new(LINE_A, 0, 1020, 10);
+  wait_rx();
+  frame = sized_frame(LINE_B, 0, 1010, 5, 1000);
+  send(frame);
+  wait_decided(frame);
+  tick(10);
+  declare_loss(0);
+  settle();
+  expect_delivered(0, 1030, "loss after a partial fill");
+  if (closes_seen[0][int'(CLOSE_LOSS)] != 1) fail("no loss close");
+  checkpoint("loss");
+endtask
+
+// A and B headers of one feed zero to three cycles apart
+task automatic test_dr3();
+  seq_t s;
+  enable_feed(0, 0);
+  s = 1000;
+  send_new(LINE_A, 0, s, 5);
+  settle();
+  s += 5;
+  for (int k = 0; k < 4; k++) begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, s, 5);
+    send(frame);
+    send(copy_frame(frame, LINE_B), k);
+    settle();
+    s += 5;
+    frame = make_frame(LINE_B, 0, s, 5);
+    send(frame);
+    send(copy_frame(frame, LINE_A), k);
+    settle();
+    s += 5;
+    send_new(LINE_A, 0, s, 6);
+    send_new(LINE_B, 0, s + 3, 6, k);
+    settle();
+    s += 9;
+  end
+  expect_delivered(0, s, "dr3");
+  checkpoint("dr3");
+endtask
+
+task automatic test_tail_rule();
+  jfh_arb_frame frame;
+  jfh_arb_frame fill;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 10);
+  send_new(LINE_A, 0, 1020, 10);
+  wait_rx();
+  frame = sized_frame(LINE_A, 0, 1030, 10, 1200);
+  fill  = make_frame(LINE_B, 0, 1010, 10);
+  send(frame);
+  send(fill, 10);
+  wait_ended(fill);
+  tick(8);
+  if (frame.ended) begin
+    fail("tail frame ended before the check");
+  end else if (arb_feed_view[0].frontier != 1030 || arb_feed_view[0].expected != 1030) begin
+    fail($sformatf(
+         "under the tail lock the view shows F=%0d N=%0d, expected 1030 and 1030",
+         arb_feed_view[0].frontier,
+         arb_feed_view[0].expected
+         ));
+  end
+  settle();
+  expect_delivered(0, 1040, "tail rule");
+  checkpoint("tail rule");
+endtask
+
+task automatic test_fill_owner();
+  jfh_arb_frame fill;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 10);
+  send_new(LINE_A, 0, 1030, 10);
+  wait_rx();
+  gb_ready_percent = 3;
+  fill = make_frame(LINE_B, 0, 1010, 10);
+  send(fill);
+  wait_ended(fill);
+  send_new(REC_LINE, 0, 1020, 10);
+  wait_rx(20);
+  gb_ready_percent = 80;
+  settle();
+  expect_delivered(0, 1040, "fill owner");
+  checkpoint("fill owner");
+endtask
+
+task automatic test_line_buffer();
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  for (int i = 0; i < 3; i++) begin
+    jfh_arb_frame frame;
+    frame = sized_frame(LINE_A, 0, 1000 + seq_t'(10 * i), 10, 1400);
+    send(frame);
+    send(copy_frame(frame, LINE_B), (i == 0) ? 3 : 0);
+  end
+  settle();
+  expect_delivered(0, 1030, "line buffer");
+  checkpoint("line buffer");
+endtask
+
+// random A/B traffic on three feeds; every range reaches at least one line intact
+task automatic test_random(int frames_per_feed);
+  seq_t s[3];
+  int feeds[3];
+  check_decisions = 1'b0;
+  feeds = '{0, 1, 2};
+  enable_feed(0, 0);
+  enable_feed(1, 0);
+  enable_feed(2, 1 % NPAIRS);
+  for (int k = 0; k < 3; k++) s[k] = seq_t'(5000 * (k + 1));
+  for (int i = 0; i < frames_per_feed; i++) begin
+    for (int k = 0; k < 3; k++) begin
+      jfh_arb_frame frame;
+      jfh_arb_frame other;
+      int f;
+      int line_a;
+      int fate;
+      f = feeds[k];
+      line_a = 2 * pair_of_feed(f);
+      frame = make_frame(line_a, f, s[k], $urandom_range(8, 1));
+      other = copy_frame(frame, line_a + 1);
+      fate = $urandom_range(19);
+      if (fate == 0) frame.fcs_error = 1'b1;
+      else if (fate == 1) other.fcs_error = 1'b1;
+      if (fate != 2) send(frame, $urandom_range(3));
+      if (fate != 3) send(other, $urandom_range(8));
+      s[k] += seq_t'(frame.count);
+    end
+    if ($urandom_range(15) == 0) begin
+      out_hold[$urandom_range(NPAIRS-1)] = 1'b1;
+    end else if ($urandom_range(5) == 0) begin
+      for (int p = 0; p < NPAIRS; p++) out_hold[p] = 1'b0;
+    end
+    while (rx_queue[0].size() > 6 || rx_queue[1].size() > 6) tick();
+  end
+  for (int p = 0; p < NPAIRS; p++) out_hold[p] = 1'b0;
+  settle(100000);
+  for (int k = 0; k < 3; k++) expect_delivered(feeds[k], s[k], "random");
+  checkpoint("random");
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "in_order": test_in_order();
+    "straddle": test_straddle();
+    "replay": test_replay();
+    "fill": test_fill();
+    "overflow": test_overflow();
+    "heartbeat": test_heartbeat();
+    "session": test_session();
+    "enable": test_enable();
+    "loss": test_loss();
+    "dr3": test_dr3();
+    "tail_rule": test_tail_rule();
+    "fill_owner": test_fill_owner();
+    "line_buffer": test_line_buffer();
+    "random": test_random(150);
+    default: fail({"unknown test ", name});
+  endcase
+endtask
