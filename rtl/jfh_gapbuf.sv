@@ -47,9 +47,10 @@ module jfh_gapbuf
 
   import jfh_gapbuf_pkg::*;
 
-  localparam int NSOURCES = NLANES + 2 * NPAIRS + 1;
-  localparam int NRELEASE = 2 * NPAIRS + 1;
-  localparam int MANAGER = NLANES + 2 * NPAIRS;
+  localparam int NSOURCES = NLANES + 3 * NPAIRS + 1;
+  localparam int NRELEASE = 3 * NPAIRS + 1;
+  localparam int MANAGER = NLANES + 3 * NPAIRS;
+  localparam int NREAD = 2 * NPAIRS;
 
   // list and feed state
   list_t [NFEEDS-1:0][1:0] list_q;
@@ -136,6 +137,45 @@ module jfh_gapbuf
   logic [NPAIRS-1:0][1:0][PAGE_W-1:0] drain_release_page;
   logic [NPAIRS-1:0][1:0] drain_rsv_release_valid;
   feed_t [NPAIRS-1:0][1:0] drain_rsv_release_feed;
+
+  // walkers
+  logic [NFEEDS-1:0][1:0] walk_ok_q;
+  logic [NPAIRS-1:0] drain_walk_start;
+  feed_t [NPAIRS-1:0] drain_walk_feed;
+  jfh_list_e [NPAIRS-1:0] drain_walk_list;
+  logic [NPAIRS-1:0] walk_drain_idle;
+  feed_t [NPAIRS-1:0] walk_drain_feed;
+  logic [NPAIRS-1:0] walk_drain_skip_valid;
+  feed_t [NPAIRS-1:0] walk_drain_skip_feed;
+  logic [NPAIRS-1:0] drain_walk_skip_ready;
+  logic [NPAIRS-1:0] walk_store_read_valid;
+  logic [NPAIRS-1:0][ROW_ADDR_W-1:0] walk_store_read_row;
+  logic [NPAIRS-1:0][WK_TAG_W-1:0] walk_store_read_tag;
+  logic [NPAIRS-1:0] walk_link_valid;
+  logic [NPAIRS-1:0][PAGE_W-1:0] walk_link_page;
+  logic [NPAIRS-1:0] walk_release_valid;
+  logic [NPAIRS-1:0][PAGE_W-1:0] walk_release_page;
+  logic [NPAIRS-1:0] walk_rsv_release_valid;
+  feed_t [NPAIRS-1:0] walk_rsv_release_feed;
+  logic [NPAIRS-1:0] walk_list_update_valid;
+  feed_t [NPAIRS-1:0] walk_list_update_feed;
+  jfh_list_e [NPAIRS-1:0] walk_list_update_list;
+  pos_t [NPAIRS-1:0] walk_list_update_pos;
+  logic [NPAIRS-1:0] walk_list_update_known;
+  head_t [NPAIRS-1:0] walk_list_update_cache;
+
+  // store and link readers, drains first
+  logic [NREAD-1:0] read_valid;
+  logic [NREAD-1:0][ROW_ADDR_W-1:0] read_row;
+  logic [NREAD-1:0][DR_TAG_W-1:0] read_tag;
+  logic [NREAD-1:0] read_grant;
+  logic [NREAD-1:0] read_data_valid;
+  logic [NREAD-1:0][DR_TAG_W-1:0] read_data_tag;
+  logic [NREAD-1:0][ROW_W-1:0] read_data;
+  logic [NREAD-1:0] link_read_valid;
+  logic [NREAD-1:0][PAGE_W-1:0] link_read_page;
+  logic [NREAD-1:0] link_read_grant;
+  logic [NREAD-1:0] link_read_data_valid;
 
   // free list and accounting
   logic [NSOURCES-1:0] release_free_valid;
@@ -227,6 +267,15 @@ module jfh_gapbuf
         .feed_drain_session(session_q),
         .feed_drain_loss_stop(feed_loss_stop),
         .feed_drain_loss_first(loss_first_q),
+        .list_drain_walk_ok(walk_ok_q),
+        .drain_walk_start(drain_walk_start[pair]),
+        .drain_walk_feed(drain_walk_feed[pair]),
+        .drain_walk_list(drain_walk_list[pair]),
+        .walk_drain_idle(walk_drain_idle[pair]),
+        .walk_drain_feed(walk_drain_feed[pair]),
+        .walk_drain_skip_valid(walk_drain_skip_valid[pair]),
+        .walk_drain_skip_feed(walk_drain_skip_feed[pair]),
+        .drain_walk_skip_ready(drain_walk_skip_ready[pair]),
         .drain_feed_busy(drain_feed_busy[pair]),
         .drain_feed_dset_valid(drain_feed_dset_valid[pair]),
         .drain_feed_dset(drain_feed_dset[pair]),
@@ -246,14 +295,14 @@ module jfh_gapbuf
         .drain_store_read_valid(drain_store_read_valid[pair]),
         .drain_store_read_row(drain_store_read_row[pair]),
         .drain_store_read_tag(drain_store_read_tag[pair]),
-        .store_drain_read_grant(store_drain_read_grant[pair]),
-        .store_drain_data_valid(store_drain_data_valid[pair]),
-        .store_drain_data_tag(store_drain_data_tag[pair]),
-        .store_drain_data(store_drain_data[pair]),
+        .store_drain_read_grant(read_grant[pair]),
+        .store_drain_data_valid(read_data_valid[pair]),
+        .store_drain_data_tag(read_data_tag[pair]),
+        .store_drain_data(read_data[pair]),
         .drain_link_valid(drain_link_valid[pair]),
         .drain_link_page(drain_link_page[pair]),
-        .link_drain_grant(link_drain_grant[pair]),
-        .link_drain_data_valid(link_drain_data_valid[pair]),
+        .link_drain_grant(link_read_grant[pair]),
+        .link_drain_data_valid(link_read_data_valid[pair]),
         .link_drain_next(link_drain_next),
         .drain_release_valid(drain_release_valid[pair]),
         .drain_release_page(drain_release_page[pair]),
@@ -269,38 +318,91 @@ module jfh_gapbuf
         .gb_out_word(gb_out_word[pair]),
         .out_gb_word_ready(out_gb_word_ready[pair])
     );
+
+    jfh_gapbuf_walk u_walk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .drain_walk_start(drain_walk_start[pair]),
+        .drain_walk_feed(drain_walk_feed[pair]),
+        .drain_walk_list(drain_walk_list[pair]),
+        .walk_drain_idle(walk_drain_idle[pair]),
+        .walk_drain_feed(walk_drain_feed[pair]),
+        .list_walk_state(list_q),
+        .feed_walk_point(drain_point_q),
+        .feed_walk_epoch(drain_epoch_q),
+        .walk_store_read_valid(walk_store_read_valid[pair]),
+        .walk_store_read_row(walk_store_read_row[pair]),
+        .walk_store_read_tag(walk_store_read_tag[pair]),
+        .store_walk_read_grant(read_grant[NPAIRS+pair]),
+        .store_walk_data_valid(read_data_valid[NPAIRS+pair]),
+        .store_walk_data_tag(read_data_tag[NPAIRS+pair][WK_TAG_W-1:0]),
+        .store_walk_data(read_data[NPAIRS+pair]),
+        .walk_link_valid(walk_link_valid[pair]),
+        .walk_link_page(walk_link_page[pair]),
+        .link_walk_grant(link_read_grant[NPAIRS+pair]),
+        .link_walk_data_valid(link_read_data_valid[NPAIRS+pair]),
+        .link_walk_next(link_drain_next),
+        .walk_release_valid(walk_release_valid[pair]),
+        .walk_release_page(walk_release_page[pair]),
+        .release_walk_ready(free_release_ready[NLANES+2*NPAIRS+pair]),
+        .walk_rsv_release_valid(walk_rsv_release_valid[pair]),
+        .walk_rsv_release_feed(walk_rsv_release_feed[pair]),
+        .walk_drain_skip_valid(walk_drain_skip_valid[pair]),
+        .walk_drain_skip_feed(walk_drain_skip_feed[pair]),
+        .drain_walk_skip_ready(drain_walk_skip_ready[pair]),
+        .walk_list_update_valid(walk_list_update_valid[pair]),
+        .walk_list_update_feed(walk_list_update_feed[pair]),
+        .walk_list_update_list(walk_list_update_list[pair]),
+        .walk_list_update_pos(walk_list_update_pos[pair]),
+        .walk_list_update_known(walk_list_update_known[pair]),
+        .walk_list_update_cache(walk_list_update_cache[pair])
+    );
+
+    assign read_valid[pair] = drain_store_read_valid[pair];
+    assign read_row[pair] = drain_store_read_row[pair];
+    assign read_tag[pair] = drain_store_read_tag[pair];
+    assign read_valid[NPAIRS+pair] = walk_store_read_valid[pair];
+    assign read_row[NPAIRS+pair] = walk_store_read_row[pair];
+    assign read_tag[NPAIRS+pair] = DR_TAG_W'(walk_store_read_tag[pair]);
+    assign link_read_valid[pair] = drain_link_valid[pair];
+    assign link_read_page[pair] = drain_link_page[pair];
+    assign link_read_valid[NPAIRS+pair] = walk_link_valid[pair];
+    assign link_read_page[NPAIRS+pair] = walk_link_page[pair];
   end
 
   // shared store, links and free list
   jfh_gapbuf_store #(
+      .NREAD(NREAD),
       .TAG_W(DR_TAG_W)
   ) u_store (
       .clk(clk),
       .rst_n(rst_n),
-      .drain_store_read_valid(drain_store_read_valid),
-      .drain_store_read_row(drain_store_read_row),
-      .drain_store_read_tag(drain_store_read_tag),
-      .store_drain_read_grant(store_drain_read_grant),
-      .store_drain_data_valid(store_drain_data_valid),
-      .store_drain_data_tag(store_drain_data_tag),
-      .store_drain_data(store_drain_data),
+      .drain_store_read_valid(read_valid),
+      .drain_store_read_row(read_row),
+      .drain_store_read_tag(read_tag),
+      .store_drain_read_grant(read_grant),
+      .store_drain_data_valid(read_data_valid),
+      .store_drain_data_tag(read_data_tag),
+      .store_drain_data(read_data),
       .write_store_valid(write_store_valid),
       .write_store_row(write_store_row),
       .write_store_data(write_store_data),
       .store_write_grant(store_write_grant)
   );
 
-  jfh_gapbuf_link u_link (
+  jfh_gapbuf_link #(
+      .NREAD(NREAD)
+  ) u_link (
       .clk(clk),
       .rst_n(rst_n),
       .write_link_valid(write_link_valid),
       .write_link_page(write_link_page),
       .write_link_next(write_link_next),
       .link_write_grant(link_write_grant),
-      .drain_link_valid(drain_link_valid),
-      .drain_link_page(drain_link_page),
-      .link_drain_grant(link_drain_grant),
-      .link_drain_data_valid(link_drain_data_valid),
+      .drain_link_valid(link_read_valid),
+      .drain_link_page(link_read_page),
+      .link_drain_grant(link_read_grant),
+      .link_drain_data_valid(link_read_data_valid),
       .link_drain_next(link_drain_next)
   );
 
@@ -317,10 +419,16 @@ module jfh_gapbuf
         release_rsv_feed[2*pair+k] = drain_rsv_release_feed[pair][k];
       end
     end
+    for (int pair = 0; pair < NPAIRS; pair++) begin
+      release_free_valid[NLANES+2*NPAIRS+pair] = walk_release_valid[pair];
+      release_free_page[NLANES+2*NPAIRS+pair] = walk_release_page[pair];
+      release_rsv_valid[2*NPAIRS+pair] = walk_rsv_release_valid[pair];
+      release_rsv_feed[2*NPAIRS+pair] = walk_rsv_release_feed[pair];
+    end
     release_free_valid[MANAGER] = manager_valid;
     release_free_page[MANAGER]  = manager_page;
-    release_rsv_valid[2*NPAIRS] = manager_take && !flush_q[manager_feed];
-    release_rsv_feed[2*NPAIRS]  = manager_feed;
+    release_rsv_valid[3*NPAIRS] = manager_take && !flush_q[manager_feed];
+    release_rsv_feed[3*NPAIRS]  = manager_feed;
   end
 
   jfh_gapbuf_free #(
@@ -450,6 +558,17 @@ module jfh_gapbuf
         end
       end
 
+      for (int pair = 0; pair < NPAIRS; pair++) begin
+        if (walk_list_update_valid[pair]) begin
+          list_q[walk_list_update_feed[pair]][walk_list_update_list[pair]].head <=
+              walk_list_update_pos[pair];
+          list_q[walk_list_update_feed[pair]][walk_list_update_list[pair]].known <=
+              walk_list_update_known[pair];
+          list_q[walk_list_update_feed[pair]][walk_list_update_list[pair]].cache <=
+              walk_list_update_cache[pair];
+        end
+      end
+
       if (manager_take) begin
         if (manager_orphan) begin
           orphan_valid_q[manager_feed][manager_list] <= 1'b0;
@@ -470,6 +589,11 @@ module jfh_gapbuf
                 (drain_list_update_feed[pair] == write_list_commit_feed[lane]) &&
                 (drain_list_update_list[pair] == write_list_commit_list[lane])) begin
               head_now = drain_list_update_pos[pair];
+            end
+            if (walk_list_update_valid[pair] &&
+                (walk_list_update_feed[pair] == write_list_commit_feed[lane]) &&
+                (walk_list_update_list[pair] == write_list_commit_list[lane])) begin
+              head_now = walk_list_update_pos[pair];
             end
           end
           empty_now = !now.has_page || (head_now == now.tail);
@@ -650,6 +774,27 @@ module jfh_gapbuf
           act.kind = ACT_DONE;
         end
         act_q[f] <= act;
+      end
+    end
+  end
+
+  // lists whose head is already covered by the drain point
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_ok_q <= '0;
+    end else begin
+      for (int f = 0; f < NFEEDS; f++) begin
+        for (int l = 0; l < 2; l++) begin
+          head_t head;
+          head = list_q[f][l].cache;
+          walk_ok_q[f][l] <= list_nonempty[f][l] && list_q[f][l].known && !flush_q[f] &&
+              (head.epoch == drain_epoch_q[f]) &&
+              (((head.count == '0) && seq_at_or_before(
+              head.seq, drain_point_q[f]
+          )) || ((head.count != '0) && seq_at_or_before(
+              head.seq + seq_t'(head.count), drain_point_q[f]
+          )));
+        end
       end
     end
   end

@@ -12,6 +12,16 @@ module jfh_gapbuf_drain
     input session_t [NFEEDS-1:0]      feed_drain_session,
     input logic     [NFEEDS-1:0]      feed_drain_loss_stop,
     input seq_t     [NFEEDS-1:0]      feed_drain_loss_first,
+    input logic     [NFEEDS-1:0][1:0] list_drain_walk_ok,
+
+    output logic      drain_walk_start,
+    output feed_t     drain_walk_feed,
+    output jfh_list_e drain_walk_list,
+    input  logic      walk_drain_idle,
+    input  feed_t     walk_drain_feed,
+    input  logic      walk_drain_skip_valid,
+    input  feed_t     walk_drain_skip_feed,
+    output logic      drain_walk_skip_ready,
 
     output logic      [NFEEDS-1:0] drain_feed_busy,
     output logic                   drain_feed_dset_valid,
@@ -631,6 +641,9 @@ module jfh_gapbuf_drain
     if (parser_q != P_IDLE) begin
       drain_feed_busy[parse_feed_q] = 1'b1;
     end
+    if (!walk_drain_idle) begin
+      drain_feed_busy[walk_drain_feed] = 1'b1;
+    end
   end
 
   always_comb begin
@@ -849,12 +862,13 @@ module jfh_gapbuf_drain
   // drained reports
   assign emit_drained = (emitter_q == E_HDR) && hdr_take && (token_out.kind == SEG_FRAME);
   assign skip_pop = skip_valid && !emit_drained;
+  assign drain_walk_skip_ready = !emit_drained && !skip_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drained_valid_q <= 1'b0;
     end else begin
-      drained_valid_q <= emit_drained || skip_valid;
+      drained_valid_q <= emit_drained || skip_valid || walk_drain_skip_valid;
     end
   end
 
@@ -863,6 +877,25 @@ module jfh_gapbuf_drain
       drained_feed_q <= token_out.feed;
     end else if (skip_valid) begin
       drained_feed_q <= skip_feed;
+    end else if (walk_drain_skip_valid) begin
+      drained_feed_q <= walk_drain_skip_feed;
+    end
+  end
+
+  // covered frames on the other list of the feed in service are skipped by the walker
+  always_comb begin
+    drain_walk_start = 1'b0;
+    drain_walk_feed  = feed_q;
+    drain_walk_list  = jfh_list_e'(!act_q.list);
+    if (walk_drain_idle) begin
+      if ((issuer_q != I_SELECT) && (issuer_q != I_ACT) &&
+          list_drain_walk_ok[feed_q][!act_q.list]) begin
+        drain_walk_start = 1'b1;
+      end else if ((parser_q != P_IDLE) && list_drain_walk_ok[parse_feed_q][!parse_list_q]) begin
+        drain_walk_start = 1'b1;
+        drain_walk_feed  = parse_feed_q;
+        drain_walk_list  = jfh_list_e'(!parse_list_q);
+      end
     end
   end
 

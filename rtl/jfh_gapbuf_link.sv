@@ -1,6 +1,8 @@
 module jfh_gapbuf_link
   import jfh_pkg::*;
-(
+#(
+    parameter int NREAD = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -9,19 +11,19 @@ module jfh_gapbuf_link
     input  logic [NLANES-1:0][PAGE_W-1:0] write_link_next,
     output logic [NLANES-1:0]             link_write_grant,
 
-    input  logic [NPAIRS-1:0]             drain_link_valid,
-    input  logic [NPAIRS-1:0][PAGE_W-1:0] drain_link_page,
-    output logic [NPAIRS-1:0]             link_drain_grant,
-    output logic [NPAIRS-1:0]             link_drain_data_valid,
+    input  logic [ NREAD-1:0]             drain_link_valid,
+    input  logic [ NREAD-1:0][PAGE_W-1:0] drain_link_page,
+    output logic [ NREAD-1:0]             link_drain_grant,
+    output logic [ NREAD-1:0]             link_drain_data_valid,
     output logic [PAGE_W-1:0]             link_drain_next
 );
 
-  localparam int DRAIN_W = (NPAIRS > 1) ? $clog2(NPAIRS) : 1;
+  localparam int DRAIN_W = (NREAD > 1) ? $clog2(NREAD) : 1;
   localparam int LANE_IDX_W = (NLANES > 1) ? $clog2(NLANES) : 1;
 
   logic [DRAIN_W-1:0] read_rr_q;
   logic [LANE_IDX_W-1:0] write_rr_q;
-  logic [NPAIRS-1:0] read_grant_q;
+  logic [NREAD-1:0] read_grant_q;
   logic ram_write;
   logic [PAGE_W-1:0] ram_write_addr;
   logic [PAGE_W-1:0] ram_write_data;
@@ -54,9 +56,9 @@ module jfh_gapbuf_link
     done = 1'b0;
     link_drain_grant = '0;
     ram_read_addr = '0;
-    for (int k = 0; k < NPAIRS; k++) begin
+    for (int k = 0; k < NREAD; k++) begin
       int p;
-      p = (int'(read_rr_q) + k) % NPAIRS;
+      p = (int'(read_rr_q) + k) % NREAD;
       if (!done && drain_link_valid[p]) begin
         link_drain_grant[p] = 1'b1;
         ram_read_addr = drain_link_page[p];
@@ -78,9 +80,9 @@ module jfh_gapbuf_link
           write_rr_q <= (l == NLANES - 1) ? '0 : LANE_IDX_W'(l + 1);
         end
       end
-      for (int p = 0; p < NPAIRS; p++) begin
+      for (int p = 0; p < NREAD; p++) begin
         if (link_drain_grant[p]) begin
-          read_rr_q <= (p == NPAIRS - 1) ? '0 : DRAIN_W'(p + 1);
+          read_rr_q <= (p == NREAD - 1) ? '0 : DRAIN_W'(p + 1);
         end
       end
     end

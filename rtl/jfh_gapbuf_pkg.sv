@@ -22,6 +22,7 @@ package jfh_gapbuf_pkg;
   localparam int STREAM_ID_W = 2;
   localparam int STREAM_ROWS_W = ROW_ADDR_W + 1;
   localparam int DR_TAG_W = 1 + STREAM_ID_W + PAGE_W + ROW_IDX_W;
+  localparam int WK_TAG_W = PAGE_W + ROW_IDX_W;
 
   // a row position in a list chain, row PAGE_ROWS meaning the end of the page
   typedef struct packed {

@@ -2,18 +2,19 @@ module jfh_gapbuf_store
   import jfh_pkg::*;
   import jfh_gapbuf_pkg::*;
 #(
+    parameter int NREAD = 2,
     parameter int TAG_W = 8
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic [NPAIRS-1:0]                 drain_store_read_valid,
-    input  logic [NPAIRS-1:0][ROW_ADDR_W-1:0] drain_store_read_row,
-    input  logic [NPAIRS-1:0][     TAG_W-1:0] drain_store_read_tag,
-    output logic [NPAIRS-1:0]                 store_drain_read_grant,
-    output logic [NPAIRS-1:0]                 store_drain_data_valid,
-    output logic [NPAIRS-1:0][     TAG_W-1:0] store_drain_data_tag,
-    output logic [NPAIRS-1:0][     ROW_W-1:0] store_drain_data,
+    input  logic [NREAD-1:0]                 drain_store_read_valid,
+    input  logic [NREAD-1:0][ROW_ADDR_W-1:0] drain_store_read_row,
+    input  logic [NREAD-1:0][     TAG_W-1:0] drain_store_read_tag,
+    output logic [NREAD-1:0]                 store_drain_read_grant,
+    output logic [NREAD-1:0]                 store_drain_data_valid,
+    output logic [NREAD-1:0][     TAG_W-1:0] store_drain_data_tag,
+    output logic [NREAD-1:0][     ROW_W-1:0] store_drain_data,
 
     input  logic [NLANES-1:0]                 write_store_valid,
     input  logic [NLANES-1:0][ROW_ADDR_W-1:0] write_store_row,
@@ -21,13 +22,13 @@ module jfh_gapbuf_store
     output logic [NLANES-1:0]                 store_write_grant
 );
 
-  localparam int DRAIN_W = (NPAIRS > 1) ? $clog2(NPAIRS) : 1;
+  localparam int DRAIN_W = (NREAD > 1) ? $clog2(NREAD) : 1;
   localparam int LANE_IDX_W = (NLANES > 1) ? $clog2(NLANES) : 1;
-  localparam int STARVE_W = $clog2(NPAIRS + 2);
+  localparam int STARVE_W = $clog2(NREAD + 2);
 
-  logic [NBANKS-1:0][NPAIRS-1:0] bank_read_req;
+  logic [NBANKS-1:0][NREAD-1:0] bank_read_req;
   logic [NBANKS-1:0][NLANES-1:0] bank_write_req;
-  logic [NBANKS-1:0][NPAIRS-1:0] bank_read_grant;
+  logic [NBANKS-1:0][NREAD-1:0] bank_read_grant;
   logic [NBANKS-1:0][NLANES-1:0] bank_write_grant;
   logic [NBANKS-1:0][DRAIN_W-1:0] read_rr_q;
   logic [NBANKS-1:0][LANE_IDX_W-1:0] write_rr_q;
@@ -51,17 +52,17 @@ module jfh_gapbuf_store
   logic [NBANKS-1:0][DRAIN_W-1:0] bank_drain_s0;
   logic [NBANKS-1:0][TAG_W-1:0] bank_tag_s0;
 
-  logic [NPAIRS-1:0] data_valid_s2;
-  logic [NPAIRS-1:0][TAG_W-1:0] data_tag_s2;
-  logic [NPAIRS-1:0][ROW_W-1:0] data_s2;
-  logic [NPAIRS-1:0] data_valid_s3_q;
-  logic [NPAIRS-1:0][TAG_W-1:0] data_tag_s3_q;
-  logic [NPAIRS-1:0][ROW_W-1:0] data_s3_q;
+  logic [NREAD-1:0] data_valid_s2;
+  logic [NREAD-1:0][TAG_W-1:0] data_tag_s2;
+  logic [NREAD-1:0][ROW_W-1:0] data_s2;
+  logic [NREAD-1:0] data_valid_s3_q;
+  logic [NREAD-1:0][TAG_W-1:0] data_tag_s3_q;
+  logic [NREAD-1:0][ROW_W-1:0] data_s3_q;
 
   // request decode by bank
   always_comb begin
     for (int b = 0; b < NBANKS; b++) begin
-      for (int p = 0; p < NPAIRS; p++) begin
+      for (int p = 0; p < NREAD; p++) begin
         bank_read_req[b][p] = drain_store_read_valid[p] &&
             (drain_store_read_row[p][BANK_W-1:0] == BANK_W'(b));
       end
@@ -73,7 +74,7 @@ module jfh_gapbuf_store
   end
 
   // per-bank arbitration, drains round robin ahead of writes
-  // A write that has waited NPAIRS cycles takes one cycle ahead of the
+  // A write that has waited NREAD cycles takes one cycle ahead of the
   // drains, so a bank streamed by every drain cannot starve a write port.
   always_comb begin
     bank_read_grant  = '0;
@@ -82,11 +83,11 @@ module jfh_gapbuf_store
       logic done;
       logic write_first;
       done = 1'b0;
-      write_first = (starve_q[b] >= STARVE_W'(NPAIRS)) && (bank_write_req[b] != '0);
+      write_first = (starve_q[b] >= STARVE_W'(NREAD)) && (bank_write_req[b] != '0);
       if (!write_first) begin
-        for (int k = 0; k < NPAIRS; k++) begin
+        for (int k = 0; k < NREAD; k++) begin
           int p;
-          p = (int'(read_rr_q[b]) + k) % NPAIRS;
+          p = (int'(read_rr_q[b]) + k) % NREAD;
           if (!done && bank_read_req[b][p]) begin
             bank_read_grant[b][p] = 1'b1;
             done = 1'b1;
@@ -122,7 +123,7 @@ module jfh_gapbuf_store
       bank_wdata_s0[b] = '0;
       bank_drain_s0[b] = '0;
       bank_tag_s0[b]   = '0;
-      for (int p = 0; p < NPAIRS; p++) begin
+      for (int p = 0; p < NREAD; p++) begin
         if (bank_read_grant[b][p]) begin
           bank_addr_s0[b]  = drain_store_read_row[p][ROW_ADDR_W-1:BANK_W];
           bank_drain_s0[b] = DRAIN_W'(p);
@@ -146,9 +147,9 @@ module jfh_gapbuf_store
       starve_q   <= '0;
     end else begin
       for (int b = 0; b < NBANKS; b++) begin
-        for (int p = 0; p < NPAIRS; p++) begin
+        for (int p = 0; p < NREAD; p++) begin
           if (bank_read_grant[b][p]) begin
-            read_rr_q[b] <= (p == NPAIRS - 1) ? '0 : DRAIN_W'(p + 1);
+            read_rr_q[b] <= (p == NREAD - 1) ? '0 : DRAIN_W'(p + 1);
           end
         end
         for (int l = 0; l < NLANES; l++) begin
@@ -158,7 +159,7 @@ module jfh_gapbuf_store
         end
         if ((bank_write_req[b] == '0) || (bank_write_grant[b] != '0)) begin
           starve_q[b] <= '0;
-        end else if (starve_q[b] != STARVE_W'(NPAIRS)) begin
+        end else if (starve_q[b] != STARVE_W'(NREAD)) begin
           starve_q[b] <= starve_q[b] + 1'b1;
         end
       end
@@ -206,7 +207,7 @@ module jfh_gapbuf_store
     data_tag_s2 = '0;
     data_s2 = '0;
     for (int b = 0; b < NBANKS; b++) begin
-      for (int p = 0; p < NPAIRS; p++) begin
+      for (int p = 0; p < NREAD; p++) begin
         if (bank_read_s2_q[b] && (bank_drain_s2_q[b] == DRAIN_W'(p))) begin
           data_valid_s2[p] = 1'b1;
           data_tag_s2[p] = data_tag_s2[p] | bank_tag_s2_q[b];
@@ -225,7 +226,7 @@ module jfh_gapbuf_store
   end
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < NPAIRS; p++) begin
+    for (int p = 0; p < NREAD; p++) begin
       if (data_valid_s2[p]) begin
         data_tag_s3_q[p] <= data_tag_s2[p];
         data_s3_q[p] <= data_s2[p];
