@@ -179,10 +179,10 @@ returns the latch as left by the last LO read.
 
 Counters are 48 bits wide and wrap to zero. Every event is counted, also
 when several units report events in the same cycle, and ``LINE_TRIMMED``
-adds the number of messages trimmed by a frame in one step. An event reaches
-a counter two cycles after the unit reports it, so a read whose setup phase
-comes one cycle after the event may still return the old value. Counters are
-cleared by reset only. Enabling a feed does not clear its counters.
+adds the number of messages trimmed by a frame in one step. A read includes
+an event when its setup phase begins two or more cycles after the cycle in
+which the unit reported the event. Counters are cleared by reset only, and
+enabling a feed does not clear its counters.
 
 Feed enable and refusal rules
 -----------------------------
