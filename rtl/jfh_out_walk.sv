@@ -66,10 +66,13 @@ module jfh_out_walk
   logic frame_take;
   jfh_seg_hdr_t hdr;
 
-  // run_q keeps both header channels closed while the lane is in reset
-  assign out_arb_idle = run_q && (walk_state_q == WALK_IDLE) && beat_walk_seg_ready &&
-      beat_walk_item_ready;
-  assign out_gb_hdr_ready = out_arb_idle && !arb_out_ct_start;
+  // run_q keeps both header channels closed while the lane is in reset. A frame header is also
+  // taken in the cycle the previous END record is queued, but a GAP or SES record would need the
+  // same queue slot, so those wait for the idle state.
+  assign out_arb_idle = run_q && ((walk_state_q == WALK_IDLE) || (walk_state_q == WALK_END)) &&
+      beat_walk_seg_ready && beat_walk_item_ready;
+  assign out_gb_hdr_ready = out_arb_idle && !arb_out_ct_start &&
+      ((walk_state_q == WALK_IDLE) || (gb_out_hdr.kind == SEG_FRAME));
   assign ct_take = arb_out_ct_start && out_arb_idle;
   assign gb_take = gb_out_hdr_valid && out_gb_hdr_ready;
   assign hdr_take = ct_take || gb_take;
@@ -114,47 +117,21 @@ module jfh_out_walk
   assign walk_beat_write_slot = write_slot_q;
   assign walk_beat_walk_slot = walk_slot_q;
 
-  // segment view of the walk, the header counts when it arrives with its first word
-  logic [POS_W-1:0] cur_field_pos;
-  logic [POS_W-1:0] cur_area_pos;
-  logic [COUNT_W-1:0] cur_index;
-  logic [COUNT_W-1:0] cur_trim;
-  logic [COUNT_W-1:0] cur_count;
-  logic [COUNT_W-1:0] cur_msgs;
-  logic cur_done;
-  logic cur_error;
-
-  always_comb begin
-    if (frame_take) begin
-      cur_field_pos = POS_W'(7);
-      cur_area_pos = POS_W'(hdr.area_len) + POS_W'(7);
-      cur_index = '0;
-      cur_trim = hdr.trim;
-      cur_count = hdr.count;
-      cur_msgs = '0;
-      cur_done = 1'b0;
-      cur_error = 1'b0;
-    end else begin
-      cur_field_pos = field_pos_q;
-      cur_area_pos = area_pos_q;
-      cur_index = index_q;
-      cur_trim = trim_q;
-      cur_count = count_q;
-      cur_msgs = msgs_q;
-      cur_done = done_q;
-      cur_error = error_q;
-    end
-  end
-
   // current word of the walk
   logic word_buffered;
   logic word_avail;
   jfh_word_t word;
   logic [8*(KEEP_W+1)-1:0] bytes;
 
+  // a frame's header is never walked in the cycle it is taken, so the bypass can use the open channel
+  logic walk_in_fire;
+  jfh_word_t walk_in_word;
+
+  assign walk_in_fire = in_open_q && in_space && (in_ct_q ? arb_out_ct_valid : gb_out_word_valid);
+  assign walk_in_word = in_ct_q ? arb_out_ct_word : gb_out_word;
   assign word_buffered = walk_slot_q != write_slot_q;
-  assign word_avail = word_buffered || in_fire;
-  assign word = word_buffered ? word_q[walk_slot_q[BUF_PTR_W-1:0]] : in_word;
+  assign word_avail = word_buffered || walk_in_fire;
+  assign word = word_buffered ? word_q[walk_slot_q[BUF_PTR_W-1:0]] : walk_in_word;
   assign bytes = {word.data, prev_byte_q};
 
   // length fields of this word
@@ -166,12 +143,12 @@ module jfh_out_walk
 
   always_comb begin
     for (int i = 0; i < FIELDS_PER_WORD; i++) begin
-      field_skip[i] = (WIDE_W'(cur_index) + WIDE_W'(i)) < WIDE_W'(cur_trim);
-      field_over[i] = (WIDE_W'(cur_index) + WIDE_W'(i)) >= WIDE_W'(cur_count);
+      field_skip[i] = (WIDE_W'(index_q) + WIDE_W'(i)) < WIDE_W'(trim_q);
+      field_over[i] = (WIDE_W'(index_q) + WIDE_W'(i)) >= WIDE_W'(count_q);
     end
   end
 
-  assign field_pos[0] = WIDE_W'(cur_field_pos);
+  assign field_pos[0] = WIDE_W'(field_pos_q);
 
   for (genvar i = 0; i < FIELDS_PER_WORD; i++) begin : g_field
     logic [2:0] at;
@@ -179,7 +156,7 @@ module jfh_out_walk
     assign at = field_pos[i][2:0];
     assign field_len[i] = {bytes[8*at+:8], bytes[8*(at+1)+:8]};
     assign field_pos[i+1] = WIDE_W'(at) + WIDE_W'(2) + WIDE_W'(field_len[i]);
-    assign field_bad[i] = (field_len[i] == '0) || (field_pos[i+1] > WIDE_W'(cur_area_pos)) ||
+    assign field_bad[i] = (field_len[i] == '0) || (field_pos[i+1] > WIDE_W'(area_pos_q)) ||
         field_over[i];
   end
 
@@ -196,15 +173,15 @@ module jfh_out_walk
   logic end_push;
   jfh_out_item_t end_item;
 
-  assign walk_active = (walk_state_q == WALK_FRAME) || frame_take;
+  assign walk_active = walk_state_q == WALK_FRAME;
 
   always_comb begin
-    step_go = walk_active && word_avail && !cur_done;
-    step_advance = walk_active && word_avail && cur_done;
+    step_go = walk_active && word_avail && !done_q;
+    step_advance = walk_active && word_avail && done_q;
     step_push = 1'b0;
-    step_done = cur_done;
-    step_error = cur_error;
-    step_pos = cur_field_pos;
+    step_done = done_q;
+    step_error = error_q;
+    step_pos = field_pos_q;
     step_used = '0;
     msg_item = '0;
     msg_item.kind = REC_MSG;
@@ -212,7 +189,7 @@ module jfh_out_walk
 
     for (int i = 0; i < FIELDS_PER_WORD; i++) begin
       if (step_go) begin
-        if ((i == 0) && (field_pos[0] >= WIDE_W'(cur_area_pos))) begin
+        if ((i == 0) && (field_pos[0] >= WIDE_W'(area_pos_q))) begin
           step_done = 1'b1;
           step_advance = 1'b1;
           step_go = 1'b0;
@@ -220,7 +197,7 @@ module jfh_out_walk
           step_pos = POS_W'(field_pos[i]);
           step_advance = 1'b1;
           step_go = 1'b0;
-        end else if (field_pos[i] >= WIDE_W'(cur_area_pos)) begin
+        end else if (field_pos[i] >= WIDE_W'(area_pos_q)) begin
           step_pos = POS_W'(field_pos[i]);
           step_done = 1'b1;
           step_advance = 1'b1;
@@ -286,10 +263,10 @@ module jfh_out_walk
 
   always_comb begin
     walk_state_next = walk_state_q;
-    if (walk_active && step_advance && word.last) begin
-      walk_state_next = WALK_END;
-    end else if (frame_take) begin
+    if (frame_take) begin
       walk_state_next = WALK_FRAME;
+    end else if (walk_active && step_advance && word.last) begin
+      walk_state_next = WALK_END;
     end else if (end_push) begin
       walk_state_next = WALK_IDLE;
     end
@@ -325,21 +302,25 @@ module jfh_out_walk
       end
       if (frame_take) begin
         in_ct_q <= ct_take;
-        trim_q  <= hdr.trim;
+        trim_q <= hdr.trim;
         count_q <= hdr.count;
-      end
-
-      if (walk_active) begin
-        index_q <= cur_index + COUNT_W'(step_used);
-        msgs_q  <= cur_msgs + COUNT_W'(step_push);
+        index_q <= '0;
+        msgs_q <= '0;
+        done_q <= 1'b0;
+        error_q <= 1'b0;
+        // the first length is byte 6 of area word 0, and positions count from the byte before
+        field_pos_q <= POS_W'(7);
+        area_pos_q <= POS_W'(hdr.area_len) + POS_W'(7);
+      end else if (walk_active) begin
+        index_q <= index_q + COUNT_W'(step_used);
+        msgs_q  <= msgs_q + COUNT_W'(step_push);
         done_q  <= step_done;
         error_q <= step_error;
         if (step_advance) begin
           field_pos_q <= step_pos - POS_W'(KEEP_W);
-          area_pos_q  <= cur_area_pos - POS_W'(KEEP_W);
+          area_pos_q  <= area_pos_q - POS_W'(KEEP_W);
         end else begin
           field_pos_q <= step_pos;
-          area_pos_q  <= cur_area_pos;
         end
       end
 
