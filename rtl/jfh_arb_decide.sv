@@ -252,7 +252,8 @@ module jfh_arb_decide
       end
       CLASS_SESSION: begin
         if (cmp_s2_q.head_held || cmp_s2_q.tail_held || (cmp_s2_q.fill_other) ||
-            !cmp_s2_q.drain_current || cmp_s2_q.close_pending) begin
+            !cmp_s2_q.drain_current || cmp_s2_q.close_pending ||
+            (cmp_s2_q.beat && !lane_decide_ended_s2)) begin
           klass = CLASS_DEFER;
         end
       end
@@ -327,11 +328,13 @@ module jfh_arb_decide
 
   // page reservation for every buffered frame or marker
   logic buffer_decision;
+  logic marker;
   assign buffer_decision = ((klass == CLASS_IN_ORDER) && !cut) || (klass == CLASS_FILL) ||
       (klass == CLASS_APPEND) || (klass == CLASS_BEAT) || (klass == CLASS_SESSION);
   assign arb_gb_rsv_valid = valid_s2_q && buffer_decision;
   assign arb_gb_rsv.feed = val_s2_q.hdr.feed;
-  assign arb_gb_rsv.pages = (klass == CLASS_BEAT) ? RSV_W'(1) : frame_pages(val_s2_q.hdr.area_len);
+  assign marker = (klass == CLASS_BEAT) || ((klass == CLASS_SESSION) && cmp_s2_q.beat);
+  assign arb_gb_rsv.pages = marker ? RSV_W'(1) : frame_pages(val_s2_q.hdr.area_len);
 
   // decision stage registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -374,7 +377,8 @@ module jfh_arb_decide
       cut_s3_q ? KIND_CUT : rsv_s3_q ? KIND_BUF : KIND_DROP;
   assign decide_lane_list_s3 = (klass_s3_q == CLASS_FILL) ? LIST_FILL : LIST_BUF;
   assign decide_lane_epoch_s3 = (klass_s3_q == CLASS_SESSION) ? !val_s3_q.epoch : val_s3_q.epoch;
-  assign decide_lane_marker_s3 = klass_s3_q == CLASS_BEAT;
+  assign decide_lane_marker_s3 = (klass_s3_q == CLASS_BEAT) ||
+      ((klass_s3_q == CLASS_SESSION) && cmp_s3_q.beat);
   assign decide_lane_pages_s3 = pages_s3_q;
   assign decide_lane_hold_s3 = valid_s3_q && taking && !commit_now;
 

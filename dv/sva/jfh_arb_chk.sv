@@ -55,6 +55,23 @@ module jfh_arb_chk
     end
   end
 
+  // write port frames, a marker has no words
+  logic [NLANES-1:0] wr_open_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_open_q <= '0;
+    end else begin
+      for (int l = 0; l < NLANES; l++) begin
+        if (arb_gb_wr_word_valid[l] && gb_arb_wr_word_ready[l] && arb_gb_wr_word[l].last) begin
+          wr_open_q[l] <= 1'b0;
+        end else if (arb_gb_wr_hdr_valid[l] && gb_arb_wr_hdr_ready[l] &&
+                     (arb_gb_wr_hdr[l].count != '0)) begin
+          wr_open_q[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // reservations granted and not yet written
   logic [NLANES-1:0] rsv_asked_q;
   int unsigned granted_q[NLANES];
@@ -142,6 +159,12 @@ module jfh_arb_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_gb_wr_hdr_valid[l] && gb_arb_wr_hdr_ready[l] |->
         (granted_q[l] != 0) || (rsv_asked_q[l] && gb_arb_rsv_ok[l]));
+
+    wr_word_in_frame :
+    assert property (@(posedge clk) disable iff (!rst_n) arb_gb_wr_word_valid[l] |-> wr_open_q[l]);
+
+    wr_hdr_between_frames :
+    assert property (@(posedge clk) disable iff (!rst_n) arb_gb_wr_hdr_valid[l] |-> !wr_open_q[l]);
 
     wr_hdr_pages :
     assert property (@(posedge clk) disable iff (!rst_n)
