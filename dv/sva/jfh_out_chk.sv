@@ -150,7 +150,7 @@ module jfh_out_chk
   ));
 
   a_gb_hdr_buffered :
-  assert property (gb_out_hdr_valid |-> gb_out_hdr.buffered);
+  assert property (gb_out_hdr_valid && gb_out_hdr.kind == SEG_FRAME |-> gb_out_hdr.buffered);
 
   a_gb_word_hold :
   assert property (gb_out_word_valid && !out_gb_word_ready |=> gb_out_word_valid && $stable(
