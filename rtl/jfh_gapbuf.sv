@@ -124,14 +124,8 @@ module jfh_gapbuf
   logic [NPAIRS-1:0] drain_store_read_valid;
   logic [NPAIRS-1:0][ROW_ADDR_W-1:0] drain_store_read_row;
   logic [NPAIRS-1:0][DR_TAG_W-1:0] drain_store_read_tag;
-  logic [NPAIRS-1:0] store_drain_read_grant;
-  logic [NPAIRS-1:0] store_drain_data_valid;
-  logic [NPAIRS-1:0][DR_TAG_W-1:0] store_drain_data_tag;
-  logic [NPAIRS-1:0][ROW_W-1:0] store_drain_data;
   logic [NPAIRS-1:0] drain_link_valid;
   logic [NPAIRS-1:0][PAGE_W-1:0] drain_link_page;
-  logic [NPAIRS-1:0] link_drain_grant;
-  logic [NPAIRS-1:0] link_drain_data_valid;
   logic [PAGE_W-1:0] link_drain_next;
   logic [NPAIRS-1:0][1:0] drain_release_valid;
   logic [NPAIRS-1:0][1:0][PAGE_W-1:0] drain_release_page;
@@ -195,9 +189,9 @@ module jfh_gapbuf
   logic [PAGE_W-1:0] manager_page;
   logic manager_take;
 
-  function automatic logic list_empty(input list_t list);
-    return !list.has_page || (list.head == list.tail);
-  endfunction
+  // configuration fields and close fields this unit does not use
+  logic unused_inputs;
+  assign unused_inputs = ^{csr_cfg, arb_gb_close.epoch};
 
   // write port per lane
   for (genvar lane = 0; lane < NLANES; lane++) begin : g_write
@@ -504,7 +498,7 @@ module jfh_gapbuf
     end
     for (int f = 0; f < NFEEDS; f++) begin
       for (int l = 0; l < 2; l++) begin
-        list_nonempty[f][l] = !list_empty(list_q[f][l]);
+        list_nonempty[f][l] = list_q[f][l].has_page && (list_q[f][l].head != list_q[f][l].tail);
       end
     end
   end
@@ -579,11 +573,13 @@ module jfh_gapbuf
 
       for (int lane = 0; lane < NLANES; lane++) begin
         if (write_list_commit[lane]) begin
-          list_t now;
-          pos_t  head_now;
-          logic  empty_now;
-          now = list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]];
-          head_now = now.head;
+          logic now_has_page;
+          pos_t now_tail;
+          pos_t head_now;
+          logic empty_now;
+          now_has_page = list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].has_page;
+          now_tail = list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].tail;
+          head_now = list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].head;
           for (int pair = 0; pair < NPAIRS; pair++) begin
             if (drain_list_update_valid[pair] &&
                 (drain_list_update_feed[pair] == write_list_commit_feed[lane]) &&
@@ -596,16 +592,16 @@ module jfh_gapbuf
               head_now = walk_list_update_pos[pair];
             end
           end
-          empty_now = !now.has_page || (head_now == now.tail);
+          empty_now = !now_has_page || (head_now == now_tail);
           list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].has_page <= 1'b1;
           list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].tail <= write_list_end[lane];
           if (empty_now) begin
             list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].head  <= write_list_start[lane];
             list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].known <= 1'b1;
             list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].cache <= write_list_head[lane];
-            if (now.has_page && (write_list_start[lane].page != now.tail.page)) begin
+            if (now_has_page && (write_list_start[lane].page != now_tail.page)) begin
               orphan_valid_q[write_list_commit_feed[lane]][write_list_commit_list[lane]] <= 1'b1;
-              orphan_page_q[write_list_commit_feed[lane]][write_list_commit_list[lane]]  <= now.tail.page;
+              orphan_page_q[write_list_commit_feed[lane]][write_list_commit_list[lane]]  <= now_tail.page;
             end
           end
         end
@@ -713,7 +709,8 @@ module jfh_gapbuf
         seq_t frame_end;
         seq_t next_start;
         seq_t point;
-        head_t head;
+        seq_t head_seq;
+        logic [COUNT_W-1:0] head_count;
 
         point = drain_point_q[f];
         for (int l = 0; l < 2; l++) begin
@@ -726,8 +723,9 @@ module jfh_gapbuf
             !(ready[0] && seq_at_or_before(list_q[f][0].cache.seq, list_q[f][1].cache.seq));
         lower = current[1] &&
             !(current[0] && seq_at_or_before(list_q[f][0].cache.seq, list_q[f][1].cache.seq));
-        head = list_q[f][sel].cache;
-        frame_end = head.seq + seq_t'(head.count);
+        head_seq = list_q[f][sel].cache.seq;
+        head_count = list_q[f][sel].cache.count;
+        frame_end = head_seq + seq_t'(head_count);
         next_start = list_q[f][lower].cache.seq;
 
         act = '0;
@@ -757,11 +755,11 @@ module jfh_gapbuf
           act.list = jfh_list_e'(unknown[1] && !unknown[0]);
         end else if (ready != '0) begin
           act.list = jfh_list_e'(sel);
-          if ((head.count == '0) || seq_at_or_before(frame_end, point)) begin
+          if ((head_count == '0) || seq_at_or_before(frame_end, point)) begin
             act.kind = ACT_SKIP;
           end else begin
             act.kind   = ACT_FRAME;
-            act.trim   = COUNT_W'(point - head.seq);
+
             act.target = frame_end;
           end
         end else if ((epoch_close_q[f] || disable_q[f]) && (current != '0)) begin
@@ -785,14 +783,18 @@ module jfh_gapbuf
     end else begin
       for (int f = 0; f < NFEEDS; f++) begin
         for (int l = 0; l < 2; l++) begin
-          head_t head;
-          head = list_q[f][l].cache;
+          seq_t head_seq;
+          logic [COUNT_W-1:0] head_count;
+          logic head_epoch;
+          head_seq   = list_q[f][l].cache.seq;
+          head_count = list_q[f][l].cache.count;
+          head_epoch = list_q[f][l].cache.epoch;
           walk_ok_q[f][l] <= list_nonempty[f][l] && list_q[f][l].known && !flush_q[f] &&
-              (head.epoch == drain_epoch_q[f]) &&
-              (((head.count == '0) && seq_at_or_before(
-              head.seq, drain_point_q[f]
-          )) || ((head.count != '0) && seq_at_or_before(
-              head.seq + seq_t'(head.count), drain_point_q[f]
+              (head_epoch == drain_epoch_q[f]) &&
+              (((head_count == '0) && seq_at_or_before(
+              head_seq, drain_point_q[f]
+          )) || ((head_count != '0) && seq_at_or_before(
+              head_seq + seq_t'(head_count), drain_point_q[f]
           )));
         end
       end

@@ -109,7 +109,8 @@ module jfh_gapbuf_drain
   logic [FEED_W-1:0] rr_q;
   feed_t feed_q;
   act_t act_q;
-  list_t list_q;
+  pos_t head_q;
+  logic [FRAME_ROWS_W-1:0] act_rows_q;
   logic contention_q;
   pos_t cursor_q;
   logic [FRAME_ROWS_W-1:0] rows_left_q;
@@ -128,11 +129,9 @@ module jfh_gapbuf_drain
   feed_t parse_feed_q;
   jfh_list_e parse_list_q;
   logic parse_silent_q;
-  logic [STREAM_ID_W-1:0] parse_id_q;
   logic [STREAM_ROWS_W-1:0] parsed_q;
   logic parse_first_q;
   logic [PAGE_W-1:0] parse_page_q;
-  pos_t parse_next_q;
   logic [FRAME_ROWS_W-1:0] parse_rows_left_q;
   logic parse_output_q;
   logic parse_emitted_q;
@@ -152,8 +151,6 @@ module jfh_gapbuf_drain
   feed_t pick;
   logic take_pick;
   pos_t issue_pos;
-  logic [FRAME_ROWS_W-1:0] act_rows;
-  list_t live_list;
   pos_t live_tail;
   logic room;
   logic at_page_end;
@@ -170,9 +167,9 @@ module jfh_gapbuf_drain
   logic token_valid;
   token_t token_out;
   logic token_pop;
-  logic [TOKQ_COUNT_W-1:0] token_count;
+  logic [TOKQ_COUNT_W-1:0] token_count_unused;
   logic row_push;
-  logic row_ready;
+  logic row_ready_unused;
   logic row_valid;
   logic [ROW_W-1:0] row_out;
   logic row_pop;
@@ -180,6 +177,7 @@ module jfh_gapbuf_drain
   logic [1:0] release_push;
   logic [1:0][RELQ_W-1:0] release_in;
   logic [1:0] release_ready;
+  logic unused_release;
   logic [1:0][RELQ_W-1:0] release_out;
   logic [1:0][RELQ_COUNT_W-1:0] release_count;
   logic skip_push;
@@ -188,7 +186,7 @@ module jfh_gapbuf_drain
   logic skip_valid;
   feed_t skip_feed;
   logic skip_pop;
-  logic [SKIPQ_COUNT_W-1:0] skip_count;
+  logic [SKIPQ_COUNT_W-1:0] skip_count_unused;
   logic start_push;
   logic start_ready;
   logic start_valid;
@@ -200,7 +198,7 @@ module jfh_gapbuf_drain
   logic end_valid;
   logic [END_W-1:0] end_out;
   logic end_pop;
-  logic [DESC_COUNT_W-1:0] end_count;
+  logic [DESC_COUNT_W-1:0] end_count_unused;
 
   logic row_in;
   logic tag_final;
@@ -226,8 +224,8 @@ module jfh_gapbuf_drain
     pick_valid = 1'b0;
     pick = '0;
     for (int k = 0; k < NFEEDS; k++) begin
-      int f;
-      f = (int'(rr_q) + k) % NFEEDS;
+      logic [FEED_W-1:0] f;
+      f = rr_q + FEED_W'(k);
       if (!pick_valid && candidates[f]) begin
         pick_valid = 1'b1;
         pick = feed_t'(f);
@@ -236,9 +234,8 @@ module jfh_gapbuf_drain
   end
 
   assign take_pick = pick_valid && ((issuer_q == I_SELECT) || end_push);
-  assign act_rows = frame_rows(list_q.cache.count, list_q.cache.area_len);
-  assign live_list = list_drain_state[feed_q][act_q.list];
-  assign live_tail = live_list.tail;
+
+  assign live_tail = list_drain_state[feed_q][act_q.list].tail;
   assign room = (32'(row_count) + 32'(inflight_q)) < DR_PREFETCH_ROWS &&
       (32'(release_count[1]) <= RELQ_LIMIT);
   assign at_page_end = (cursor_q.row == POS_ROW_W'(PAGE_ROWS));
@@ -258,7 +255,7 @@ module jfh_gapbuf_drain
     case (issuer_q)
       I_ACT: begin
         issue_ok = !issuer_blocked && (act_q.kind == ACT_FRAME) && contention_q &&
-            (list_q.head.row != POS_ROW_W'(PAGE_ROWS)) && room;
+            (head_q.row != POS_ROW_W'(PAGE_ROWS)) && room;
       end
       I_ROWS:   issue_ok = (rows_left_q != '0) && !at_page_end && room;
       I_PEEK: begin
@@ -270,7 +267,7 @@ module jfh_gapbuf_drain
     endcase
   end
 
-  assign issue_pos = (issuer_q == I_ACT) ? list_q.head : cursor_q;
+  assign issue_pos = (issuer_q == I_ACT) ? head_q : cursor_q;
   assign drain_store_read_valid = issue_ok;
   assign drain_store_read_row = row_addr(issue_pos);
   assign drain_store_read_tag = {
@@ -347,7 +344,7 @@ module jfh_gapbuf_drain
             case (act_q.kind)
               ACT_FRAME: begin
                 if (contention_q) begin
-                  issuer_q <= (row_grant && (act_rows == FRAME_ROWS_W'(1))) ? I_PEEK : I_ROWS;
+                  issuer_q <= (row_grant && (act_rows_q == FRAME_ROWS_W'(1))) ? I_PEEK : I_ROWS;
                   peek_after_q <= 1'b1;
                 end else begin
                   issuer_q <= I_STREAM;
@@ -398,16 +395,20 @@ module jfh_gapbuf_drain
   always_ff @(posedge clk) begin
     if (take_pick) begin
       feed_q <= pick;
-      act_q  <= feed_drain_act[pick];
-      list_q <= list_drain_state[pick][feed_drain_act[pick].list];
+      act_q <= feed_drain_act[pick];
+      head_q <= list_drain_state[pick][feed_drain_act[pick].list].head;
+      act_rows_q <= frame_rows(
+          list_drain_state[pick][feed_drain_act[pick].list].cache.count,
+          list_drain_state[pick][feed_drain_act[pick].list].cache.area_len
+      );
     end
     if (issuer_q == I_ACT) begin
-      cursor_q <= list_q.head;
-      rows_left_q <= act_rows;
+      cursor_q <= head_q;
+      rows_left_q <= act_rows_q;
     end
     if (row_grant && issuer_q == I_ACT) begin
-      cursor_q.row <= list_q.head.row + 1'b1;
-      rows_left_q  <= act_rows - 1'b1;
+      cursor_q.row <= head_q.row + 1'b1;
+      rows_left_q  <= act_rows_q - 1'b1;
     end else if (row_grant) begin
       cursor_q.row <= cursor_q.row + 1'b1;
       if (issuer_q == I_ROWS) begin
@@ -467,7 +468,7 @@ module jfh_gapbuf_drain
       .out_valid(end_valid),
       .out_ready(end_pop),
       .out_data(end_out),
-      .count(end_count)
+      .count(end_count_unused)
   );
 
   // parser of returned rows, in issue order
@@ -585,12 +586,11 @@ module jfh_gapbuf_drain
 
   always_ff @(posedge clk) begin
     if (start_pop) begin
-      parse_feed_q <= start_out[START_W-1-:FEED_W];
-      parse_list_q <= jfh_list_e'(start_out[STREAM_ID_W+1]);
+      parse_feed_q   <= start_out[START_W-1-:FEED_W];
+      parse_list_q   <= jfh_list_e'(start_out[STREAM_ID_W+1]);
       parse_silent_q <= start_out[STREAM_ID_W];
-      parse_id_q <= start_out[STREAM_ID_W-1:0];
-      parse_point_q <= feed_drain_point[start_out[START_W-1-:FEED_W]];
-      parse_epoch_q <= feed_drain_epoch[start_out[START_W-1-:FEED_W]];
+      parse_point_q  <= feed_drain_point[start_out[START_W-1-:FEED_W]];
+      parse_epoch_q  <= feed_drain_epoch[start_out[START_W-1-:FEED_W]];
     end
     if (row_in && parser_q == P_ACTIVE) begin
       parse_page_q <= tag_pos.page;
@@ -631,6 +631,9 @@ module jfh_gapbuf_drain
     assign drain_rsv_release_valid[k] = release_push[k] && release_in[k][0];
     assign drain_rsv_release_feed[k] = release_in[k][1+:FEED_W];
   end
+
+  // the issue limit keeps room in the parser release queue
+  assign unused_release = ^{release_ready[1], release_count[1][0], release_count[0]};
 
   // events to the feed and list state
   always_comb begin
@@ -739,7 +742,7 @@ module jfh_gapbuf_drain
       .out_valid(token_valid),
       .out_ready(token_pop),
       .out_data(token_out),
-      .count(token_count)
+      .count(token_count_unused)
   );
 
   jfh_fifo #(
@@ -749,7 +752,7 @@ module jfh_gapbuf_drain
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(row_push),
-      .in_ready(row_ready),
+      .in_ready(row_ready_unused),
       .in_data(store_drain_data),
       .out_valid(row_valid),
       .out_ready(row_pop),
@@ -775,7 +778,7 @@ module jfh_gapbuf_drain
       .out_valid(skip_valid),
       .out_ready(skip_pop),
       .out_data(skip_feed),
-      .count(skip_count)
+      .count(skip_count_unused)
   );
 
   // emitter

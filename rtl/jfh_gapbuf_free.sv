@@ -50,8 +50,8 @@ module jfh_gapbuf_free
     done = 1'b0;
     free_write_grant = '0;
     for (int k = 0; k < NLANES; k++) begin
-      int l;
-      l = (int'(alloc_rr_q) + k) % NLANES;
+      logic [LANE_IDX_W-1:0] l;
+      l = LANE_IDX_W'((int'(alloc_rr_q) + k) % NLANES);
       if (!done && out_valid && write_free_alloc[l]) begin
         free_write_grant[l] = 1'b1;
         done = 1'b1;
@@ -67,8 +67,8 @@ module jfh_gapbuf_free
     free_release_ready = '0;
     push_page = '0;
     for (int k = 0; k < NSOURCES; k++) begin
-      int s;
-      s = (int'(release_rr_q) + k) % NSOURCES;
+      logic [SOURCE_W-1:0] s;
+      s = SOURCE_W'((int'(release_rr_q) + k) % NSOURCES);
       if (!done && release_free_valid[s]) begin
         free_release_ready[s] = 1'b1;
         push_page = release_free_page[s];

@@ -38,8 +38,8 @@ module jfh_gapbuf_link
     ram_write_addr = '0;
     ram_write_data = '0;
     for (int k = 0; k < NLANES; k++) begin
-      int l;
-      l = (int'(write_rr_q) + k) % NLANES;
+      logic [LANE_IDX_W-1:0] l;
+      l = LANE_IDX_W'((int'(write_rr_q) + k) % NLANES);
       if (!done && write_link_valid[l]) begin
         link_write_grant[l] = 1'b1;
         ram_write_addr = write_link_page[l];
@@ -57,8 +57,8 @@ module jfh_gapbuf_link
     link_drain_grant = '0;
     ram_read_addr = '0;
     for (int k = 0; k < NREAD; k++) begin
-      int p;
-      p = (int'(read_rr_q) + k) % NREAD;
+      logic [DRAIN_W-1:0] p;
+      p = DRAIN_W'((int'(read_rr_q) + k) % NREAD);
       if (!done && drain_link_valid[p]) begin
         link_drain_grant[p] = 1'b1;
         ram_read_addr = drain_link_page[p];

@@ -11,7 +11,7 @@ package jfh_gapbuf_pkg;
   localparam int BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
   localparam int FRAME_ROWS_W = $clog2(FRAME_ROWS_MAX + 1);
   localparam int RSV_MAX = (1 << RSV_W) - 1;
-  localparam int PAGE_CNT_W = PAGE_W + 1;
+
 
   // staging and prefetch depths, sized in the unit reference
   localparam int WR_STAGE_ROWS = 4;
@@ -63,7 +63,6 @@ package jfh_gapbuf_pkg;
     jfh_list_e list;
     logic silent;
     logic loss;
-    logic [COUNT_W-1:0] trim;
     seq_t gap_count;
     seq_t target;
   } act_t;

@@ -32,6 +32,7 @@ module jfh_gapbuf_rsv
   localparam int SUM_W = PAGE_W + 1 + $clog2(NFEEDS + 1);
   localparam int QUOTA_W = QUOTA_KIB_W + 2;
   localparam int CNT_W = SUM_W;
+  localparam int QUOTA_CMP_W = (CNT_W > QUOTA_W) ? CNT_W : QUOTA_W;
 
   logic [NFEEDS-1:0][CNT_W-1:0] used_q;
   logic [NFEEDS-1:0][CNT_W-1:0] term_s1_q;
@@ -47,7 +48,7 @@ module jfh_gapbuf_rsv
   logic [SUM_W-1:0] grant_terms;
   logic [NFEEDS-1:0][CNT_W-1:0] used_next;
 
-  function automatic logic [CNT_W-1:0] floor_of(input int f);
+  function automatic logic [CNT_W-1:0] floor_of(input feed_t f);
     return feed_active[f] ? CNT_W'(csr_floor_pages) : '0;
   endfunction
 
@@ -70,10 +71,10 @@ module jfh_gapbuf_rsv
       logic [QUOTA_W-1:0] quota;
       now = running[arb_gb_rsv[i].feed];
       after = now + CNT_W'(arb_gb_rsv[i].pages);
-      fl = floor_of(int'(arb_gb_rsv[i].feed));
+      fl = floor_of(arb_gb_rsv[i].feed);
       quota = {csr_feed_cfg[arb_gb_rsv[i].feed].quota_kib, 2'b00};
       growth = ((after > fl) ? after : fl) - ((now > fl) ? now : fl);
-      if (arb_gb_rsv_valid[i] && (after <= CNT_W'(quota)) && (growth <= pool_left)) begin
+      if (arb_gb_rsv_valid[i] && (QUOTA_CMP_W'(after) <= QUOTA_CMP_W'(quota)) && (growth <= pool_left)) begin
         grant[i] = 1'b1;
         running[arb_gb_rsv[i].feed] = after;
         pool_left = pool_left - growth;
@@ -129,7 +130,7 @@ module jfh_gapbuf_rsv
     end else begin
       used_q <= used_next;
       for (int f = 0; f < NFEEDS; f++) begin
-        term_s1_q[f] <= (used_q[f] > floor_of(f)) ? used_q[f] : floor_of(f);
+        term_s1_q[f] <= (used_q[f] > floor_of(feed_t'(f))) ? used_q[f] : floor_of(feed_t'(f));
       end
       for (int g = 0; g < NGROUPS; g++) begin
         logic [SUM_W-1:0] part;

@@ -82,21 +82,19 @@ module jfh_gapbuf_store
     for (int b = 0; b < NBANKS; b++) begin
       logic done;
       logic write_first;
+      logic [DRAIN_W-1:0] p;
+      logic [LANE_IDX_W-1:0] l;
       done = 1'b0;
       write_first = (starve_q[b] >= STARVE_W'(NREAD)) && (bank_write_req[b] != '0);
-      if (!write_first) begin
-        for (int k = 0; k < NREAD; k++) begin
-          int p;
-          p = (int'(read_rr_q[b]) + k) % NREAD;
-          if (!done && bank_read_req[b][p]) begin
-            bank_read_grant[b][p] = 1'b1;
-            done = 1'b1;
-          end
+      for (int k = 0; k < NREAD; k++) begin
+        p = DRAIN_W'((int'(read_rr_q[b]) + k) % NREAD);
+        if (!write_first && !done && bank_read_req[b][p]) begin
+          bank_read_grant[b][p] = 1'b1;
+          done = 1'b1;
         end
       end
       for (int k = 0; k < NLANES; k++) begin
-        int l;
-        l = (int'(write_rr_q[b]) + k) % NLANES;
+        l = LANE_IDX_W'((int'(write_rr_q[b]) + k) % NLANES);
         if (!done && bank_write_req[b][l]) begin
           bank_write_grant[b][l] = 1'b1;
           done = 1'b1;

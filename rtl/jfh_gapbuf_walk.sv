@@ -88,11 +88,11 @@ module jfh_gapbuf_walk
   logic stop;
   logic finish;
   logic release_push;
-  logic release_ready;
+  logic release_ready_unused;
   logic [RELQ_COUNT_W-1:0] release_count;
   logic skip_ready;
-  logic [SKIPQ_COUNT_W-1:0] skip_count;
-  logic [PAGE_W+FEED_W-1:0] release_out;
+  logic [SKIPQ_COUNT_W-1:0] skip_count_unused;
+
 
   assign live_tail = list_walk_state[feed_q][list_q].tail;
   assign at_page_end = (cursor_q.row == POS_ROW_W'(PAGE_ROWS));
@@ -227,23 +227,21 @@ module jfh_gapbuf_walk
   assign release_push = row_in && !stopped_q && !first_q && (tag_pos.page != page_q);
 
   jfh_fifo #(
-      .WIDTH(PAGE_W + FEED_W),
+      .WIDTH(PAGE_W),
       .DEPTH(RELQ_DEPTH)
   ) u_release (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(release_push),
-      .in_ready(release_ready),
-      .in_data({page_q, feed_q}),
+      .in_ready(release_ready_unused),
+      .in_data(page_q),
       .out_valid(walk_release_valid),
       .out_ready(release_walk_ready),
-      .out_data(release_out),
+      .out_data(walk_release_page),
       .count(release_count)
   );
-
-  assign walk_release_page = release_out[FEED_W+:PAGE_W];
   assign walk_rsv_release_valid = release_push;
-  assign walk_rsv_release_feed = feed_q;
+  assign walk_rsv_release_feed  = feed_q;
 
   jfh_fifo #(
       .WIDTH(FEED_W),
@@ -257,7 +255,7 @@ module jfh_gapbuf_walk
       .out_valid(walk_drain_skip_valid),
       .out_ready(drain_walk_skip_ready),
       .out_data(walk_drain_skip_feed),
-      .count(skip_count)
+      .count(skip_count_unused)
   );
 
   // head at the first frame it cannot skip, or at the tail

@@ -66,7 +66,7 @@ module jfh_gapbuf_write
   state_e state_q;
   jfh_wr_hdr_t hdr_q;
   logic has_page_q;
-  pos_t tail_q;
+  logic [PAGE_W-1:0] tail_page_q;
   pos_t start_q;
   pos_t cursor_q;
   logic [RSV_W-1:0] pages_left_q;
@@ -81,14 +81,16 @@ module jfh_gapbuf_write
   logic eos_q;
   logic in_row0_q;
   logic [1:0] slot_q;
-  logic [WORD_W-1:0] area0_q;
+  logic [15:0] area0_q;
   logic [WORD_W-1:0] row0_word3_q;
   logic [ROW_WORDS-1:0][WORD_W-1:0] accum_q;
 
   // frame waiting for its header row and commit
   logic back_valid_q;
   logic back_commit_q;
-  jfh_wr_hdr_t back_hdr_q;
+  feed_t back_feed_q;
+  jfh_list_e back_list_q;
+  head_t back_head_q;
   pos_t back_start_q;
   pos_t back_end_q;
   logic [ROW_W-1:0] back_row_q;
@@ -99,6 +101,7 @@ module jfh_gapbuf_write
 
   logic hdr_take;
   list_t tail_info;
+  logic unused_tail_info;
   logic word_take;
   logic word_last;
   logic word_good;
@@ -132,12 +135,14 @@ module jfh_gapbuf_write
   // a frame of the same list still waiting for its commit sets the tail
   always_comb begin
     tail_info = list_write_state;
-    if (back_valid_q && (arb_gb_wr_hdr.feed == back_hdr_q.feed) &&
-        (arb_gb_wr_hdr.list == back_hdr_q.list)) begin
+    if (back_valid_q && (arb_gb_wr_hdr.feed == back_feed_q) &&
+        (arb_gb_wr_hdr.list == back_list_q)) begin
       tail_info.has_page = 1'b1;
       tail_info.tail = back_end_q;
     end
   end
+
+  assign unused_tail_info = ^{tail_info.head, tail_info.known, tail_info.cache};
 
   // word accept
   assign gb_arb_wr_word_ready = ((state_q == W_RUN) || (state_q == W_START)) &&
@@ -186,7 +191,7 @@ module jfh_gapbuf_write
     take_spare = 1'b0;
     if (start_need_page && spare_valid_q) begin
       write_link_valid = has_page_q;
-      write_link_page = tail_q.page;
+      write_link_page = tail_page_q;
       take_spare = !has_page_q || link_write_grant;
     end else if (cross_need_page && spare_valid_q) begin
       write_link_valid = 1'b1;
@@ -222,7 +227,7 @@ module jfh_gapbuf_write
   always_comb begin
     logic [WORD_W-1:0] word2;
     logic [WORD_W-1:0] word3;
-    logic [WORD_W-1:0] area0;
+    logic [15:0] area0;
     logic eos;
     area0 = area0_q;
     word3 = row0_word3_q;
@@ -230,7 +235,7 @@ module jfh_gapbuf_write
     if (word_last) begin
       eos = arb_gb_wr_word.status.end_of_session;
       if (in_row0_q && slot_q == 2'd2) begin
-        area0 = arb_gb_wr_word.data;
+        area0 = arb_gb_wr_word.data[63:48];
       end else if (in_row0_q) begin
         word3 = arb_gb_wr_word.data;
       end
@@ -240,7 +245,7 @@ module jfh_gapbuf_write
     word2[31:16] = 16'(hdr_q.area_len);
     word2[32] = hdr_q.epoch;
     word2[33] = eos;
-    word2[63:48] = area0[63:48];
+    word2[63:48] = area0;
     header_row = {word3, word2, hdr_q.timestamp, WORD_W'(hdr_q.seq)};
   end
 
@@ -360,7 +365,7 @@ module jfh_gapbuf_write
     if (hdr_take) begin
       hdr_q <= arb_gb_wr_hdr;
       has_page_q <= tail_info.has_page;
-      tail_q <= tail_info.tail;
+      tail_page_q <= tail_info.tail.page;
       start_q <= tail_info.tail;
       cursor_q <= '{page: tail_info.tail.page, row: tail_info.tail.row + 1'b1};
       eos_q <= 1'b0;
@@ -386,7 +391,7 @@ module jfh_gapbuf_write
     if (word_take) begin
       if (in_row0_q) begin
         if (slot_q == 2'd2) begin
-          area0_q <= arb_gb_wr_word.data;
+          area0_q <= arb_gb_wr_word.data[63:48];
         end else begin
           row0_word3_q <= arb_gb_wr_word.data;
         end
@@ -423,14 +428,21 @@ module jfh_gapbuf_write
 
   always_ff @(posedge clk) begin
     if (handoff || (state_q == W_HANDOFF && !spare_valid_q && back_free)) begin
-      back_hdr_q <= hdr_q;
+      back_feed_q <= hdr_q.feed;
+      back_list_q <= hdr_q.list;
+      back_head_q <= '{
+          seq: hdr_q.seq,
+          count: hdr_q.count,
+          area_len: hdr_q.area_len,
+          epoch: hdr_q.epoch
+      };
       back_start_q <= start_q;
       back_end_q <= cursor_q;
       back_row_q <= header_row;
       back_return_q <= hdr_q.pages - used_q;
     end
     if (back_commit_q) begin
-      retire_q <= '{feed: back_hdr_q.feed, list: back_hdr_q.list, good: 1'b1};
+      retire_q <= '{feed: back_feed_q, list: back_list_q, good: 1'b1};
     end else if (release_done) begin
       retire_q <= '{feed: hdr_q.feed, list: hdr_q.list, good: 1'b0};
     end
@@ -448,19 +460,14 @@ module jfh_gapbuf_write
   // list commit
   assign write_list_held = back_valid_q;
   assign write_list_commit = back_commit_q;
-  assign write_list_commit_feed = back_hdr_q.feed;
-  assign write_list_commit_list = back_hdr_q.list;
+  assign write_list_commit_feed = back_feed_q;
+  assign write_list_commit_list = back_list_q;
   assign write_list_start = back_start_q;
   assign write_list_end = back_end_q;
-  assign write_list_head = '{
-          seq: back_hdr_q.seq,
-          count: back_hdr_q.count,
-          area_len: back_hdr_q.area_len,
-          epoch: back_hdr_q.epoch
-      };
+  assign write_list_head = back_head_q;
 
   assign write_rsv_return_valid = back_commit_q || release_done;
-  assign write_rsv_return_feed = back_commit_q ? back_hdr_q.feed : hdr_q.feed;
+  assign write_rsv_return_feed = back_commit_q ? back_feed_q : hdr_q.feed;
   assign write_rsv_return_pages = back_commit_q ? back_return_q : hdr_q.pages;
 
 endmodule
