@@ -380,6 +380,7 @@ class jfh_env;
     if (frame.cut_by_reset) return;
     model.classify(frame);
     frame.classified = 1'b1;
+    board.ingress(frame);
     if (frame.kind == FRAME_COUNTED && frame.line != REC_LINE) in_progress.push_back(frame);
   endfunction
 
@@ -391,10 +392,12 @@ class jfh_env;
       end
     end
     if (frame.cut_by_reset) return;
-    if (!frame.classified) model.classify(frame);
+    if (!frame.classified) begin
+      model.classify(frame);
+      board.ingress(frame);
+    end
     model.count_ingress(frame);
     ingress_log.push_back(frame);
-    board.ingress(frame);
     if (frame.kind != FRAME_COUNTED) return;
     deferred.push_back(frame);
     release_deferred();
@@ -728,6 +731,17 @@ class jfh_env;
            model.state[feed].session
            ));
     if (count == 0) fail($sformatf("request of feed %0d with count zero", feed));
+    if (!model.has_hole(feed)) begin
+      fail($sformatf("request of feed %0d first %0d count %0d while the model has no gap", feed,
+                     first, count));
+    end else begin
+      jfh_feed_state st = model.state[feed];
+      u64_t span = model.wrap(st.hole_end[$] - st.frontier);
+      int expected_count = span > 65535 ? 65535 : int'(span);
+      if (first != st.frontier || count != expected_count)
+        fail($sformatf("request of feed %0d first %0d count %0d, the model's gaps span [%0d, %0d)",
+                       feed, first, count, st.frontier, st.hole_end[$]));
+    end
     note($sformatf("request feed %0d first %0d count %0d", feed, first, count));
     if (measure_request_latency && model.state[feed].hole_open_valid) begin
       longint latency = at_cycle - model.state[feed].hole_open_cycle;

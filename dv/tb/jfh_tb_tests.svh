@@ -236,11 +236,12 @@ class jfh_tests;
   endtask
 
   // test 9: losses on both lines, filled by the retransmit server
-  task automatic test_recovery(string name, bit server_answers, longint round_trip);
+  task automatic test_recovery(string name, bit server_answers, longint round_trip,
+                               int request_ready_percent = 70);
     setup(name);
     env.server.answer = server_answers;
     env.server.round_trip = round_trip;
-    env.req.ready_percent = 70;
+    env.req.ready_percent = request_ready_percent;
     foreach (env.outs[p]) env.outs[p].ready_percent = 80;
     start_traffic();
     env.drain(20000, 2000000);
@@ -295,7 +296,7 @@ class jfh_tests;
   // test 9: request latency with no hold
   task automatic test_request_latency();
     env.measure_request_latency = 1'b1;
-    test_recovery("reqlat", 1'b1, 300);
+    test_recovery("reqlat", 1'b1, 300, 100);
     note($sformatf(
          "request latency: %0d gaps measured, maximum %0d cycles, limit 32",
          env.request_latency_count,
