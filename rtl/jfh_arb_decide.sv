@@ -15,7 +15,7 @@ module jfh_arb_decide
     input jfh_arb_feed_t  lane_decide_state_s1,
     input logic           lane_decide_enable_s1,
     input pair_t          lane_decide_pair_s1,
-    input seq_t           lane_decide_drain_seq_s1,
+    input seq_t           lane_decide_frontier_s1,
     input logic           lane_decide_drain_epoch_s1,
     input logic           lane_decide_close_s1,
 
@@ -134,9 +134,7 @@ module jfh_arb_decide
   // state seen by the compare stage
   assign st = lane_decide_state_s1;
   assign last_end = lane_decide_hdr_s1.seq + seq_t'(lane_decide_hdr_s1.count);
-  assign frontier = (st.started && (lane_decide_drain_epoch_s1 == st.epoch) && seq_before(
-      st.fill, lane_decide_drain_seq_s1
-  )) ? lane_decide_drain_seq_s1 : st.fill;
+  assign frontier = lane_decide_frontier_s1;
   assign eff_head = st.head.popped ? HOLE_PTR_W'(st.hole_head + 1'b1) : st.hole_head;
   assign eff_next = HOLE_PTR_W'(eff_head + 1'b1);
   assign eff_count = st.hole_count - HOLE_COUNT_W'(st.head.popped);

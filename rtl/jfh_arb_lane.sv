@@ -170,11 +170,26 @@ module jfh_arb_lane
   jfh_arb_feed_t [NL-1:0] read_state_q;
   logic [NL-1:0] read_enable_q;
   pair_t [NL-1:0] read_pair_q;
-  seq_t [NL-1:0] read_drain_seq_q;
+  seq_t [NL-1:0] read_frontier_q;
   logic [NL-1:0] read_drain_epoch_q;
   logic [NL-1:0] read_close_q;
   feed_t [NL-1:0] read_feed_q;
   logic [NL-1:0] read_fresh_q;
+
+  // the frontier select gets the read stage to itself, ahead of the compares
+  seq_t [NL-1:0] frontier_ahead;
+  always_comb begin
+    for (int i = 0; i < NL; i++) begin
+      frontier_ahead[i] = tab_lane_state[early_feed[i]].fill;
+      if (tab_lane_state[early_feed[i]].started &&
+          (gb_arb_drain_epoch[early_feed[i]] == tab_lane_state[early_feed[i]].epoch) &&
+          seq_before(
+              tab_lane_state[early_feed[i]].fill, gb_arb_drain_seq[early_feed[i]]
+          )) begin
+        frontier_ahead[i] = gb_arb_drain_seq[early_feed[i]];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NL; i++) begin
@@ -182,7 +197,7 @@ module jfh_arb_lane
         read_state_q[i] <= tab_lane_state[early_feed[i]];
         read_enable_q[i] <= csr_feed_cfg[early_feed[i]].enable;
         read_pair_q[i] <= csr_feed_cfg[early_feed[i]].pair;
-        read_drain_seq_q[i] <= gb_arb_drain_seq[early_feed[i]];
+        read_frontier_q[i] <= frontier_ahead[i];
         read_drain_epoch_q[i] <= gb_arb_drain_epoch[early_feed[i]];
         read_close_q[i] <= tab_lane_close_pending[early_feed[i]];
       end
@@ -266,7 +281,7 @@ module jfh_arb_lane
       .lane_decide_state_s1(read_state_q[pick]),
       .lane_decide_enable_s1(read_enable_q[pick]),
       .lane_decide_pair_s1(read_pair_q[pick]),
-      .lane_decide_drain_seq_s1(read_drain_seq_q[pick]),
+      .lane_decide_frontier_s1(read_frontier_q[pick]),
       .lane_decide_drain_epoch_s1(read_drain_epoch_q[pick]),
       .lane_decide_close_s1(read_close_q[pick]),
       .lane_decide_ended_s2(cand_ended[line_s2]),
