@@ -65,6 +65,7 @@ module jfh_recover
   logic send_s3_keep;
   logic send_s3_span_over;
   logic rec_tx_valid_q;
+  logic rec_tx_offer;
   jfh_req_t rec_tx_req_q;
   logic rec_tx_load;
 
@@ -196,8 +197,8 @@ module jfh_recover
   end
 
   // request staging
-  // a request already offered to jfh_req_tx stays until taken, even if its gap has moved on,
-  // because a stale range only brings duplicates back
+  // a staged or offered request is withdrawn as soon as its feed leaves the send phase, so a
+  // session change, disable or new head gap never lets an old range out
   assign send_s1_keep = send_s1_valid_q && feed_send_active[send_s1_feed_q];
   assign send_s2_keep = send_s2_valid_q && feed_send_active[send_s2_feed_q];
   assign send_s3_keep = send_s3_valid_q && feed_send_active[send_s3_feed_q];
@@ -239,7 +240,8 @@ module jfh_recover
     assign send_s3_span_over = 1'b0;
   end
 
-  assign tx_accept   = rec_tx_valid_q && tx_rec_ready;
+  assign rec_tx_offer = rec_tx_valid_q && feed_send_active[rec_tx_req_q.feed];
+  assign tx_accept = rec_tx_offer && tx_rec_ready;
   assign rec_tx_load = send_s3_keep;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -247,7 +249,7 @@ module jfh_recover
       rec_tx_valid_q <= 1'b0;
     end else if (rec_tx_load) begin
       rec_tx_valid_q <= 1'b1;
-    end else if (tx_accept) begin
+    end else if (tx_accept || !rec_tx_offer) begin
       rec_tx_valid_q <= 1'b0;
     end
   end
@@ -265,7 +267,7 @@ module jfh_recover
     end
   end
 
-  assign rec_tx_valid = rec_tx_valid_q;
+  assign rec_tx_valid = rec_tx_offer;
   assign rec_tx_req   = rec_tx_req_q;
 
   always_comb begin

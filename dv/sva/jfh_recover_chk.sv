@@ -50,9 +50,10 @@ module jfh_recover_chk
   endfunction
 
   // channels
+  // an offered request keeps its fields, and is withdrawn only when its feed's gap moves on
   a_tx_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_tx_valid && !tx_rec_ready |=> rec_tx_valid && $stable(
+    rec_tx_valid && !tx_rec_ready |=> !rec_tx_valid || $stable(
       rec_tx_req
   ));
 
@@ -143,6 +144,8 @@ module jfh_recover_chk
     logic feed_take;
     int lost_pending_q;
     logic clear_seen_q;
+    logic offer_open_q;
+    logic withdraw_cause_q;
     logic gap_cause_q;
     logic request_cause_q;
     logic recovered_cause_q;
@@ -219,6 +222,20 @@ module jfh_recover_chk
         requests_q <= requests_q + int'(feed_accept);
       end
     end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        offer_open_q <= 1'b0;
+        withdraw_cause_q <= 1'b0;
+      end else begin
+        offer_open_q <= rec_tx_valid && !tx_rec_ready && (rec_tx_req.feed == feed_t'(f));
+        withdraw_cause_q <= head_new || !head_valid || csr_feed_clear[f] || gb_rec_pressure[f];
+      end
+    end
+
+    a_tx_withdrawn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      offer_open_q && !rec_tx_valid |-> withdraw_cause_q);
 
     a_gap_ends :
     assert property (@(posedge clk) disable iff (!rst_n) life_q |-> life_age_q <= life_bound_q);

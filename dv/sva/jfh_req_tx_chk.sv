@@ -109,7 +109,12 @@ module jfh_req_tx_chk
     end
   end
 
-  assign request_head = (request_queue.size() != 0) ? request_queue[0] : '0;
+  always_comb begin
+    request_head = '0;
+    if (request_queue.size() != 0) begin
+      request_head = request_queue[0];
+    end
+  end
 
   // stream rules
   a_hold_under_backpressure :
