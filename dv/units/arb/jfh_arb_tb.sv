@@ -189,6 +189,9 @@ module jfh_arb_tb;
   int gb_drained_count[NFEEDS];
   int closes_seen[NFEEDS][3];
 
+  bit refuse_feed[NFEEDS];
+  int refusals;
+
   // recovery model
   int loss_queue[$];
   bit loss_active;
@@ -219,6 +222,12 @@ module jfh_arb_tb;
       if (frames[i].feed == f && frames[i].timestamp == timestamp) return frames[i];
     end
     return null;
+  endfunction
+
+  function automatic int span(seq_t first, seq_t last_end);
+    seq_t distance;
+    distance = last_end - first;
+    return int'(distance);
   endfunction
 
   // delivered ranges must follow each other exactly
@@ -329,13 +338,13 @@ module jfh_arb_tb;
     end else if (frame.line == REC_LINE) begin
       if (seq_at_or_before(s, f_now) && seq_before(f_now, m.expected) && seq_before(f_now, e)) begin
         outcome = OUT_FILL;
-        trim = int'(f_now - s);
+        trim = span(s, f_now);
         moves_fill = 1'b1;
       end else begin
         outcome = OUT_DUPLICATE;
       end
     end else if (seq_at_or_before(s, f_now) && f_now == m.expected) begin
-      trim = int'(f_now - s);
+      trim = span(s, f_now);
       outcome = ((m.backlog == 0 || unresolved_in_order(frame.feed)) &&
                  !out_hold[pair_of_feed(frame.feed)]) ? OUT_IN_ORDER : OUT_APPEND;
       moves_expected = 1'b1;
@@ -343,14 +352,14 @@ module jfh_arb_tb;
       frame.fill_in_tail = (outcome == OUT_APPEND);
     end else if (seq_at_or_before(s, f_now)) begin
       outcome = OUT_FILL;
-      trim = int'(f_now - s);
+      trim = span(s, f_now);
       moves_fill = 1'b1;
     end else if (seq_at_or_before(m.expected, s)) begin
       outcome = OUT_APPEND;
       moves_expected = 1'b1;
     end else if (seq_before(m.expected, e)) begin
       outcome = OUT_APPEND;
-      trim = int'(m.expected - s);
+      trim = span(s, m.expected);
       moves_expected = 1'b1;
     end else begin
       outcome = OUT_DUPLICATE;
@@ -745,8 +754,9 @@ module jfh_arb_tb;
       for (int l = 0; l < NLANES; l++) begin
         if (rsv_answer[l]) rsv_answer[l] = 1'b0;
         if (arb_gb_rsv_valid[l]) begin
-          rsv_log[l].push_back(arb_gb_rsv[l]);
-          rsv_answer[l] = 1'b1;
+          rsv_answer[l] = !refuse_feed[arb_gb_rsv[l].feed];
+          if (rsv_answer[l]) rsv_log[l].push_back(arb_gb_rsv[l]);
+          else refusals++;
         end
         if (arb_gb_wr_hdr_valid[l] && gb_arb_wr_hdr_ready[l]) begin
           jfh_arb_frame frame;
@@ -1336,6 +1346,7 @@ module jfh_arb_tb;
     ct_ready_percent = 80;
     gb_ready_percent = 80;
     check_decisions = 1'b1;
+    refusals = 0;
     loss_active = 1'b0;
     loss_feed = 0;
     for (int f = 0; f < NFEEDS; f++) begin

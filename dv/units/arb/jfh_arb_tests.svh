@@ -234,11 +234,29 @@ task automatic test_enable();
   if (arb_feed_view[0].busy) fail("feed busy after its data drained");
   expect_delivered(0, 520, "disable");
 
+  // the first frame after enable finds the output busy, so only D makes it drain
   enable_feed(0, 0);
+  out_hold[0] = 1'b1;
   send_new(LINE_A, 0, 10, 5);
+  wait_rx(40);
+  out_hold[0] = 1'b0;
   settle();
   expect_delivered(0, 15, "enable again");
   checkpoint("enable again");
+
+  // a frame in flight at the disable completes, and the next one is dropped
+  begin
+    jfh_arb_frame frame;
+    frame = sized_frame(LINE_A, 0, 15, 6, 600);
+    send(frame);
+    send_new(LINE_A, 0, 21, 4);
+    wait_decided(frame);
+    tick(4);
+    disable_feed(0);
+    settle();
+    expect_delivered(0, 21, "disable in flight");
+    if (arb_feed_view[0].busy) fail("feed busy after the disable drained");
+  end
 endtask
 
 task automatic test_loss();
@@ -256,6 +274,49 @@ task automatic test_loss();
   expect_delivered(0, 1030, "loss after a partial fill");
   if (closes_seen[0][int'(CLOSE_LOSS)] != 1) fail("no loss close");
   checkpoint("loss");
+
+  // a response after its gap was declared lost
+  send_new(REC_LINE, 0, 1015, 5);
+  settle();
+  checkpoint("late response");
+endtask
+
+// line buffer overflow and reservation refusal, each repaired by the other line
+task automatic test_overflow_count();
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 5);
+  settle();
+
+  // the output stalls inside a cut-through frame while line A keeps arriving
+  ct_ready_percent = 0;
+  for (int i = 0; i < 6; i++) send(sized_frame(LINE_A, 0, 1005 + seq_t'(10 * i), 10, 1400));
+  wait_rx(20);
+  ct_ready_percent = 100;
+  for (int i = 0; i < 6; i++) send(sized_frame(LINE_B, 0, 1005 + seq_t'(10 * i), 10, 1400));
+  settle();
+  expect_delivered(0, 1065, "line buffer overflow");
+  if (seen_overflows[LINE_A] == 0) fail("stalled line A never overflowed");
+  seen_overflows[LINE_A] = 0;
+
+  // a refused reservation drops the frame
+  out_hold[0] = 1'b1;
+  refuse_feed[0] = 1'b1;
+  send_new(LINE_A, 0, 1065, 5);
+  wait_rx(20);
+  refuse_feed[0] = 1'b0;
+  send_new(LINE_B, 0, 1065, 5);
+  wait_rx(20);
+  out_hold[0] = 1'b0;
+  settle();
+  expect_delivered(0, 1070, "refusal");
+  if (refusals == 0) fail("no reservation was asked while refusals were on");
+  if (seen_overflows[LINE_A] != refusals) begin
+    fail($sformatf("%0d overflows counted for %0d refusals", seen_overflows[LINE_A], refusals));
+  end
+  seen_overflows[LINE_A] = 0;
+  checkpoint("overflow count");
 endtask
 
 // A and B headers of one feed zero to three cycles apart
@@ -402,6 +463,7 @@ task automatic run_test(string name);
     "tail_rule": test_tail_rule();
     "fill_owner": test_fill_owner();
     "line_buffer": test_line_buffer();
+    "overflow_count": test_overflow_count();
     "random": test_random(150);
     default: fail({"unknown test ", name});
   endcase

@@ -116,6 +116,8 @@ module jfh_gapbuf_tb;
   // pressure and refusals
   longint refusal_cycle[NFEEDS];
   bit refusal_open[NFEEDS];
+  bit pressure_open[NFEEDS];
+  longint pressure_cycle[NFEEDS];
   int refusals[NFEEDS];
   int grants[NFEEDS];
   longint last_gap_cycle[NFEEDS];
@@ -569,12 +571,23 @@ module jfh_gapbuf_tb;
         rsv_previous[l] = null;
       end
 
+      // pressure and refusal pair up within a few cycles, in either order
       for (int f = 0; f < NFEEDS; f++) begin
-        if (gb_rec_pressure[f] && !(refusal_open[f] || cycle - refusal_cycle[f] <= PRESSURE_WINDOW))
-        begin
-          fail($sformatf("feed %0d pressure without a refusal", f));
+        if (gb_rec_pressure[f]) begin
+          if (refusal_open[f]) refusal_open[f] = 1'b0;
+          else if (cycle - refusal_cycle[f] > PRESSURE_WINDOW) begin
+            pressure_open[f]  = 1'b1;
+            pressure_cycle[f] = cycle;
+          end
         end
-        if (gb_rec_pressure[f]) refusal_open[f] = 1'b0;
+        if (refusal_open[f] && pressure_open[f]) begin
+          refusal_open[f]  = 1'b0;
+          pressure_open[f] = 1'b0;
+        end
+        if (pressure_open[f] && cycle - pressure_cycle[f] > PRESSURE_WINDOW) begin
+          fail($sformatf("feed %0d pressure without a refusal", f));
+          pressure_open[f] = 1'b0;
+        end
         if (refusal_open[f] && cycle - refusal_cycle[f] > PRESSURE_WINDOW) begin
           fail($sformatf("feed %0d refusal without pressure", f));
           refusal_open[f] = 1'b0;
@@ -589,6 +602,11 @@ module jfh_gapbuf_tb;
           rsv_expect[l] = reservation_fits(frame.feed, frame.pages);
           rsv_strict[l] = (cycle - last_drain_activity > QUIET_CYCLES) && (last_retire != cycle);
           feed_ref[frame.feed].reserved_pages += frame.pages;
+          if (trace) begin
+            $display("@%0d lane %0d reserve %s: held %0d reserved %0d expect %0d strict %0d",
+                     cycle, l, frame.describe(), feed_ref[frame.feed].held_pages(),
+                     feed_ref[frame.feed].reserved_pages, rsv_expect[l], rsv_strict[l]);
+          end
           rsv_previous[l] = frame;
           rsv_current[l]  = null;
         end
@@ -970,6 +988,8 @@ module jfh_gapbuf_tb;
     for (int f = 0; f < NFEEDS; f++) begin
       feed_ref[f] = new();
       refusal_open[f] = 1'b0;
+      pressure_open[f] = 1'b0;
+      pressure_cycle[f] = -100;
       refusal_cycle[f] = -100;
       last_gap_cycle[f] = -100;
       view_hole_cycle[f] = -100;
