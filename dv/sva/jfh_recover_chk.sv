@@ -174,8 +174,9 @@ module jfh_recover_chk
       end
     end
 
-    // every head gap must end within hold + (retries + 1) * (timeout + rate wait) plus the
-    // loss hand-off, not counting cycles in which a channel or the head lock holds recovery off
+    // every head gap must end within hold + 2 + (retries + 1) * (timeout + 2 + rate wait)
+    // + 2 * NFEEDS + LOSS_VIEW_CYCLES cycles, where the rate wait is NFEEDS * (req_interval + 8)
+    // cycles, not counting cycles in which a channel or the head lock holds recovery off
     assign hold_start = ns_cycles(longint'(csr_feed_cfg[f].hold_ns));
     assign timeout_start = ns_cycles(longint'(csr_cfg.recov_timeout_ns));
     assign rate_wait = longint'(NFEEDS) * (longint'(csr_cfg.req_interval) + SERVICE_CYCLES);
