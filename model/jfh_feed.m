@@ -1,0 +1,838 @@
+-- one feed, lines A and B, the recovery line, and the drain of the gap buffer
+
+const
+  PLAN: 1;        -- 1: heartbeat and session change, 2: five single frames
+  PLEN: 5;        -- frames the publisher sends
+  MAXS: 6;        -- sequence numbers 1 .. MAXS-1 are used
+  QD: 1;          -- frames a line holds before decision
+  LD: 3;          -- entries per gap-buffer list
+  HD: 3 - PLAN;   -- hole FIFO depth, 1 with the second plan to reach its overflow
+  RMAX: 2;        -- responses the retransmit server sends
+
+type
+  seq_t: 0..MAXS;
+  cnt_t: 0..2;
+  ses_t: 1..2;
+  epoch_t: 0..1;
+  line_t: enum { LA, LB, LR };
+  act_t: enum { ACT_DROP, ACT_CT, ACT_APPEND, ACT_FILL, ACT_MARKER, ACT_SES };
+  qidx_t: 0..QD-1;
+  qcnt_t: 0..QD;
+  lidx_t: 0..LD-1;
+  lcnt_t: 0..LD;
+  hidx_t: 0..HD-1;
+  hcnt_t: 0..HD;
+
+  frame_t: record
+    s: seq_t;
+    c: cnt_t;
+    ses: ses_t;
+    ended: boolean;
+    good: boolean;
+    decided: boolean;
+    act: act_t;
+    first: seq_t;
+  end;
+
+  line_state_t: record
+    q: array [qidx_t] of frame_t;
+    n: qcnt_t;
+    open: boolean;
+    pos: 0..PLEN;
+    sent: 0..RMAX;
+  end;
+
+  range_t: record
+    s: seq_t;
+    e: seq_t;
+  end;
+
+  entry_t: record
+    s: seq_t;
+    e: seq_t;
+    marker: boolean;
+    ep: epoch_t;
+    ses: ses_t;
+  end;
+
+  list_t: record
+    x: array [lidx_t] of entry_t;
+    n: lcnt_t;
+  end;
+
+  holes_t: record
+    h: array [hidx_t] of range_t;
+    n: hcnt_t;
+  end;
+
+  -- fields a decision replaced, restored at END bad
+  saved_t: record
+    started: boolean;
+    ses: ses_t;
+    prev: 0..2;
+    epoch: epoch_t;
+    n: seq_t;
+    ffill: seq_t;
+    gap_hi: seq_t;
+    holes: holes_t;
+    ovf: boolean;
+  end;
+
+  lock_t: record
+    held: boolean;
+    line: line_t;
+    r: range_t;
+    saved: saved_t;
+    pushed: boolean;
+    ovf_set: boolean;
+    popped: hcnt_t;
+  end;
+
+var
+  line: array [line_t] of line_state_t;
+
+  -- feed state in jfh_arb
+  started: boolean;
+  ses: ses_t;
+  prev: 0..2;
+  epoch: epoch_t;
+  n: seq_t;
+  ffill: seq_t;
+  gap_hi: seq_t;
+  holes: holes_t;
+  ovf: boolean;
+  head: lock_t;
+  tail: lock_t;
+  backlog: 0..7;
+  ct_busy: boolean;
+
+  -- drain state in jfh_gapbuf
+  d: seq_t;
+  d_epoch: epoch_t;
+  fill_list: list_t;
+  buf_list: list_t;
+  loss_pending: boolean;
+  loss: range_t;
+  loss_ses: ses_t;
+  closing: boolean;
+  close_end: seq_t;
+
+  -- what the consumer has committed
+  out_next: seq_t;
+  out_ses: ses_t;
+  out_started: boolean;
+
+-- publisher frames: [1,2) [2,4) heartbeat 4, [4,5), then session 2 restarts at 1,
+-- or [1,2) [2,3) [3,4) [4,5) [5,6)
+function plan_s(i: 0..PLEN-1): seq_t;
+begin
+  if PLAN = 2 then return i + 1; endif;
+  switch i
+    case 0: return 1;
+    case 1: return 2;
+    case 2: return 4;
+    case 3: return 4;
+    else return 1;
+  endswitch;
+end;
+
+function plan_c(i: 0..PLEN-1): cnt_t;
+begin
+  if PLAN = 2 then return 1; endif;
+  switch i
+    case 0: return 1;
+    case 1: return 2;
+    case 2: return 0;
+    case 3: return 1;
+    else return 1;
+  endswitch;
+end;
+
+function plan_end(): seq_t;
+begin
+  if PLAN = 2 then return 6; else return 5; endif;
+end;
+
+function plan_ses(i: 0..PLEN-1): ses_t;
+begin
+  if PLAN = 1 & i = PLEN-1 then return 2; else return 1; endif;
+end;
+
+function max_seq(a: seq_t; b: seq_t): seq_t;
+begin
+  if a > b then return a; else return b; endif;
+end;
+
+-- F = max(F_fill, D) when D is of the current epoch
+function frontier(): seq_t;
+begin
+  if d_epoch = epoch then return max_seq(ffill, d); else return ffill; endif;
+end;
+
+-- holes jfh_recover can see, without the one an in-flight tail frame opened
+function committed_holes(): hcnt_t;
+begin
+  if tail.held & tail.pushed & holes.n > 0 then return holes.n - 1; else return holes.n; endif;
+end;
+
+function overlaps(s: seq_t; e: seq_t; l: lock_t): boolean;
+begin
+  return l.held & s < l.r.e & l.r.s < e;
+end;
+
+function snapshot(): saved_t;
+var x: saved_t;
+begin
+  x.started := started;
+  x.ses := ses;
+  x.prev := prev;
+  x.epoch := epoch;
+  x.n := n;
+  x.ffill := ffill;
+  x.gap_hi := gap_hi;
+  x.holes := holes;
+  x.ovf := ovf;
+  return x;
+end;
+
+procedure restore(x: saved_t);
+begin
+  started := x.started;
+  ses := x.ses;
+  prev := x.prev;
+  epoch := x.epoch;
+  n := x.n;
+  ffill := x.ffill;
+  gap_hi := x.gap_hi;
+  holes := x.holes;
+  ovf := x.ovf;
+end;
+
+procedure release(var l: lock_t);
+begin
+  l.held := false;
+  undefine l.line;
+  undefine l.r;
+  undefine l.saved;
+  undefine l.pushed;
+  undefine l.ovf_set;
+  undefine l.popped;
+end;
+
+procedure take(var l: lock_t; who: line_t; s: seq_t; e: seq_t);
+begin
+  assert !l.held "lock taken twice";
+  l.held := true;
+  l.line := who;
+  l.r.s := s;
+  l.r.e := e;
+  l.saved := snapshot();
+  l.pushed := false;
+  l.ovf_set := false;
+  l.popped := 0;
+end;
+
+procedure push_hole(s: seq_t; e: seq_t);
+begin
+  if tail.held then
+    tail.pushed := holes.n < HD;
+    tail.ovf_set := holes.n = HD & !ovf;
+  endif;
+  if holes.n < HD then
+    holes.h[holes.n].s := s;
+    holes.h[holes.n].e := e;
+    holes.n := holes.n + 1;
+  else
+    ovf := true;
+  endif;
+end;
+
+procedure pop_hole();
+begin
+  assert holes.n > 0 "pop of an empty hole FIFO";
+  for i: hidx_t do
+    if i < HD-1 then holes.h[i] := holes.h[i+1]; endif;
+  endfor;
+  undefine holes.h[HD-1];
+  holes.n := holes.n - 1;
+end;
+
+-- F_fill after the head hole closes
+procedure advance_ffill();
+begin
+  while holes.n > 0 & ffill >= holes.h[0].e do
+    pop_hole();
+    head.popped := head.popped + 1;
+    if holes.n > 0 then
+      ffill := max_seq(ffill, holes.h[0].s);
+    elsif !ovf then
+      if tail.held then
+        ffill := max_seq(ffill, tail.saved.n);
+      else
+        ffill := max_seq(ffill, n);
+      endif;
+    endif;
+  endwhile;
+end;
+
+-- an aborted fill puts back the holes it closed, ahead of any opened since;
+-- a newer hole that no longer fits falls off the back and sets the overflow flag
+procedure restore_popped();
+var merged: holes_t;
+begin
+  undefine merged;
+  merged.n := 0;
+  for i: hidx_t do
+    if i < head.popped then
+      merged.h[merged.n] := head.saved.holes.h[i];
+      merged.n := merged.n + 1;
+    endif;
+  endfor;
+  for i: hidx_t do
+    if i < holes.n then
+      if merged.n < HD then
+        merged.h[merged.n] := holes.h[i];
+        merged.n := merged.n + 1;
+      else
+        cover "holes: aborted fill pushes a hole out" true;
+        ovf := true;
+      endif;
+    endif;
+  endfor;
+  holes := merged;
+end;
+
+procedure list_push(var l: list_t; s: seq_t; e: seq_t; marker: boolean; ep: epoch_t; fses: ses_t);
+begin
+  assert l.n < LD "gap-buffer list overflow";
+  l.x[l.n].ses := fses;
+  l.x[l.n].s := s;
+  l.x[l.n].e := e;
+  l.x[l.n].marker := marker;
+  l.x[l.n].ep := ep;
+  l.n := l.n + 1;
+end;
+
+procedure list_pop(var l: list_t);
+begin
+  for i: 0..LD-2 do
+    l.x[i] := l.x[i+1];
+  endfor;
+  undefine l.x[LD-1];
+  l.n := l.n - 1;
+end;
+
+-- the decision table, without side effects
+function classify(who: line_t; s: seq_t; c: cnt_t; fses: ses_t; grant: boolean): act_t;
+var e: seq_t;
+var f: seq_t;
+begin
+  e := s + c;
+  if who = LR then
+    if !started | fses != ses then return ACT_DROP; endif;
+    f := frontier();
+    if s <= f & f < n & e > f & e <= n then return ACT_FILL; else return ACT_DROP; endif;
+  endif;
+  -- the feed starts on the first session, see doc/models.rst for a first frame of the next one
+  if !started then
+    if c = 0 | fses != 1 then return ACT_DROP; endif;
+    if grant & !ct_busy then return ACT_CT; else return ACT_APPEND; endif;
+  endif;
+  if fses = prev then return ACT_DROP; endif;
+  if fses != ses then return ACT_SES; endif;
+  if c = 0 then
+    if s > n then return ACT_MARKER; else return ACT_DROP; endif;
+  endif;
+  f := frontier();
+  if e <= f then return ACT_DROP; endif;
+  if s <= f & f = n then
+    if grant & !ct_busy & backlog = 0 then return ACT_CT; else return ACT_APPEND; endif;
+  endif;
+  if s <= f then return ACT_FILL; endif;
+  if s >= n then return ACT_APPEND; endif;
+  if e > n then return ACT_APPEND; endif;
+  return ACT_DROP;
+end;
+
+-- a frame that needs the buffer is refused when the lists are full, as on quota pressure
+function refused(a: act_t): boolean;
+begin
+  return (a = ACT_APPEND | a = ACT_MARKER | a = ACT_FILL | a = ACT_SES) & backlog >= LD;
+end;
+
+function must_defer(who: line_t; s: seq_t; c: cnt_t; fses: ses_t; grant: boolean): boolean;
+var a: act_t;
+begin
+  if overlaps(s, s + c, head) | overlaps(s, s + c, tail) then return true; endif;
+  a := classify(who, s, c, fses, grant);
+  if refused(a) then return false; endif;
+  switch a
+    case ACT_CT, ACT_SES: return head.held | tail.held;
+    case ACT_APPEND, ACT_MARKER: return tail.held;
+    -- a fill may pass the tail lock only below the N that lock saved, never into the hole it opened
+    case ACT_FILL: return head.held | (tail.held & s + c > tail.saved.n);
+    else return false;
+  endswitch;
+end;
+
+procedure decide(who: line_t; grant: boolean);
+var s: seq_t;
+var e: seq_t;
+var a: act_t;
+var f: seq_t;
+begin
+  alias fr: line[who].q[0] do
+    s := fr.s;
+    e := fr.s + fr.c;
+    a := classify(who, s, fr.c, fr.ses, grant);
+    if refused(a) then a := ACT_DROP; endif;
+    fr.decided := true;
+    fr.act := a;
+    fr.first := s;
+
+    -- first frame after enable adopts the session
+    if !started & a != ACT_DROP & who != LR then
+      take(tail, who, s, e);
+      started := true;
+      ses := fr.ses;
+      n := s;
+      ffill := s;
+      d := s;
+      d_epoch := epoch;
+      if a = ACT_CT then
+        take(head, who, s, e);
+        head.saved := tail.saved;
+      endif;
+    elsif a = ACT_CT then
+      take(head, who, s, e);
+      take(tail, who, s, e);
+    elsif a = ACT_APPEND | a = ACT_MARKER then
+      take(tail, who, s, e);
+    elsif a = ACT_FILL then
+      take(head, who, s, e);
+    elsif a = ACT_SES then
+      take(head, who, s, e);
+      take(tail, who, s, e);
+    endif;
+
+    cover "cut-through decided" a = ACT_CT;
+    cover "head fill decided" a = ACT_FILL & who != LR;
+    cover "recovery fill decided" a = ACT_FILL & who = LR;
+    cover "session: marker appended" a = ACT_MARKER;
+    cover "session: session change decided" a = ACT_SES;
+
+    f := frontier();
+    switch a
+      case ACT_CT:
+        fr.first := f;
+        n := e;
+        ffill := e;
+        ct_busy := true;
+      case ACT_APPEND:
+        if s < n then
+          fr.first := n;
+        elsif s > n then
+          push_hole(n, s);
+          gap_hi := s;
+        endif;
+        n := e;
+        backlog := backlog + 1;
+      case ACT_MARKER:
+        push_hole(n, s);
+        gap_hi := s;
+        n := s;
+        backlog := backlog + 1;
+      case ACT_FILL:
+        -- a response may run past N, and F_fill stops at N
+        fr.first := f;
+        if e < n then ffill := max_seq(ffill, e); else ffill := max_seq(ffill, n); endif;
+        advance_ffill();
+        backlog := backlog + 1;
+      case ACT_SES:
+        prev := ses;
+        ses := fr.ses;
+        epoch := 1 - epoch;
+        undefine holes;
+        holes.n := 0;
+        ovf := false;
+        n := 1;
+        ffill := 1;
+        gap_hi := 1;
+        if s > 1 then
+          push_hole(1, s);
+          gap_hi := s;
+        endif;
+        n := e;
+        backlog := backlog + 1;
+      else
+    endswitch;
+  endalias;
+end;
+
+procedure commit(first: seq_t; e: seq_t; fses: ses_t);
+begin
+  if !out_started then
+    out_started := true;
+    out_ses := fses;
+    out_next := first;
+  endif;
+  assert fses = out_ses "message of another session committed";
+  assert first = out_next "sequence committed out of order, twice, or after a skip";
+  out_next := e;
+end;
+
+procedure finish(who: line_t);
+var e: seq_t;
+begin
+  alias fr: line[who].q[0] do
+    e := fr.s + fr.c;
+    if fr.good then
+      switch fr.act
+        case ACT_CT:
+          commit(fr.first, e, fr.ses);
+          d := e;
+          d_epoch := epoch;
+          ct_busy := false;
+          release(head);
+          release(tail);
+        case ACT_APPEND, ACT_MARKER:
+          list_push(buf_list, fr.first, e, fr.act = ACT_MARKER, epoch, fr.ses);
+          -- the tail frame brings F_fill to its end when no hole is left
+          if holes.n = 0 & !ovf & ffill >= tail.saved.n & !head.held then
+            ffill := max_seq(ffill, n);
+          endif;
+          release(tail);
+        case ACT_FILL:
+          list_push(fill_list, fr.first, e, false, epoch, fr.ses);
+          release(head);
+        case ACT_SES:
+          list_push(buf_list, fr.first, e, false, epoch, fr.ses);
+          if holes.n = 0 then
+            ffill := max_seq(ffill, n);
+          endif;
+          closing := true;
+          close_end := head.saved.n;
+          release(head);
+          release(tail);
+        else
+      endswitch;
+    else
+      switch fr.act
+        case ACT_CT:
+          cover "cut-through aborted" true;
+          restore(tail.saved);
+          ct_busy := false;
+          release(head);
+          release(tail);
+        case ACT_APPEND, ACT_MARKER:
+          n := tail.saved.n;
+          gap_hi := tail.saved.gap_hi;
+          started := tail.saved.started;
+          -- the hole it opened may already have been filled by the other line
+          if tail.pushed & holes.n > 0 then
+            if holes.h[holes.n-1].e = fr.s then
+              holes.n := holes.n - 1;
+              undefine holes.h[holes.n];
+            endif;
+          endif;
+          if tail.ovf_set then
+            ovf := false;
+          endif;
+          backlog := backlog - 1;
+          release(tail);
+        case ACT_FILL:
+          cover "fill aborted" true;
+          ffill := head.saved.ffill;
+          restore_popped();
+          backlog := backlog - 1;
+          release(head);
+        case ACT_SES:
+          restore(tail.saved);
+          backlog := backlog - 1;
+          release(head);
+          release(tail);
+        else
+      endswitch;
+    endif;
+
+    -- shift the line queue
+    for i: qidx_t do
+      if i < QD-1 then line[who].q[i] := line[who].q[i+1]; endif;
+    endfor;
+    undefine line[who].q[QD-1];
+    line[who].n := line[who].n - 1;
+  endalias;
+end;
+
+-- drain heads in jfh_gapbuf
+function head_ready(l: list_t): boolean;
+begin
+  if l.n = 0 then return false; endif;
+  if closing then return l.x[0].ep != epoch & l.x[0].s <= d; endif;
+  return l.x[0].ep = d_epoch & l.x[0].s <= d;
+end;
+
+procedure drain(var l: list_t);
+begin
+  alias x: l.x[0] do
+    if !x.marker & x.e > d then
+      if x.s > d then error "drained frame starts past the drain point"; endif;
+      commit(d, x.e, x.ses);
+      d := x.e;
+    endif;
+  endalias;
+  list_pop(l);
+  backlog := backlog - 1;
+end;
+
+function old_entries(): boolean;
+begin
+  return (fill_list.n > 0 & fill_list.x[0].ep != epoch) | (buf_list.n > 0 & buf_list.x[0].ep != epoch);
+end;
+
+startstate
+begin
+  for l: line_t do
+    undefine line[l];
+    line[l].n := 0;
+    line[l].open := false;
+    line[l].pos := 0;
+    line[l].sent := 0;
+  endfor;
+  started := false;
+  ses := 1;
+  prev := 0;
+  epoch := 0;
+  n := 0;
+  ffill := 0;
+  gap_hi := 0;
+  undefine holes;
+  holes.n := 0;
+  ovf := false;
+  undefine head;
+  head.held := false;
+  undefine tail;
+  tail.held := false;
+  backlog := 0;
+  ct_busy := false;
+  d := 0;
+  d_epoch := 0;
+  undefine fill_list;
+  fill_list.n := 0;
+  undefine buf_list;
+  buf_list.n := 0;
+  loss_pending := false;
+  undefine loss;
+  undefine loss_ses;
+  closing := false;
+  undefine close_end;
+  out_started := false;
+  out_next := 0;
+  out_ses := 1;
+end;
+
+-- live lines deliver the publisher's frames in order, or lose them
+ruleset l: line_t do
+  rule "line delivers a frame"
+    l != LR & !line[l].open & line[l].pos < PLEN & line[l].n < QD
+  ==>
+  begin
+    alias fr: line[l].q[line[l].n] do
+      fr.s := plan_s(line[l].pos);
+      fr.c := plan_c(line[l].pos);
+      fr.ses := plan_ses(line[l].pos);
+      fr.ended := false;
+      fr.decided := false;
+    endalias;
+    line[l].n := line[l].n + 1;
+    line[l].open := true;
+    line[l].pos := line[l].pos + 1;
+  endrule;
+
+  rule "line loses a frame"
+    l != LR & !line[l].open & line[l].pos < PLEN
+  ==>
+  begin
+    line[l].pos := line[l].pos + 1;
+  endrule;
+
+  ruleset good: boolean do
+    rule "frame ends"
+      line[l].open
+    ==>
+    begin
+      line[l].q[line[l].n - 1].ended := true;
+      line[l].q[line[l].n - 1].good := good;
+      line[l].open := false;
+    endrule;
+  endruleset;
+
+  ruleset grant: boolean do
+    rule "decision"
+      line[l].n > 0 & !line[l].q[0].decided &
+      !must_defer(l, line[l].q[0].s, line[l].q[0].c, line[l].q[0].ses, grant)
+    ==>
+    begin
+      decide(l, grant);
+    endrule;
+  endruleset;
+
+  rule "end of a decided frame"
+    line[l].n > 0 & line[l].q[0].decided & line[l].q[0].ended
+  ==>
+  begin
+    finish(l);
+  endrule;
+endruleset;
+
+-- the retransmit server answers while a hole is open
+ruleset s: 1..MAXS-2 do
+  ruleset c: 1..2 do
+    rule "recovery frame"
+      !line[LR].open & line[LR].n < QD & line[LR].sent < RMAX & committed_holes() > 0 & s + c < MAXS
+    ==>
+    begin
+      alias fr: line[LR].q[line[LR].n] do
+        fr.s := s;
+        fr.c := c;
+        fr.ses := ses;
+        fr.ended := false;
+        fr.decided := false;
+      endalias;
+      line[LR].n := line[LR].n + 1;
+      line[LR].open := true;
+      line[LR].sent := line[LR].sent + 1;
+    endrule;
+  endruleset;
+endruleset;
+
+-- jfh_recover declares the head gap lost
+rule "loss declared"
+  started & committed_holes() > 0 & !head.held & !loss_pending & !closing
+==>
+var first: seq_t;
+begin
+  first := frontier();
+  assert first < holes.h[0].e "head gap is empty";
+  loss.s := first;
+  loss.e := holes.h[0].e;
+  loss_ses := ses;
+  pop_hole();
+  if holes.n > 0 then
+    ffill := max_seq(ffill, holes.h[0].s);
+  elsif ovf then
+    ffill := max_seq(ffill, loss.e);
+  elsif tail.held then
+    ffill := max_seq(ffill, tail.saved.n);
+  else
+    ffill := max_seq(ffill, n);
+  endif;
+  loss_pending := true;
+end;
+
+-- drain of both lists, the lower ready head first
+rule "drain fill list"
+  !ct_busy & head_ready(fill_list) & !(loss_pending & d = loss.s) &
+  !(head_ready(buf_list) & buf_list.x[0].s < fill_list.x[0].s)
+==>
+begin
+  drain(fill_list);
+end;
+
+rule "drain buffered list"
+  !ct_busy & head_ready(buf_list) & !(loss_pending & d = loss.s) &
+  !(head_ready(fill_list) & fill_list.x[0].s < buf_list.x[0].s)
+==>
+begin
+  drain(buf_list);
+end;
+
+rule "gap record"
+  !ct_busy & loss_pending & d = loss.s
+==>
+begin
+  cover "gap record emitted" true;
+  commit(loss.s, loss.e, loss_ses);
+  d := loss.e;
+  undefine loss_ses;
+  loss_pending := false;
+  undefine loss;
+end;
+
+-- old epoch: discontinuities become GAP records, then SES
+rule "old epoch gap"
+  !ct_busy & closing & !loss_pending & !head_ready(fill_list) & !head_ready(buf_list) & old_entries()
+==>
+var s: seq_t;
+begin
+  s := MAXS;
+  if fill_list.n > 0 & fill_list.x[0].ep != epoch then s := fill_list.x[0].s; endif;
+  if buf_list.n > 0 & buf_list.x[0].ep != epoch & buf_list.x[0].s < s then s := buf_list.x[0].s; endif;
+  commit(d, s, prev);
+  d := s;
+end;
+
+rule "session record"
+  !ct_busy & closing & !loss_pending & !old_entries()
+==>
+begin
+  assert out_next = close_end | !out_started "old epoch closed before all of it was delivered";
+  cover "session: session record emitted" true;
+  out_ses := ses;
+  out_next := 1;
+  out_started := true;
+  d := 1;
+  d_epoch := epoch;
+  closing := false;
+  undefine close_end;
+end;
+
+-- a hole past the FIFO depth, reported by the drain
+rule "drain reports a hole"
+  started & ovf & holes.n = 0 & !head.held & !loss_pending & !closing & !ct_busy &
+  !head_ready(fill_list) & !head_ready(buf_list) & (fill_list.n > 0 | buf_list.n > 0)
+==>
+var s: seq_t;
+begin
+  s := MAXS;
+  if fill_list.n > 0 then s := fill_list.x[0].s; endif;
+  if buf_list.n > 0 & buf_list.x[0].s < s then s := buf_list.x[0].s; endif;
+  assert d < s "hole report without a hole";
+  cover "holes: drain reported a hole" true;
+  push_hole(d, s);
+end;
+
+rule "overflow clears"
+  ovf & backlog = 0 & holes.n = 0
+==>
+begin
+  ovf := false;
+end;
+
+rule "quiescent"
+  line[LA].pos = PLEN & line[LB].pos = PLEN & line[LA].n = 0 & line[LB].n = 0 & line[LR].n = 0 &
+  !line[LA].open & !line[LB].open & !line[LR].open & holes.n = 0 & !loss_pending & !closing &
+  fill_list.n = 0 & buf_list.n = 0 & !ovf
+==>
+begin
+  assert !head.held & !tail.held & backlog = 0 "lock or backlog left at the end";
+  assert !started | !out_started | out_next = n "accepted data never delivered";
+end;
+
+invariant "locks belong to frames in flight"
+  (head.held -> (line[head.line].n > 0 & line[head.line].q[0].decided)) &
+  (tail.held -> (line[tail.line].n > 0 & line[tail.line].q[0].decided));
+
+invariant "backlog counts the buffer"
+  backlog >= fill_list.n + buf_list.n;
+
+invariant "frontier within the feed"
+  !started | closing | frontier() <= n | ovf;
+
+cover "holes: two holes revealed" holes.n = HD & ovf;
+cover "holes: hole FIFO overflow" ovf;
+cover "both locks held by different lines" head.held & tail.held & head.line != tail.line;
+cover "frame waits behind a lock"
+  line[LB].n > 0 & !line[LB].q[0].decided &
+  must_defer(LB, line[LB].q[0].s, line[LB].q[0].c, line[LB].q[0].ses, false);
+cover "feed delivered to the end of the plan" out_started & line[LA].pos = PLEN & line[LB].pos = PLEN & out_next = n & n = plan_end();
