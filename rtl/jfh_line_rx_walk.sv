@@ -23,6 +23,7 @@ module jfh_line_rx_walk
   localparam logic [2:0] FirstPrefix = 3'd6;
 
   logic [SKIP_W-1:0] skip_q;
+  logic near_q;
   logic half_q;
   logic [7:0] half_byte_q;
   logic [COUNT_W-1:0] remaining_q;
@@ -39,6 +40,8 @@ module jfh_line_rx_walk
   logic start_carried;
   logic [2:0] start_position;
   logic [COUNT_W-1:0] remaining;
+  logic [COUNT_W-1:0] remaining_less[STEPS+1];
+  logic remaining_is[STEPS+1];
 
   logic [1:0] prefixes;
   logic zero_length;
@@ -46,6 +49,7 @@ module jfh_line_rx_walk
   logic half_next;
   logic reached_end;
   logic [SKIP_W-1:0] skip_next;
+  logic near_next;
 
   // next boundary from every byte offset
   always_comb begin
@@ -79,11 +83,19 @@ module jfh_line_rx_walk
     end else if (half_q) begin
       start_valid   = 1'b1;
       start_carried = 1'b1;
-    end else if (skip_q < SKIP_W'(BYTES)) begin
+    end else if (near_q) begin
       start_valid = 1'b1;
       start_position = skip_q[2:0];
     end
+  end
+
+  // message count after up to three prefixes, ahead of the walk
+  always_comb begin
     remaining = parse_walk_first ? parse_walk_count : remaining_q;
+    for (int k = 0; k <= STEPS; k++) begin
+      remaining_less[k] = remaining - COUNT_W'(k);
+      remaining_is[k]   = (remaining == COUNT_W'(k));
+    end
   end
 
   // unrolled walk, at most three prefixes start in one word
@@ -103,6 +115,7 @@ module jfh_line_rx_walk
     half_next = 1'b0;
     reached_end = 1'b0;
     skip_next = skip_q - SKIP_W'(BYTES);
+    near_next = (skip_q < SKIP_W'(2 * BYTES));
     if (!start_valid) begin
       reached_end = (skip_q == SKIP_W'(parse_walk_end));
     end
@@ -128,6 +141,7 @@ module jfh_line_rx_walk
           end else begin
             active = 1'b0;
             skip_next = next_carry[index];
+            near_next = next_small[index];
             reached_end = next_small[index] && (next_low[index][3:0] == parse_walk_end);
           end
         end
@@ -137,18 +151,20 @@ module jfh_line_rx_walk
   end
 
   assign walk_parse_ok = reached_end && !half_next && !zero_length && !overrun &&
-      !(error_q && !parse_walk_first) && (remaining == COUNT_W'(prefixes));
+      !(error_q && !parse_walk_first) && remaining_is[prefixes];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skip_q <= '0;
+      near_q <= 1'b0;
       half_q <= 1'b0;
       remaining_q <= '0;
       error_q <= 1'b0;
     end else if (parse_walk_valid) begin
       skip_q <= skip_next;
+      near_q <= near_next;
       half_q <= half_next;
-      remaining_q <= remaining - COUNT_W'(prefixes);
+      remaining_q <= remaining_less[prefixes];
       error_q <= (error_q && !parse_walk_first) || zero_length || overrun;
     end
   end
