@@ -83,7 +83,8 @@ module jfh_csr
   assign byte_addr_unused = apb_csr_paddr[1:0];
   assign pprot_unused = apb_csr_pprot;
 
-  // apb phases
+  // decode and read data are registered in the setup phase, so the access phase only
+  // drives flops. An access held over a reset is captured again while pready is low.
   assign capture = apb_csr_psel && !(apb_csr_penable && ready_q);
   assign access_done = apb_csr_psel && apb_csr_penable && ready_q;
   assign write_commit = access_done && apb_csr_pwrite && !error_q;
