@@ -24,7 +24,7 @@ module jfh_arb_decide
     input  logic         lane_decide_good_s2,
     input  logic         out_arb_idle,
     input  logic         lane_decide_cut_busy,
-    output logic         decide_lane_valid_s2,
+    output logic         decide_lane_write_s2,
     output feed_t        decide_lane_feed_s2,
     output logic         decide_lane_line_s2,
     output logic         arb_out_ct_start,
@@ -306,7 +306,11 @@ module jfh_arb_decide
     end
   end
 
-  assign decide_lane_valid_s2 = valid_s2_q;
+
+  // only decisions that will write the table hold back others of the feed
+  assign decide_lane_write_s2 = valid_s2_q && ((klass == CLASS_ADOPT_BEAT) ||
+      (klass == CLASS_SESSION) || (klass == CLASS_BEAT) || (klass == CLASS_IN_ORDER) ||
+      (klass == CLASS_FILL) || (klass == CLASS_APPEND));
   assign decide_lane_feed_s2 = val_s2_q.hdr.feed;
   assign decide_lane_line_s2 = line_s2_q;
 

@@ -102,7 +102,7 @@ module jfh_arb_lane
   jfh_arb_end_t [NL-1:0] lb_end;
 
   // decision results
-  logic valid_s2;
+  logic write_s2;
   feed_t feed_s2;
   logic line_s2;
   logic valid_s3;
@@ -288,7 +288,7 @@ module jfh_arb_lane
       .lane_decide_good_s2(cand_good[line_s2]),
       .out_arb_idle(out_arb_idle),
       .lane_decide_cut_busy(cut_busy),
-      .decide_lane_valid_s2(valid_s2),
+      .decide_lane_write_s2(write_s2),
       .decide_lane_feed_s2(feed_s2),
       .decide_lane_line_s2(line_s2),
       .arb_out_ct_start(ct_start),
@@ -314,9 +314,9 @@ module jfh_arb_lane
       .decide_csr_evt_s3(evt_s3)
   );
 
-  assign lane_tab_valid_s2 = valid_s2;
+  assign lane_tab_valid_s2 = write_s2;
   assign lane_tab_feed_s2 = feed_s2;
-  assign lane_tab_valid_s3 = valid_s3;
+  assign lane_tab_valid_s3 = feed_valid_s3;
   assign lane_tab_feed_s3 = feed_s3;
   assign arb_out_ct_start = ct_start;
 
