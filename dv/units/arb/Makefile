@@ -3,8 +3,8 @@ OUT ?= $(ROOT)/build/units/arb
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
 TESTS := in_order straddle replay fill overflow heartbeat session enable loss dr3 tail_rule \
-  fill_owner line_buffer overflow_count
-PROOF_TESTS := in_order straddle dr3 fill heartbeat
+  fill_owner line_buffer overflow_count reset
+PROOF_TESTS := in_order straddle dr3 fill heartbeat reset
 TB := $(CURDIR)/jfh_arb_tb_pkg.sv $(CURDIR)/jfh_arb_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)
 DV_UNIT := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/jfh_arb*.sv)

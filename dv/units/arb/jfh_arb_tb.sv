@@ -1092,6 +1092,19 @@ module jfh_arb_tb;
           end
         end
       end
+    end else begin
+      rx_arb_early_valid <= '0;
+      rx_arb_hdr_valid <= '0;
+      rx_arb_word_valid <= '0;
+      gb_arb_rsv_ok <= '0;
+      gb_arb_wr_hdr_ready <= '0;
+      gb_arb_wr_word_ready <= '0;
+      gb_arb_retire_valid <= '0;
+      gb_arb_drained_valid <= '0;
+      gb_arb_loss_pending <= '0;
+      out_arb_idle <= '0;
+      out_arb_ct_ready <= '0;
+      rec_arb_loss_valid <= 1'b0;
     end
   end
 
@@ -1210,6 +1223,63 @@ module jfh_arb_tb;
 
   task automatic declare_loss(int f);
     loss_queue.push_back(f);
+  endtask
+
+  // reset in mid-traffic: every frame, list and expectation of the bench is dropped
+  task automatic reset_block(int cycles);
+    rst_n <= 1'b0;
+    tick(cycles);
+    frames.delete();
+    deferred.delete();
+    in_order.delete();
+    dset_feed.delete();
+    dset_seq.delete();
+    dset_cycle.delete();
+    dset_optional.delete();
+    expect_close_feed.delete();
+    expect_close_first.delete();
+    expect_close_end.delete();
+    loss_queue.delete();
+    loss_active = 1'b0;
+    for (int l = 0; l < NRX; l++) begin
+      rx_queue[l].delete();
+      rx_phase[l] = 0;
+      rx_wait[l] = 0;
+      rx_frame[l] = null;
+      expect_duplicates[l] = 0;
+      expect_trimmed[l] = 0;
+      seen_duplicates[l] = 0;
+      seen_overflows[l] = 0;
+      seen_trimmed[l] = 0;
+    end
+    for (int l = 0; l < NLANES; l++) begin
+      rsv_log[l].delete();
+      rsv_answer[l] = 1'b0;
+      gb_write_active[l] = 1'b0;
+      gb_write_frame[l] = null;
+      gb_retire_queue[l].delete();
+      gb_retire_due[l].delete();
+    end
+    for (int p = 0; p < NPAIRS; p++) begin
+      out_in_cut[p] = 1'b0;
+      out_frame[p] = null;
+      out_drain_busy[p] = 0;
+    end
+    for (int f = 0; f < NFEEDS; f++) begin
+      model[f].clear();
+      csr_feed_cfg[f].enable <= 1'b0;
+      stream_started[f] = 1'b0;
+      gb_list[f][0].delete();
+      gb_list[f][1].delete();
+      gb_list_epoch[f][0].delete();
+      gb_list_epoch[f][1].delete();
+      gb_loss[f] = 1'b0;
+      gb_close_mode[f] = 0;
+      seen_opened[f] = 0;
+      seen_filled[f] = 0;
+      seen_dropped[f] = 0;
+    end
+    rst_n <= 1'b1;
   endtask
 
   // committed view, counters and the delivered stream

@@ -448,6 +448,34 @@ task automatic test_random(int frames_per_feed);
   checkpoint("random");
 endtask
 
+// reset with frames in flight on every path, then a frame from the first cycle after it
+task automatic test_reset();
+  for (int round = 0; round < 3; round++) begin
+    enable_feed(0, 0);
+    if (round == 1) out_hold[0] = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      jfh_arb_frame frame;
+      frame = make_frame(LINE_A, 0, 1000 + seq_t'(5 * i), 5);
+      send(frame);
+      send(copy_frame(frame, LINE_B), 3);
+    end
+    send_new(REC_LINE, 0, 990, 5);
+    tick(30 + 25 * round);
+    reset_block(3);
+    out_hold[0] = 1'b0;
+    if (arb_out_ct_start != '0 || arb_gb_rsv_valid != '0 || arb_gb_wr_hdr_valid != '0 ||
+        arb_gb_close_valid || arb_gb_dset_valid != '0) begin
+      fail("arbiter drives a transfer in the first cycle after reset");
+    end
+    enable_feed(0, 0);
+    send_new(LINE_A, 0, 3000, 4);
+    send_new(LINE_B, 0, 3000, 4, 1);
+    settle();
+    expect_delivered(0, 3004, "after reset");
+    checkpoint("after reset");
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "in_order": test_in_order();
@@ -464,6 +492,7 @@ task automatic run_test(string name);
     "fill_owner": test_fill_owner();
     "line_buffer": test_line_buffer();
     "overflow_count": test_overflow_count();
+    "reset": test_reset();
     "random": test_random(150);
     default: fail({"unknown test ", name});
   endcase

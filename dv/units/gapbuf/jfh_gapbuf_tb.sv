@@ -103,6 +103,7 @@ module jfh_gapbuf_tb;
 
   jfh_gb_feed_ref feed_ref[NFEEDS];
   bit feed_epoch[NFEEDS];
+  seq_t feed_frontier[NFEEDS];
 
   // arb side of the feed view
   bit view_busy[NFEEDS];
@@ -202,6 +203,47 @@ module jfh_gapbuf_tb;
       if (pair_of_feed(f) == p && feed_ref[f].has_work()) return 1;
     end
     return 0;
+  endfunction
+
+  // the arbiter's F: the contiguous run from D through every good frame buffered or on its way
+  function automatic seq_t frontier_of(int f);
+    jfh_gb_frame known[$];
+    seq_t d;
+    bit changed;
+    jfh_gb_feed_ref r;
+    r = feed_ref[f];
+    d = r.drain_seq;
+    if (seq_before(d, gb_arb_drain_seq[f])) d = gb_arb_drain_seq[f];
+    for (int l = 0; l < LIST_COUNT; l++) foreach (r.lists[l][i]) known.push_back(r.lists[l][i]);
+    for (int l = 0; l < NLANES; l++) begin
+      foreach (rsv_queue[l][i]) known.push_back(rsv_queue[l][i]);
+      foreach (write_queue[l][i]) known.push_back(write_queue[l][i]);
+      foreach (retire_queue[l][i]) known.push_back(retire_queue[l][i]);
+      if (rsv_current[l] != null) known.push_back(rsv_current[l]);
+      if (rsv_previous[l] != null) known.push_back(rsv_previous[l]);
+      if (write_phase[l] != 0) known.push_back(write_frame[l]);
+    end
+    do begin
+      changed = 1'b0;
+      foreach (known[i]) begin
+        jfh_gb_frame frame;
+        frame = known[i];
+        if (frame.feed == f && frame.good && !frame.is_marker() && frame.epoch == r.drain_epoch &&
+            seq_at_or_before(
+                frame.seq, d
+            ) && seq_before(
+                d, frame.end_seq()
+            )) begin
+          d = frame.end_seq();
+          changed = 1'b1;
+        end
+      end
+      if (r.loss_pending && d == r.loss_first) begin
+        d = r.loss_end;
+        changed = 1'b1;
+      end
+    end while (changed);
+    return d;
   endfunction
 
   // drain header against the reference
@@ -769,14 +811,27 @@ module jfh_gapbuf_tb;
         arb_feed_view[f].busy <= view_busy[f];
         arb_feed_view[f].started <= feed_ref[f].drain_known;
         arb_feed_view[f].epoch <= feed_epoch[f];
-        arb_feed_view[f].frontier <= feed_ref[f].drain_seq;
-        arb_feed_view[f].expected <= feed_ref[f].drain_seq;
+        if (cycle % 4 == 0 || feed_frontier[f] != gb_arb_drain_seq[f] && seq_before(
+                feed_frontier[f], gb_arb_drain_seq[f]
+            )) begin
+          feed_frontier[f] = frontier_of(f);
+        end
+        arb_feed_view[f].frontier <= feed_frontier[f];
+        arb_feed_view[f].expected <= feed_frontier[f];
         arb_feed_view[f].hole_valid <= view_hole_valid[f];
         arb_feed_view[f].hole_end <= view_hole_end[f];
         arb_feed_view[f].gap_hi <= view_hole_end[f];
         arb_feed_view[f].hole_overflow <= view_hole_overflow[f];
         arb_feed_view[f].head_locked <= view_head_locked[f];
       end
+    end else begin
+      arb_gb_rsv_valid <= '0;
+      arb_gb_wr_hdr_valid <= '0;
+      arb_gb_wr_word_valid <= '0;
+      arb_gb_dset_valid <= '0;
+      arb_gb_close_valid <= 1'b0;
+      out_gb_hdr_ready <= '0;
+      out_gb_word_ready <= '0;
     end
   end
 
@@ -796,6 +851,7 @@ module jfh_gapbuf_tb;
     csr_feed_clear[f] <= 1'b0;
     feed_ref[f].clear();
     feed_epoch[f] = 1'b0;
+    feed_frontier[f] = '0;
     view_hole_valid[f] = 1'b0;
     view_hole_overflow[f] = 1'b0;
     view_head_locked[f] = 1'b0;
@@ -914,6 +970,40 @@ module jfh_gapbuf_tb;
     tick(20);
   endtask
 
+  // reset in mid-traffic drops every frame and list the bench knows of
+  task automatic reset_block(int cycles);
+    rst_n <= 1'b0;
+    tick(cycles);
+    for (int l = 0; l < NLANES; l++) begin
+      rsv_queue[l].delete();
+      rsv_current[l]  = null;
+      rsv_previous[l] = null;
+      write_queue[l].delete();
+      write_phase[l] = 0;
+      retire_queue[l].delete();
+      dset_queue[l].delete();
+    end
+    close_queue.delete();
+    refused_frames.delete();
+    for (int p = 0; p < NPAIRS; p++) begin
+      sink_in_frame[p]   = 1'b0;
+      sink_hdr_stall[p]  = 1'b0;
+      sink_word_stall[p] = 1'b0;
+      idle_run_active[p] = 1'b0;
+    end
+    for (int f = 0; f < NFEEDS; f++) begin
+      feed_ref[f].clear();
+      refusal_open[f]  = 1'b0;
+      pressure_open[f] = 1'b0;
+      csr_feed_cfg[f].enable <= 1'b0;
+      view_busy[f] = 1'b0;
+      view_hole_valid[f] = 1'b0;
+      view_hole_overflow[f] = 1'b0;
+      view_head_locked[f] = 1'b0;
+    end
+    rst_n <= 1'b1;
+  endtask
+
   // quiescent state: D exported, lists empty, every page back
   task automatic checkpoint(string where);
     int floors;
@@ -987,6 +1077,7 @@ module jfh_gapbuf_tb;
     measure_idle = 1'b0;
     for (int f = 0; f < NFEEDS; f++) begin
       feed_ref[f] = new();
+      feed_frontier[f] = '0;
       refusal_open[f] = 1'b0;
       pressure_open[f] = 1'b0;
       pressure_cycle[f] = -100;

@@ -785,6 +785,46 @@ task automatic test_random(int rounds);
   end
 endtask
 
+// reset with writes, drains and reservations in flight, then traffic from the first cycle
+task automatic test_reset();
+  seq_t base;
+  base = seq_base();
+  csr_cfg.floor_pages <= 4;
+  for (int round = 0; round < 3; round++) begin
+    for (int f = 0; f < NFEEDS; f++) begin
+      enable_feed(f, f % NPAIRS, big_quota_kib());
+      dset(f, base);
+    end
+    for (int i = 0; i < 12; i++) begin
+      for (int f = 0; f < NFEEDS; f++) begin
+        send(make_frame(f, LIST_BUF, base + seq_t'(4 * i), 4, random_area(4)));
+      end
+    end
+    tick(60 + 40 * round);
+    reset_block(3);
+    if (int'(gb_csr_free_pages) != NPAGES || gb_csr_feed_busy != '0 || gb_out_hdr_valid != '0) begin
+      fail($sformatf(
+           "after reset: %0d free pages, busy %b, drain valid %b",
+           gb_csr_free_pages,
+           gb_csr_feed_busy,
+           gb_out_hdr_valid
+           ));
+    end
+
+    // traffic in the first cycle after reset
+    csr_feed_cfg[0].enable <= 1'b1;
+    csr_feed_cfg[0].pair <= '0;
+    csr_feed_cfg[0].quota_kib <= QUOTA_KIB_W'(big_quota_kib());
+    csr_feed_clear[0] <= 1'b1;
+    dset(0, base + 500);
+    send(make_frame(0, LIST_BUF, base + 500, 3, 12));
+    tick();
+    csr_feed_clear[0] <= 1'b0;
+    wait_drained();
+    checkpoint("after reset");
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -802,6 +842,7 @@ task automatic run_test(string name);
     "close_epoch": test_close_epoch();
     "close_disable": test_close_disable();
     "hole_report": test_hole_report();
+    "reset": test_reset();
     "random": test_random(400);
     default: fail({"unknown test ", name});
   endcase
