@@ -189,11 +189,7 @@ module jfh_out_walk
 
     for (int i = 0; i < FIELDS_PER_WORD; i++) begin
       if (step_go) begin
-        if ((i == 0) && (field_pos[0] >= WIDE_W'(area_pos_q))) begin
-          step_done = 1'b1;
-          step_advance = 1'b1;
-          step_go = 1'b0;
-        end else if (field_pos[i] >= WIDE_W'(KEEP_W)) begin
+        if (field_pos[i] >= WIDE_W'(KEEP_W)) begin
           step_pos = POS_W'(field_pos[i]);
           step_advance = 1'b1;
           step_go = 1'b0;
@@ -232,6 +228,12 @@ module jfh_out_walk
     end
   end
 
+  // positions now count from the byte before the word after the last one, so an area that was
+  // delivered whole ends at 1 or below
+  logic area_short;
+
+  assign area_short = $signed(area_pos_q) > $signed(POS_W'(1));
+
   // end record
   always_comb begin
     end_push = (walk_state_q == WALK_END) && beat_walk_item_ready;
@@ -242,7 +244,7 @@ module jfh_out_walk
     end_item.status.fcs_error = status_q.fcs_error;
     end_item.status.end_of_session = status_q.end_of_session;
     end_item.status.framing_error = status_q.framing_error || error_q ||
-        (field_pos_q != area_pos_q) || (index_q != count_q);
+        (field_pos_q != area_pos_q) || (index_q != count_q) || area_short;
   end
 
   always_comb begin
