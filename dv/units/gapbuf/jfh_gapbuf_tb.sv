@@ -811,9 +811,8 @@ module jfh_gapbuf_tb;
         arb_feed_view[f].busy <= view_busy[f];
         arb_feed_view[f].started <= feed_ref[f].drain_known;
         arb_feed_view[f].epoch <= feed_epoch[f];
-        if (cycle % 4 == 0 || feed_frontier[f] != gb_arb_drain_seq[f] && seq_before(
-                feed_frontier[f], gb_arb_drain_seq[f]
-            )) begin
+        if (cycle % 4 == 0 || seq_before(feed_frontier[f], gb_arb_drain_seq[f]) ||
+            seq_before(feed_frontier[f], feed_ref[f].drain_seq)) begin
           feed_frontier[f] = frontier_of(f);
         end
         arb_feed_view[f].frontier <= feed_frontier[f];
