@@ -167,3 +167,4 @@ module jfh_out_chk
 endmodule
 
 bind jfh_out jfh_out_chk u_out_chk (.*);
+/* verilator lint_on SYNCASYNCNET */
