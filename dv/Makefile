@@ -16,6 +16,7 @@ TB_DEPS := $(TB_FILES) $(wildcard $(ROOT)/dv/tb/*.svh) $(wildcard $(RTL_ROOT)/rt
            $(wildcard $(RTL_ROOT)/rtl/*.f)
 EXTRA := $(wildcard $(RTL_ROOT)/dv/models/*.sv) $(wildcard $(RTL_ROOT)/dv/sva/*.sv)
 
+# the large build generates about 60 MB of C++, so it is compiled at -O1 to keep its build time down
 VERILATOR_FLAGS := --binary --timing --assert -O2 -j $(JOBS) --top-module jfh_tb_top \
                    --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
                    -I$(ROOT)/dv/tb -CFLAGS -O2 --build-jobs $(JOBS) -Wno-TIMESCALEMOD
@@ -36,7 +37,7 @@ $(TB_BUILD)/small/Vjfh_tb_top: $(TB_DEPS)
 
 $(TB_BUILD)/large/Vjfh_tb_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/large
-	cd $(RTL_ROOT) && verilator $(VERILATOR_FLAGS) -f rtl/jfh_large.f $(EXTRA) $(TB_FILES) \
+	cd $(RTL_ROOT) && verilator $(VERILATOR_FLAGS) -CFLAGS -O1 -f rtl/jfh_large.f $(EXTRA) $(TB_FILES) \
 	  --Mdir $(TB_BUILD)/large > $(TB_BUILD)/large/build.log 2>&1 || (tail -40 $(TB_BUILD)/large/build.log; false)
 
 build: $(TB_BUILD)/small/Vjfh_tb_top $(TB_BUILD)/large/Vjfh_tb_top

@@ -60,6 +60,8 @@ package jfh_model_pkg;
     bit           classified;
     bit           refused;
     bit           flush;
+    bit           detached;
+    bit           enabled_at_start[];
     longint       first_cycle;
     longint       word7_cycle;
     longint       last_cycle;
@@ -75,8 +77,8 @@ package jfh_model_pkg;
     int           flags;
     bit           fcs_error;
     bit           framing_error;
-    int           message_offset[$];
-    int           message_length[$];
+    int           message_offset  [$ ];
+    int           message_length  [$ ];
 
     decision_e    decision;
     int           trim;
@@ -191,6 +193,17 @@ package jfh_model_pkg;
       return wrap(a) == wrap(b) || earlier(a, b);
     endfunction
 
+    // a frame that started before a disable completes normally
+    function void note_start(jfh_frame frame);
+      frame.enabled_at_start = new[nfeeds];
+      foreach (feed_setup[f]) frame.enabled_at_start[f] = feed_setup[f].enable;
+    endfunction
+
+    function bit enabled(jfh_frame frame, int f);
+      if (feed_setup[f].enable) return 1'b1;
+      return frame.enabled_at_start.size() == nfeeds && frame.enabled_at_start[f];
+    endfunction
+
     // parse and filter
     function void classify(jfh_frame frame);
       int offset;
@@ -221,12 +234,16 @@ package jfh_model_pkg;
       // feed match
       if (frame.line == nlines) begin
         if (dst_ip == local_ip && dst_port >= recov_port_base &&
-            dst_port < recov_port_base + nfeeds && feed_setup[dst_port-recov_port_base].enable)
+            dst_port < recov_port_base + nfeeds && enabled(
+                frame, dst_port - recov_port_base
+            ))
           frame.feed = dst_port - recov_port_base;
       end else begin
         for (int f = nfeeds - 1; f >= 0; f--) begin
-          if (feed_setup[f].enable && feed_setup[f].pair == frame.line / 2 &&
-              feed_setup[f].group == dst_ip && feed_setup[f].port == dst_port)
+          if (enabled(
+                  frame, f
+              ) && feed_setup[f].pair == frame.line / 2 && feed_setup[f].group == dst_ip &&
+                  feed_setup[f].port == dst_port)
             frame.feed = f;
         end
       end
@@ -294,6 +311,7 @@ package jfh_model_pkg;
         if (by_fill) feed_recovered[f]++;
         st.frontier = (st.hole_start.size() > 0) ? st.hole_start[0] : st.expected;
       end
+      if (st.hole_start.size() == 0) st.hole_open_valid = 1'b0;
       if (st.hole_start.size() > 0 && earlier(st.frontier, st.hole_start[0]))
         st.frontier = st.hole_start[0];
     endfunction
@@ -319,7 +337,7 @@ package jfh_model_pkg;
       bit recovery = frame.line == nlines;
 
       frame.trim = 0;
-      if (!feed_setup[frame.feed].enable) return DECIDE_DISABLED;
+      if (!enabled(frame, frame.feed)) return DECIDE_DISABLED;
       if (!st.started && !recovery) begin
         st.started  = 1'b1;
         st.session  = frame.session;
@@ -366,7 +384,7 @@ package jfh_model_pkg;
       u64_t s;
       u64_t e;
       int pair_line;
-      if (frame.kind != FRAME_COUNTED) return;
+      if (frame.kind != FRAME_COUNTED || frame.detached) return;
       st = state[frame.feed];
       s = frame.seq;
       e = wrap(frame.end_seq());

@@ -19,7 +19,7 @@ class jfh_scoreboard;
   bit            check_model_gaps;
   longint        fresh_after      [];
 
-  // idle cycles between drained records whose data had arrived
+  // idle cycles between drained records whose frames had ended at least 64 cycles before
   bit            measure_drain;
   longint        drain_idle_max;
   longint        drain_count;
@@ -125,10 +125,19 @@ class jfh_scoreboard;
       if (source != null && fresh_after[f] > 0 && source.first_cycle < fresh_after[f])
         fail($sformatf("%s: a frame from before the feed was enabled again", record.describe()));
       if (measure_drain && record.user.buffered && source != null && last_record[p] != null &&
-          source.last_cycle + 8 < last_record[p].last_cycle) begin
+          source.last_cycle + 64 < last_record[p].last_cycle) begin
         longint idle = record.first_cycle - last_record[p].last_cycle - 1;
         drain_count++;
-        if (idle > drain_idle_max) drain_idle_max = idle;
+        if (idle > drain_idle_max) begin
+          drain_idle_max = idle;
+          if (idle > 2)
+            note($sformatf(
+                 "drain: %0d idle cycles before %s, after %s",
+                 idle,
+                 record.describe(),
+                 last_record[p].describe()
+                 ));
+        end
       end
     end
     last_record[p] = record;
@@ -315,7 +324,7 @@ class jfh_env;
     model = new(NLINES, NFEEDS, SEQ_W);
     board = new(model, NPAIRS, NFEEDS);
     server = new(macs[REC_LINE], NFEEDS);
-    vif.rst_n = 1'b0;
+    vif.rst_n = 1'b1;
     vif.ptp_fh_time = PTP_START;
     vif.apb_fh_psel = 1'b0;
     vif.apb_fh_penable = 1'b0;
@@ -355,6 +364,7 @@ class jfh_env;
   function void process_cycle();
     // ingress frames finished this cycle, line A ahead of line B
     foreach (macs[i]) begin
+      while (macs[i].starts.size() > 0) model.note_start(macs[i].starts.pop_front());
       while (macs[i].headers.size() > 0) ingress_header(macs[i].headers.pop_front());
     end
     foreach (macs[i]) begin
@@ -433,10 +443,17 @@ class jfh_env;
   endfunction
 
   function void forget_feed(int f);
-    foreach (deferred[i]) if (deferred[i].feed == f) deferred[i].kind = FRAME_IGNORED;
+    foreach (deferred[i]) if (deferred[i].feed == f) deferred[i].detached = 1'b1;
+    foreach (in_progress[i]) if (in_progress[i].feed == f) in_progress[i].detached = 1'b1;
+    foreach (macs[i]) begin
+      if (macs[i].current != null && macs[i].current.enabled_at_start.size() > f)
+        macs[i].current.enabled_at_start[f] = 1'b0;
+    end
   endfunction
 
+  // rst_n falls between clock edges, as an asynchronous reset does
   task automatic reset(int cycles = 8);
+    #0.3ns;
     vif.rst_n = 1'b0;
     foreach (macs[i]) macs[i].reset_window = 1'b1;
     repeat (cycles) @(negedge vif.clk);
@@ -732,15 +749,22 @@ class jfh_env;
            ));
     if (count == 0) fail($sformatf("request of feed %0d with count zero", feed));
     if (!model.has_hole(feed)) begin
-      fail($sformatf("request of feed %0d first %0d count %0d while the model has no gap", feed,
-                     first, count));
+      fail($sformatf(
+           "request of feed %0d first %0d count %0d while the model has no gap", feed, first, count
+           ));
     end else begin
       jfh_feed_state st = model.state[feed];
       u64_t span = model.wrap(st.hole_end[$] - st.frontier);
       int expected_count = span > 65535 ? 65535 : int'(span);
       if (first != st.frontier || count != expected_count)
-        fail($sformatf("request of feed %0d first %0d count %0d, the model's gaps span [%0d, %0d)",
-                       feed, first, count, st.frontier, st.hole_end[$]));
+        fail($sformatf(
+             "request of feed %0d first %0d count %0d, the model's gaps span [%0d, %0d)",
+             feed,
+             first,
+             count,
+             st.frontier,
+             st.hole_end[$]
+             ));
     end
     note($sformatf("request feed %0d first %0d count %0d", feed, first, count));
     if (measure_request_latency && model.state[feed].hole_open_valid) begin

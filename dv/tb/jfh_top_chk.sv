@@ -34,6 +34,9 @@ module jfh_top_chk
     input logic                                   req_fh_tready
 );
 
+  // assertions are disabled by the same reset that clears the checker flops
+  /* verilator lint_off SYNCASYNCNET */
+
   // the block leaves reset two rising edges after rst_n rises
   logic [1:0] rst_n_q;
   logic       out_of_reset;
@@ -49,10 +52,8 @@ module jfh_top_chk
 
   assign out_of_reset = rst_n_q[1];
 
-  // flops before the first reset hold random values
-  initial reset_seen_q = 1'b0;
-
-  always_ff @(posedge clk) begin
+  // set by the first reset and never cleared
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_seen_q <= 1'b1;
     end
@@ -189,15 +190,19 @@ module jfh_top_chk
   end
 
   // the testbench side
-  a_mac_keep :
-  assert property (@(posedge clk) disable iff (!rst_n) mac_fh_tvalid[0] |-> keep_ok(
-      mac_fh_tkeep[0], mac_fh_tlast[0]
-  ))
-  else $error("jfh_top_chk: line 0 tkeep %b", mac_fh_tkeep[0]);
+  for (genvar i = 0; i < NRX; i++) begin : g_line
+    a_mac_keep :
+    assert property (@(posedge clk) disable iff (!rst_n) mac_fh_tvalid[i] |-> keep_ok(
+        mac_fh_tkeep[i], mac_fh_tlast[i]
+    ))
+    else $error("jfh_top_chk: line %0d tkeep %b", i, mac_fh_tkeep[i]);
+  end
 
   wire unused_ok = &{1'b0, ptp_fh_time, apb_fh_pwrite, apb_fh_paddr, apb_fh_pwdata, apb_fh_pstrb,
                      apb_fh_pprot, mac_fh_tdata, mac_fh_tuser, fh_app_tdata, fh_req_tdata,
                      apb_fh_psel};
+
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
