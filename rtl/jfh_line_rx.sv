@@ -51,7 +51,6 @@ module jfh_line_rx
   logic vlan_now;
 
   // beat position and frame qualification
-  logic tready_q;
   logic discard_q;
   logic [BEAT_W-1:0] beat_q;
   logic candidate_q;
@@ -146,7 +145,7 @@ module jfh_line_rx
   logic [WORD_W-1:0] word_data_q;
   jfh_rx_evt_t evt_q;
 
-  assign accept = mac_rx_tvalid && tready_q;
+  assign accept = mac_rx_tvalid && rst_n;
   assign first_beat = accept && (beat_q == '0);
 
   always_comb begin
@@ -171,15 +170,12 @@ module jfh_line_rx
   // beat counter and frame qualification
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tready_q <= 1'b0;
       discard_q <= 1'b1;
       beat_q <= '0;
       candidate_q <= 1'b0;
       tagged_q <= 1'b0;
       ip_bad_q <= 1'b0;
     end else begin
-      tready_q <= 1'b1;
-
       if (accept) begin
         if (mac_rx_tlast) begin
           discard_q <= 1'b0;
@@ -555,7 +551,8 @@ module jfh_line_rx
     end
   end
 
-  assign rx_mac_tready = tready_q;
+  // ready follows the synchronized reset, itself a flop, so it is high from the first cycle after reset
+  assign rx_mac_tready = rst_n;
   assign rx_arb_word_valid = word_valid_q;
   assign rx_arb_word.data = word_data_q;
   assign rx_arb_word.last = word_last_q;

@@ -53,9 +53,11 @@ module jfh_line_rx_chk
   end
 
   // ingress never stalls out of reset
-  // reset held from time zero clears the flop only at the first edge, so the check starts one edge later
   tready_low_in_reset :
-  assert property (@(posedge clk) !rst_n [* 2] |-> !rx_mac_tready);
+  assert property (@(posedge clk) !rst_n |-> !rx_mac_tready);
+
+  tready_from_first_cycle :
+  assert property (@(posedge clk) rst_n |-> rx_mac_tready);
 
   tready_stays_high :
   assert property (@(posedge clk) disable iff (!rst_n) rx_mac_tready |=> rx_mac_tready);
