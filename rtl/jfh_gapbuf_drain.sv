@@ -71,9 +71,7 @@ module jfh_gapbuf_drain
 );
 
   localparam int ROWQ_COUNT_W = $clog2(DR_PREFETCH_ROWS + 1);
-  localparam int TOKQ_COUNT_W = $clog2(DR_TOKENS + 1);
   localparam int INFLIGHT_W = $clog2(DR_PREFETCH_ROWS + 1);
-  localparam int TOKEN_W = $bits(token_t);
   localparam int RELQ_DEPTH = 8;
   localparam int RELQ_COUNT_W = $clog2(RELQ_DEPTH + 1);
   localparam int RELQ_LIMIT = RELQ_DEPTH - DR_PREFETCH_ROWS / PAGE_ROWS - 2;
@@ -161,13 +159,18 @@ module jfh_gapbuf_drain
   logic parse_event;
   logic issuer_blocked;
 
+  localparam int TOKEN_PTR_W = $clog2(DR_TOKENS);
+
+  token_t [DR_TOKENS-1:0] token_entry_q;
+  logic [DR_TOKENS-1:0] token_entry_valid_q;
+  logic [TOKEN_PTR_W-1:0] token_head_q;
+  logic [TOKEN_PTR_W-1:0] token_tail_q;
   logic token_push;
   token_t token_in;
   logic token_ready;
   logic token_valid;
   token_t token_out;
   logic token_pop;
-  logic [TOKQ_COUNT_W-1:0] token_count_unused;
   logic row_push;
   logic row_ready_unused;
   logic row_valid;
@@ -647,31 +650,28 @@ module jfh_gapbuf_drain
     if (!walk_drain_idle) begin
       drain_feed_busy[walk_drain_feed] = 1'b1;
     end
+    for (int t = 0; t < DR_TOKENS; t++) begin
+      if (token_entry_valid_q[t] &&
+          !((TOKEN_PTR_W'(t) == token_head_q) && (emitter_q == E_WORDS))) begin
+        drain_feed_busy[token_entry_q[t].feed] = 1'b1;
+      end
+    end
   end
 
   always_comb begin
-    drain_feed_dset_valid = 1'b0;
-    drain_feed_dset = '{feed: feed_q, epoch: feed_drain_epoch[feed_q], seq: act_q.target};
     drain_feed_loss_issued = 1'b0;
     drain_feed_loss_issued_feed = feed_q;
     drain_feed_mode_done = 1'b0;
     drain_feed_mode_ses = 1'b0;
     drain_feed_mode_feed = feed_q;
-    if (parse_emit) begin
-      drain_feed_dset_valid = seq_before(parse_point_q, parsed_end);
-      drain_feed_dset = '{feed: parse_feed_q, epoch: parse_epoch_q, seq: parsed_end};
-    end else if (issuer_q == I_ACT && !issuer_blocked) begin
+    if (!parse_emit && issuer_q == I_ACT && !issuer_blocked) begin
       case (act_q.kind)
         ACT_GAP: begin
-          drain_feed_dset_valid  = 1'b1;
           drain_feed_loss_issued = act_q.loss;
         end
         ACT_SES: begin
-          drain_feed_dset_valid = 1'b1;
-          drain_feed_dset.seq   = seq_t'(1);
-          drain_feed_dset.epoch = !feed_drain_epoch[feed_q];
-          drain_feed_mode_done  = 1'b1;
-          drain_feed_mode_ses   = 1'b1;
+          drain_feed_mode_done = 1'b1;
+          drain_feed_mode_ses  = 1'b1;
         end
         ACT_DONE: begin
           drain_feed_mode_done = 1'b1;
@@ -681,7 +681,8 @@ module jfh_gapbuf_drain
     end
   end
 
-  // the head moves where a stream stops, or to its end
+  // the head moves where a stream stops, or to its end, and follows the
+  // stream into each new page so it never names a returned page
   always_comb begin
     drain_list_update_valid = 1'b0;
     drain_list_update_feed  = parse_feed_q;
@@ -695,6 +696,9 @@ module jfh_gapbuf_drain
       drain_list_update_valid = 1'b1;
       drain_list_update_known = 1'b0;
       drain_list_update_pos   = end_out[0+:$bits(pos_t)];
+    end else if (release_push[1]) begin
+      drain_list_update_valid = 1'b1;
+      drain_list_update_known = 1'b0;
     end
   end
 
@@ -710,6 +714,9 @@ module jfh_gapbuf_drain
       token_in.count = parsed_head.count;
       token_in.trim = COUNT_W'(parse_point_q - parsed_head.seq);
       token_in.area_len = parsed_head.area_len;
+      token_in.set_point = seq_before(parse_point_q, parsed_end);
+      token_in.point_epoch = parse_epoch_q;
+      token_in.point = parsed_end;
     end else if (issuer_q == I_ACT && !issuer_blocked) begin
       token_in.feed = feed_q;
       token_in.loss = act_q.loss;
@@ -719,31 +726,58 @@ module jfh_gapbuf_drain
           token_in.kind = SEG_GAP;
           token_in.seq = feed_drain_point[feed_q];
           token_in.value = WORD_W'(act_q.gap_count);
+          token_in.set_point = 1'b1;
+          token_in.point_epoch = feed_drain_epoch[feed_q];
+          token_in.point = act_q.target;
         end
         ACT_SES: begin
           token_push = 1'b1;
           token_in.kind = SEG_SES;
           token_in.value = WORD_W'(feed_drain_session[feed_q]);
+          token_in.set_point = 1'b1;
+          token_in.point_epoch = !feed_drain_epoch[feed_q];
+          token_in.point = seq_t'(1);
         end
         default: ;
       endcase
     end
   end
 
-  jfh_fifo #(
-      .WIDTH(TOKEN_W),
-      .DEPTH(DR_TOKENS)
-  ) u_token (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(token_push),
-      .in_ready(token_ready),
-      .in_data(token_in),
-      .out_valid(token_valid),
-      .out_ready(token_pop),
-      .out_data(token_out),
-      .count(token_count_unused)
-  );
+  // token queue, open so that feeds with records not yet handed over stay busy
+  assign token_ready = !token_entry_valid_q[token_tail_q];
+  assign token_valid = token_entry_valid_q[token_head_q];
+  assign token_out   = token_entry_q[token_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_entry_valid_q <= '0;
+      token_head_q <= '0;
+      token_tail_q <= '0;
+    end else begin
+      if (token_push && token_ready) begin
+        token_entry_valid_q[token_tail_q] <= 1'b1;
+        token_tail_q <= token_tail_q + 1'b1;
+      end
+      if (token_pop) begin
+        token_entry_valid_q[token_head_q] <= 1'b0;
+        token_head_q <= token_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_push && token_ready) begin
+      token_entry_q[token_tail_q] <= token_in;
+    end
+  end
+
+  // the drain point moves as each record is handed over
+  assign drain_feed_dset_valid = hdr_take && token_out.set_point;
+  assign drain_feed_dset = '{
+          feed: token_out.feed,
+          epoch: token_out.point_epoch,
+          seq: token_out.point
+      };
 
   jfh_fifo #(
       .WIDTH(ROW_W),

@@ -77,6 +77,9 @@ package jfh_gapbuf_pkg;
     logic [AREA_LEN_W-1:0] area_len;
     logic [WORD_W-1:0] value;
     logic loss;
+    logic set_point;
+    logic point_epoch;
+    seq_t point;
   } token_t;
 
   // area words of a stored frame

@@ -270,6 +270,9 @@ module jfh_gapbuf_walk
       walk_list_update_valid = 1'b1;
       walk_list_update_pos   = cursor_q;
       walk_list_update_known = 1'b0;
+    end else if (release_push && !stop) begin
+      walk_list_update_valid = 1'b1;
+      walk_list_update_known = 1'b0;
     end
   end
 
