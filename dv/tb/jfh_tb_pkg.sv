@@ -188,6 +188,7 @@ package jfh_tb_pkg;
     bit                      op_write;
     logic       [ADDR_W-1:0] op_addr;
     logic       [      31:0] op_wdata;
+    logic       [       3:0] op_strb   = 4'hf;
     logic       [      31:0] op_rdata;
     bit                      op_error;
     int                      op_waits;
@@ -209,7 +210,7 @@ package jfh_tb_pkg;
             vif.apb_fh_pwrite = op_write;
             vif.apb_fh_paddr = op_addr;
             vif.apb_fh_pwdata = op_wdata;
-            vif.apb_fh_pstrb = 4'hf;
+            vif.apb_fh_pstrb = op_write ? op_strb : 4'h0;
             vif.apb_fh_pprot = 3'b000;
             state = APB_SETUP;
           end
@@ -238,12 +239,14 @@ package jfh_tb_pkg;
     endfunction
 
     task automatic transfer(bit write, logic [ADDR_W-1:0] addr, logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit error);
+                            output logic [31:0] rdata, output bit error,
+                            input logic [3:0] strobe = 4'hf);
       while (busy) @(negedge vif.clk);
       busy = 1'b1;
       op_write = write;
       op_addr = addr;
       op_wdata = wdata;
+      op_strb = strobe;
       op_waits = 0;
       done = 1'b0;
       pending = 1'b1;

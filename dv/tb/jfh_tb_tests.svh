@@ -385,6 +385,129 @@ class jfh_tests;
     check_counters();
   endtask
 
+  // test 10: reset values, access rules and refusals, before any configuration
+  task automatic expect_read(logic [ADDR_W-1:0] addr, logic [31:0] expected, string name);
+    logic [31:0] value;
+    env.apb.read(addr, value);
+    if (value !== expected)
+      fail($sformatf("%s (%h) reads %h, expected %h", name, addr, value, expected));
+  endtask
+
+  task automatic expect_refused_read(logic [ADDR_W-1:0] addr);
+    logic [31:0] value;
+    bit error;
+    env.apb.transfer(1'b0, addr, '0, value, error);
+    if (!error || value != 0)
+      fail($sformatf(
+           "read of unmapped %h: pslverr %0b data %h, expected pslverr and zero", addr, error, value
+           ));
+  endtask
+
+  task automatic test_register_map();
+    logic [31:0] value;
+    logic [31:0] rdata;
+    bit error;
+    jfh_feed_setup setup0;
+    logic [31:0] build_value;
+    env.req.open({capture_dir, "/regmap.pcap"});
+    env.reset();
+    final_phase = 1'b1;
+    build_value = {16'(NPAGES), 8'(NFEEDS), 8'(NLINES)};
+
+    // reset values
+    expect_read(REG_ID, ID_VALUE, "ID");
+    expect_read(REG_BUILD, build_value, "BUILD");
+    expect_read(REG_LOCAL_MAC_LO, 0, "LOCAL_MAC_LO");
+    expect_read(REG_LOCAL_MAC_HI, 0, "LOCAL_MAC_HI");
+    expect_read(REG_LOCAL_IP, 0, "LOCAL_IP");
+    expect_read(REG_SERVER_MAC_LO, 0, "SERVER_MAC_LO");
+    expect_read(REG_SERVER_MAC_HI, 0, "SERVER_MAC_HI");
+    expect_read(REG_SERVER_IP, 0, "SERVER_IP");
+    expect_read(REG_SERVER_PORT, 0, "SERVER_PORT");
+    expect_read(REG_RECOV_PORT_BASE, 0, "RECOV_PORT_BASE");
+    expect_read(REG_REQ_VLAN, 0, "REQ_VLAN");
+    expect_read(REG_RECOV_TIMEOUT, 20000, "RECOV_TIMEOUT");
+    expect_read(REG_REQ_RATE, 0, "REQ_RATE");
+    expect_read(REG_REQ_BURST, 4, "REQ_BURST");
+    expect_read(REG_FLOOR, NPAGES == 8 ? 2 : 16, "FLOOR");
+    expect_read(REG_BUF_STATUS, {16'(NPAGES), 16'(NPAGES)}, "BUF_STATUS");
+    for (int line = 0; line <= NLINES; line++) begin
+      expect_read(env.line_reg(line, LINE_CTRL), 1, $sformatf("LINE_CTRL[%0d]", line));
+      for (int offset = LINE_FRAMES; offset <= LINE_OVERFLOWS + 4; offset += 4)
+      expect_read(env.line_reg(line, offset), 0, $sformatf("line %0d counter", line));
+    end
+    for (int f = 0; f < NFEEDS; f++) begin
+      expect_read(env.feed_reg(f, FEED_GROUP), 0, $sformatf("FEED_GROUP[%0d]", f));
+      expect_read(env.feed_reg(f, FEED_PORT), 0, $sformatf("FEED_PORT[%0d]", f));
+      expect_read(env.feed_reg(f, FEED_CTRL), 0, $sformatf("FEED_CTRL[%0d]", f));
+      expect_read(env.feed_reg(f, FEED_STATUS), 0, $sformatf("FEED_STATUS[%0d]", f));
+      for (int offset = FEED_GAPS; offset <= FEED_LOST + 4; offset += 4)
+      expect_read(env.feed_reg(f, offset), 0, $sformatf("feed %0d counter", f));
+    end
+
+    // unmapped addresses
+    expect_refused_read(ADDR_W'(REG_BUF_STATUS + 4));
+    expect_refused_read(env.line_reg(0, 'h04));
+    expect_refused_read(env.line_reg(NRX, LINE_CTRL));
+    expect_refused_read(env.feed_reg(0, 'h40));
+    expect_refused_read(env.feed_reg(NFEEDS, FEED_GROUP));
+
+    // read-only registers refuse writes
+    env.apb.write(REG_ID, 32'h1234_5678, 1'b1);
+    env.apb.write(REG_BUILD, 32'h0, 1'b1);
+    env.apb.write(REG_BUF_STATUS, 32'h0, 1'b1);
+    env.apb.write(env.line_reg(1, LINE_FRAMES), 32'h5, 1'b1);
+    env.apb.write(env.feed_reg(1, FEED_STATUS), 32'h5, 1'b1);
+    expect_read(REG_ID, ID_VALUE, "ID after a write");
+
+    // unimplemented bits and byte strobes
+    env.apb.write(REG_SERVER_PORT, 32'hFFFF_FFFF);
+    expect_read(REG_SERVER_PORT, 32'h0000_FFFF, "SERVER_PORT after all ones");
+    env.apb.write(env.line_reg(2, LINE_CTRL), 32'hFFFF_FFFE);
+    expect_read(env.line_reg(2, LINE_CTRL), 0, "LINE_CTRL cleared");
+    env.apb.write(env.line_reg(2, LINE_CTRL), 32'hFFFF_FFFF);
+    expect_read(env.line_reg(2, LINE_CTRL), 1, "LINE_CTRL set");
+    env.apb.write(REG_LOCAL_IP, 32'h1122_3344);
+    env.apb.transfer(1'b1, REG_LOCAL_IP, 32'hAABB_CCDD, rdata, error, 4'b0101);
+    if (error) fail("strobed write of LOCAL_IP refused");
+    expect_read(REG_LOCAL_IP, 32'h11BB_33DD, "LOCAL_IP after a strobed write");
+    env.apb.transfer(1'b1, REG_LOCAL_IP, 32'h0, rdata, error, 4'b0000);
+    expect_read(REG_LOCAL_IP, 32'h11BB_33DD, "LOCAL_IP after a write without strobes");
+
+    // the feed group rules
+    setup0 = env.model.feed_setup[0];
+    setup0.pair = NPAIRS;
+    setup0.quota_kib = 64;
+    setup0.hold_ns = 2000;
+    setup0.retries = 3;
+    env.apb.write(env.feed_reg(0, FEED_CTRL), env.feed_ctrl_value(setup0, 1'b1), 1'b1);
+    setup0.pair  = NPAIRS - 1;
+    setup0.group = 32'hEF0A_0405;
+    setup0.port  = 31005;
+    env.enable_feed(0, 1'b1);
+    expect_read(env.feed_reg(0, FEED_CTRL), env.feed_ctrl_value(setup0, 1'b1), "FEED_CTRL");
+    env.apb.read(env.feed_reg(0, FEED_STATUS), value);
+    if (!value[STATUS_ENABLED_BIT] || value[STATUS_STARTED_BIT])
+      fail($sformatf("FEED_STATUS %h after enable: expected enabled, not started", value));
+    env.apb.write(env.feed_reg(0, FEED_GROUP), 32'hEF0A_0406, 1'b1);
+    env.apb.write(env.feed_reg(0, FEED_PORT), 32'd31006, 1'b1);
+    setup0.hold_ns = 100;
+    env.apb.write(env.feed_reg(0, FEED_CTRL), env.feed_ctrl_value(setup0, 1'b1), 1'b1);
+    env.apb.write(env.feed_reg(0, FEED_CTRL), env.feed_ctrl_value(setup0, 1'b0), 1'b1);
+    env.apb.write(REG_FLOOR, 32'd8, 1'b1);
+    expect_read(env.feed_reg(0, FEED_GROUP), 32'hEF0A_0405, "FEED_GROUP after a refused write");
+    setup0.hold_ns = 2000;
+    env.enable_feed(0, 1'b0);
+    repeat (12) @(negedge env.vif.clk);
+    env.apb.read(env.feed_reg(0, FEED_STATUS), value);
+    if (value[STATUS_ENABLED_BIT] || value[STATUS_BUSY_BIT])
+      fail($sformatf("FEED_STATUS %h after disable of an idle feed", value));
+    env.apb.write(REG_FLOOR, 32'd8);
+    expect_read(REG_FLOOR, 8, "FLOOR");
+    env.apb.write(env.feed_reg(0, FEED_GROUP), 32'hEF0A_0406);
+    expect_read(env.feed_reg(0, FEED_GROUP), 32'hEF0A_0406, "FEED_GROUP");
+  endtask
+
   task automatic run(string name);
     case (name)
       "basic": test_flow("basic", 100);
@@ -410,6 +533,7 @@ class jfh_tests;
       "reqlat": test_request_latency();
       "session": test_session();
       "registers": test_registers();
+      "regmap": test_register_map();
       "recover": test_recovery("recover", 1'b1, 400);
       "lost": test_recovery("lost", 1'b0, 400);
       default: fail($sformatf("no test named %s", name));
