@@ -41,7 +41,7 @@ test: | $(OUT)
 	    $(OUT)/$$build/Vjfh_arb_tb $(RUN_FLAGS) +TEST=$$test +SEED=$$seed +NAME=$$name \
 	      >$$log 2>&1; \
 	  else echo "build $$build failed" >$$log; fi; \
-	  grep -E '^ERROR' $$log | head -8; \
+	  grep -E '^ERROR|Assertion failed' $$log | head -8; \
 	  if grep -qx "PASS $$name" $$log; then echo "PASS $$name"; pass=$$((pass + 1)); \
 	  else echo "FAIL $$name"; fail=$$((fail + 1)); fi; }; \
 	for t in $(TESTS); do run small $$t 1 arb_$$t; done; \

@@ -41,7 +41,7 @@ test: | $(OUT)
 	    $(OUT)/$$build/Vjfh_gapbuf_tb $(RUN_FLAGS) +TEST=$$test +SEED=$$seed +NAME=$$name \
 	      >$$log 2>&1; \
 	  else echo "build $$build failed" >$$log; fi; \
-	  grep -E '^(ERROR|measure)' $$log | head -12; \
+	  grep -E '^(ERROR|measure)|Assertion failed' $$log | head -12; \
 	  if grep -qx "PASS $$name" $$log; then echo "PASS $$name"; pass=$$((pass + 1)); \
 	  else echo "FAIL $$name"; fail=$$((fail + 1)); fi; }; \
 	for t in $(TESTS); do run small $$t 1 gapbuf_$$t; done; \
