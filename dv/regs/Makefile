@@ -1,5 +1,6 @@
 ROOT := $(abspath ../..)
-OUT ?= $(ROOT)/build/csr
+BUILD_DIR := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(or $(BUILD),build))
+OUT ?= $(BUILD_DIR)/csr
 BUILDS := large small proof
 RTL_LIST = $(ROOT)/rtl/jfh_$(1).f
 CSR_FILES := $(addprefix $(ROOT)/,rtl/jfh_pkg.sv rtl/jfh_reg_pkg.sv rtl/jfh_csr_pkg.sv \
