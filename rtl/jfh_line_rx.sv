@@ -190,7 +190,7 @@ module jfh_line_rx
           at_beat(
               beat_q, 0
           ): begin
-            candidate_q <= csr_line_enable && !discard_q;
+            candidate_q <= !discard_q;
             ip_bad_q <= 1'b0;
           end
           at_beat(
@@ -374,12 +374,13 @@ module jfh_line_rx
   // decision at word 7
   assign at_decision = accept && at_beat(beat_q, 7);
   assign checks_pass = !ip_bad_q && csum_good_q;
-  assign pass = at_decision && candidate_q && matched && checks_pass;
-  assign check_malformed = at_decision && candidate_q && matched && !checks_pass;
+  // the line and feed enables count as they stand in the cycle of word 7
+  assign pass = at_decision && csr_line_enable && candidate_q && matched && checks_pass;
+  assign check_malformed = at_decision && csr_line_enable && candidate_q && matched && !checks_pass;
 
   always_comb begin
     short_malformed = 1'b0;
-    if (accept && mac_rx_tlast && candidate_q && (beat_q < DecisionBeat)) begin
+    if (accept && mac_rx_tlast && csr_line_enable && candidate_q && (beat_q < DecisionBeat)) begin
       if (tagged_q ? at_beat(beat_q, 5) : at_beat(beat_q, 4)) begin
         short_malformed = match_hit;
       end else if (beat_q > (tagged_q ? BEAT_W'(5) : BEAT_W'(4))) begin

@@ -22,13 +22,14 @@ module jfh_line_rx_match
     output feed_t match_parse_feed
 );
 
+  // addresses are compared when they arrive, enables are applied in the cycle of use
+
   localparam pair_t LinePair = pair_t'(LINE / 2);
 
-  logic [NFEEDS-1:0] hit_s0;
-  logic [NFEEDS-1:0] hit_s1_q;
-  logic encode_valid_s1_q;
-  logic matched_s2_q;
-  feed_t feed_s2_q;
+  logic [NFEEDS-1:0] enabled;
+  logic [NFEEDS-1:0] address_s0;
+  logic [NFEEDS-1:0] address_s1_q;
+  logic [NFEEDS-1:0] hit_s1;
   feed_t feed_s1;
   logic [15:0] port_offset;
 
@@ -36,25 +37,26 @@ module jfh_line_rx_match
   assign port_offset = parse_match_port - csr_cfg.recov_port_base;
 
   always_comb begin
-    hit_s0 = '0;
+    address_s0 = '0;
     for (int f = 0; f < NFEEDS; f++) begin
+      enabled[f] = csr_feed_cfg[f].enable;
       if (RECOVERY) begin
-        hit_s0[f] = csr_feed_cfg[f].enable && (parse_match_ip == csr_cfg.local_ip) &&
-            (port_offset == 16'(f));
+        address_s0[f] = (parse_match_ip == csr_cfg.local_ip) && (port_offset == 16'(f));
       end else begin
-        hit_s0[f] = csr_feed_cfg[f].enable && (csr_feed_cfg[f].pair == LinePair) &&
+        address_s0[f] = (csr_feed_cfg[f].pair == LinePair) &&
             (parse_match_ip == csr_feed_cfg[f].group) && (parse_match_port == csr_feed_cfg[f].port);
       end
     end
   end
 
-  assign match_parse_hit = |hit_s0;
+  assign match_parse_hit = |(address_s0 & enabled);
+  assign hit_s1 = address_s1_q & enabled;
 
   // lowest feed index wins
   always_comb begin
     feed_s1 = '0;
     for (int f = NFEEDS - 1; f >= 0; f--) begin
-      if (hit_s1_q[f]) begin
+      if (hit_s1[f]) begin
         feed_s1 = feed_t'(f);
       end
     end
@@ -62,27 +64,13 @@ module jfh_line_rx_match
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      encode_valid_s1_q <= 1'b0;
-      hit_s1_q <= '0;
-      matched_s2_q <= 1'b0;
-    end else begin
-      encode_valid_s1_q <= parse_match_valid;
-      if (parse_match_valid) begin
-        hit_s1_q <= hit_s0;
-      end
-      if (encode_valid_s1_q) begin
-        matched_s2_q <= |hit_s1_q;
-      end
+      address_s1_q <= '0;
+    end else if (parse_match_valid) begin
+      address_s1_q <= address_s0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (encode_valid_s1_q) begin
-      feed_s2_q <= feed_s1;
-    end
-  end
-
-  assign match_parse_matched = encode_valid_s1_q ? |hit_s1_q : matched_s2_q;
-  assign match_parse_feed = feed_s2_q;
+  assign match_parse_matched = |hit_s1;
+  assign match_parse_feed = feed_s1;
 
 endmodule
