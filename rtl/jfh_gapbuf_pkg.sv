@@ -15,7 +15,10 @@ package jfh_gapbuf_pkg;
 
   // staging and prefetch depths, sized in the unit reference
   localparam int WR_STAGE_ROWS = 4;
-  localparam int DR_PREFETCH_ROWS = 8;
+  localparam int DR_PREFETCH_MIN = 8;
+  localparam int DR_PREFETCH_WAIT = (2 * NPAIRS + 5) / 2;
+  localparam int DR_PREFETCH_ROWS =
+      (DR_PREFETCH_WAIT > DR_PREFETCH_MIN) ? DR_PREFETCH_WAIT : DR_PREFETCH_MIN;
   localparam int DR_TOKENS = 4;
 
   // drain streams and their read tags

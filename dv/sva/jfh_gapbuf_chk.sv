@@ -77,22 +77,27 @@ module jfh_gapbuf_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owned_q   <= '0;
-      written_q <= '0;
+      owned_q <= '0;
     end else begin
       if (push) begin
         owned_q[push_page] <= 1'b0;
       end
       if (pop) begin
         owned_q[free_write_page] <= 1'b1;
-        for (int r = 0; r < PAGE_ROWS; r++) begin
-          written_q[free_write_page*PAGE_ROWS+r] <= 1'b0;
-        end
       end
-      for (int l = 0; l < NLANES; l++) begin
-        if (write_store_valid[l] && store_write_grant[l]) begin
-          written_q[write_store_row[l]] <= 1'b1;
-        end
+    end
+  end
+
+  // rows written since their page was taken, cleared at allocation so no reset is needed
+  always_ff @(posedge clk) begin
+    if (rst_n && pop) begin
+      for (int r = 0; r < PAGE_ROWS; r++) begin
+        written_q[free_write_page*PAGE_ROWS+r] <= 1'b0;
+      end
+    end
+    for (int l = 0; l < NLANES; l++) begin
+      if (rst_n && write_store_valid[l] && store_write_grant[l]) begin
+        written_q[write_store_row[l]] <= 1'b1;
       end
     end
   end
