@@ -39,9 +39,11 @@ retransmit server    answers each request on the recovery line after a
                      and can drop, split, repack or delay its responses.
 ===================  =========================================================
 
-Before each test the testbench sends one ARP frame on every line. The frame
-matches no feed, so a test never depends on whether an ingress discards its
-first frame after reset.
+The testbench raises ``rst_n`` at time zero and drops it between two clock
+edges, before the first rising edge, so the reset is asserted asynchronously
+from random initial state. Before each test it then sends one ARP frame on
+every line. The frame matches no feed, so a test never depends on whether an
+ingress discards its first frame after reset.
 
 Reference model and scoreboard
 ------------------------------
@@ -131,18 +133,30 @@ session        session change with a sequence reset while a gap is open, B     c
 registers      ID, refusal of configuration writes to an enabled feed,         DR-7
                disable in mid-frame, reconfigure, enable; no old frame in
                the new feed
+regmap         reset value of every register, unmapped and read-only           register reference
+               addresses, unimplemented bits, byte strobes, PAIR out of
+               range, ``FLOOR`` and feed refusals
 =============  ==============================================================  ==================
 
-The drain and request-latency limits are checked only where the data had
-already arrived, so a drained record that waits for its frame at the ingress
-does not count as idle.
+The drain limit is checked between two drained records, with ``tready``
+held high, when the second record's frame had ended at the ingress at least
+64 cycles before the first record ended. A drained record that waits for its
+own frame to be written therefore does not count as idle. The request latency
+is measured from the ``tlast`` of the frame that opened the feed's first hole
+to the first request beat, with ``hold_ns`` zero and ``req_fh_tready`` high.
+
+In the stall test the lines of the stalled pair may drop frames at the line
+buffer, at a time the specification does not fix, so there the duplicates and
+overflows of the two lines are checked as one sum against the model's
+duplicates.
 
 Cover points
 ------------
 
 Each test reports its measured figures in its log: the maximum cut-through
 latency, the maximum request latency, the maximum drain idle time, the output
-beats and ingress frames of the throughput test, and the number of END bad,
+beats and ingress frames of the throughput test with the records and drained
+records of every pair, and the number of END bad,
 GAP and SES records per feed. A test that measured nothing for its target
 fails.
 
@@ -159,8 +173,8 @@ test. ``make -C dv gen`` rebuilds the case files with scapy.
 Not yet covered
 ---------------
 
-The following planned checks are not yet written: the register reset values
-of every register, counters of mixed traffic on every line, disable with open
+The following planned checks are not yet written: counters of mixed traffic
+on every line at once, disable with open
 gaps and buffered data, the quota and floor exhaustion cases, the 20 us round
 trip at ``quota_kib`` 64, every pair draining at once, retries and the loss
 bound timing, the rate limiter with many feeds gapped, the recovery MAC holding

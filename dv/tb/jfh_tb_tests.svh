@@ -250,6 +250,17 @@ class jfh_tests;
          beats,
          cycle - start
          ));
+    foreach (env.outs[p]) begin
+      longint buffered = 0;
+      foreach (env.outs[p].records[i]) if (env.outs[p].records[i].user.buffered) buffered++;
+      note($sformatf(
+           "throughput: pair %0d carried %0d records in %0d beats, %0d of them drained",
+           p,
+           env.outs[p].records.size(),
+           env.outs[p].beats,
+           buffered
+           ));
+    end
     finish_checks();
   endtask
 

@@ -52,8 +52,11 @@ module jfh_top_chk
 
   assign out_of_reset = rst_n_q[1];
 
-  // set by the first reset and never cleared
-  always_ff @(posedge clk or negedge rst_n) begin
+  // from random initial state an internal reset net may start low and never fall, so its flops
+  // clear at the first rising edge in reset; reset checks start one edge into the first reset
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       reset_seen_q <= 1'b1;
     end
