@@ -196,9 +196,10 @@ Latency
 -------
 
 A frame that commits while its drain is idle reaches the drain channel six
-cycles after ``gb_arb_retire_valid``: one cycle to compute the action, one to
-select the feed, one to issue the read, two in the bank and one in the
-emitter.
+cycles after ``gb_arb_retire_valid``. The time is spent in the action
+pipeline, the bank read, the parser and the emitter. A drain that is kept
+busy only by frames committing just ahead of it therefore idles up to five
+cycles between records, while a backlog drains back to back.
 
 Checks
 ------

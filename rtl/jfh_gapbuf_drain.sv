@@ -195,7 +195,10 @@ module jfh_gapbuf_drain
   logic start_valid;
   logic [START_W-1:0] start_out;
   logic start_pop;
-  logic [DESC_COUNT_W-1:0] start_count;
+  logic [1:0][START_W-1:0] start_entry_q;
+  logic [1:0] start_entry_valid_q;
+  logic start_head_q;
+  logic start_tail_q;
   logic end_push;
   logic end_ready;
   logic end_valid;
@@ -442,22 +445,35 @@ module jfh_gapbuf_drain
   assign start_push = (issuer_q == I_ACT) && !issuer_blocked &&
       ((act_q.kind == ACT_FRAME) || (act_q.kind == ACT_FETCH) || (act_q.kind == ACT_SKIP));
 
-  jfh_fifo #(
-      .WIDTH(START_W),
-      .DEPTH(2)
-  ) u_start (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(start_push),
-      .in_ready(start_ready),
-      .in_data({feed_q, act_q.list, act_q.silent, stream_id_q}),
-      .out_valid(start_valid),
-      .out_ready(start_pop),
-      .out_data(start_out),
-      .count(start_count)
-  );
+  // start queue, open so that feeds of streams not yet parsed stay busy
+  assign start_ready = !start_entry_valid_q[start_tail_q];
+  assign start_valid = start_entry_valid_q[start_head_q];
+  assign start_out = start_entry_q[start_head_q];
 
-  assign end_push = (issuer_q == I_FINISH) && end_ready && (start_count == '0) && !link_wait_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_entry_valid_q <= '0;
+      start_head_q <= 1'b0;
+      start_tail_q <= 1'b0;
+    end else begin
+      if (start_push && start_ready) begin
+        start_entry_valid_q[start_tail_q] <= 1'b1;
+        start_tail_q <= !start_tail_q;
+      end
+      if (start_pop) begin
+        start_entry_valid_q[start_head_q] <= 1'b0;
+        start_head_q <= !start_head_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_push && start_ready) begin
+      start_entry_q[start_tail_q] <= {feed_q, act_q.list, act_q.silent, stream_id_q};
+    end
+  end
+
+  assign end_push = (issuer_q == I_FINISH) && end_ready && !link_wait_q;
 
   jfh_fifo #(
       .WIDTH(END_W),
@@ -649,6 +665,11 @@ module jfh_gapbuf_drain
     end
     if (!walk_drain_idle) begin
       drain_feed_busy[walk_drain_feed] = 1'b1;
+    end
+    for (int e = 0; e < 2; e++) begin
+      if (start_entry_valid_q[e]) begin
+        drain_feed_busy[start_entry_q[e][START_W-1-:FEED_W]] = 1'b1;
+      end
     end
     for (int t = 0; t < DR_TOKENS; t++) begin
       if (token_entry_valid_q[t] &&
