@@ -8,7 +8,7 @@ SEED ?= 1
 
 SMALL_TESTS := basic pairs latency errors reset abort abortbuf straddle sametime skew opposite \
                stall drain heartbeat heartlost reqlat recover lost bigfill session registers \
-               regmap
+               regmap late
 LARGE_TESTS := throughput
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \

@@ -519,6 +519,22 @@ class jfh_tests;
     expect_read(env.feed_reg(0, FEED_GROUP), 32'hEF0A_0406, "FEED_GROUP");
   endtask
 
+  // test 9: responses that arrive after their gap was declared lost
+  task automatic test_late();
+    setup("recover");
+    env.server.late_cycles = 12000;
+    env.req.ready_percent  = 70;
+    start_traffic();
+    env.drain(20000, 2000000);
+    finish_checks(1'b0);
+    if (env.model.line_duplicates[REC_LINE] == 0)
+      fail("no late response reached the recovery line before the end");
+    note($sformatf(
+         "late: %0d responses dropped as recovery-line duplicates by the model",
+         env.model.line_duplicates[REC_LINE]
+         ));
+  endtask
+
   task automatic run(string name);
     case (name)
       "basic": test_flow("basic", 100);
@@ -546,6 +562,7 @@ class jfh_tests;
       "registers": test_registers();
       "regmap": test_register_map();
       "recover": test_recovery("recover", 1'b1, 400);
+      "late": test_late();
       "lost": test_recovery("lost", 1'b0, 400);
       default: fail($sformatf("no test named %s", name));
     endcase
