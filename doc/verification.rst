@@ -72,7 +72,9 @@ The bound checker ``jfh_top_chk`` watches the ports of ``jfh_top``: quiet
 outputs in reset, ``fh_mac_tready`` high from the first cycle after reset,
 APB without wait states, stable beats under backpressure, contiguous
 ``tkeep``, a constant ``tuser`` within a record, and single-beat END, GAP and
-SES records.
+SES records. From random initial state an internal reset net can start low
+and never fall, so its flops clear only at the first rising edge. The
+checker's reset checks therefore start one edge into the first reset.
 
 Stimulus
 --------
@@ -126,7 +128,9 @@ heartbeat      heartbeats reveal gaps that the server fills                    c
 heartlost      the same with a silent server, so the gaps end in GAP           corner case 4, DR-4
 reqlat         hold 0, request within 32 cycles of the revealing frame         request target
 recover        losses on both lines filled by the server                       recovery
-lost           the same with a silent server, GAP after the retries            corner case 3
+lost           the same with a silent server, GAP after the retries            recovery
+late           the server answers after the loss was declared, so each         corner case 3
+               response is a recovery-line duplicate
 bigfill        1,514-byte live appends while short responses fill a gap        DR-11
 session        session change with a sequence reset while a gap is open, B     corner case 5, DR-6
                lagging on the old session
