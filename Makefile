@@ -7,9 +7,11 @@ MACRO_MODELS = dv/models/fakeram7_256x256.sv dv/models/fakeregfile_128x64.sv
 LINT_BUILDS = large small
 ELAB_BUILDS = large small proof
 
-.PHONY: ci lint lint-format lint-verilator lint-slang elab test model synth mutants
+.PHONY: ci lint lint-format lint-verilator lint-slang elab test model synth mutants formal
 
-ci: lint elab test
+# the three checks are independent, so they run side by side
+ci:
+	$(MAKE) -j4 --output-sync=target lint elab test
 
 lint: lint-format lint-verilator lint-slang
 
@@ -29,14 +31,14 @@ lint-slang:
 	  slang -q -f rtl/jfh_$$build.f $(MACRO_MODELS) --top jfh_top || exit 1; \
 	done
 
-elab:
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for build in $(ELAB_BUILDS); do \
-	  echo "yosys elab: $$build"; \
-	  yosys -q -l $(BUILD)/elab/$$build.log \
-	    -p "read_verilog -sv -lib $(MACRO_MODELS); read_slang -f rtl/jfh_$$build.f --top jfh_top; script lint/elab.ys" \
-	    >/dev/null || { tail -20 $(BUILD)/elab/$$build.log; exit 1; }; \
-	done
+	@echo "yosys elab: $*"
+	@yosys -q -l $(BUILD)/elab/$*.log \
+	  -p "read_verilog -sv -lib $(MACRO_MODELS); read_slang -f rtl/jfh_$*.f --top jfh_top; script lint/elab.ys" \
+	  >/dev/null || { tail -20 $(BUILD)/elab/$*.log; exit 1; }
 
 test:
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/run_suites.sh

@@ -390,9 +390,9 @@ response after its gap was declared lost    dropped, counted as a recovery-line 
 several counter events in one cycle         every event is counted
 counter LO read and an event                the read returns the value before the event, and
                                             the latched HI matches it
-APB write to enable and a frame of the      the frame is decided against the new enable if its
-feed                                        header comes after the write's access cycle;
-                                            otherwise the order is free
+APB write to a feed or line enable and a    the frame sees the new enable when the write's
+frame of that feed or line                  access cycle comes before the cycle of the frame's
+                                            word 7, and the old one otherwise
 disable during a frame of the feed          the frame in flight completes or aborts normally,
                                             and no later frame is decided
 two requests due in one cycle               round robin between feeds

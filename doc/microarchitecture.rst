@@ -57,7 +57,9 @@ frame never comes before the last word of the previous one.
 
 For an untagged frame the header and the first area word (ingress word 7)
 leave ``jfh_line_rx`` one cycle after word 7 is accepted, and each later area
-word one cycle after its ingress word.
+word one cycle after its ingress word. ``rx_arb_early_valid`` is combinational from the
+ingress beat of word 7. A tagged frame's last area word can follow its
+``tlast`` by up to two cycles, because of the 4-byte shift.
 
 Cut-through channel
 -------------------
@@ -66,7 +68,10 @@ Per pair, ``jfh_arb`` sends a cut-through frame to ``jfh_out``.
 ``out_arb_idle`` is high when the lane has no frame in progress and will take
 a frame started in this cycle. ``jfh_arb`` may raise ``arb_out_ct_start``
 only in a cycle where ``out_arb_idle`` is high, and ``jfh_out`` then takes
-the frame ahead of any drain header offered in the same cycle. The header
+the frame ahead of any drain header offered in the same cycle. ``out_arb_idle`` is also
+high in the cycle in which the previous frame's END record is queued, and in
+that cycle only a ``SEG_FRAME`` drain header can be taken. Either channel may
+deliver its first area word in the same cycle as the frame's header. The header
 ``arb_out_ct_hdr`` is valid with ``arb_out_ct_start``. Its ``kind`` is
 ``SEG_FRAME``, ``trim`` is the number of leading messages to skip, and
 ``buffered`` is low. The area words follow on ``arb_out_ct_valid`` and
@@ -198,7 +203,12 @@ loss that ``jfh_recover`` declared is reported by neither, because
 ``jfh_recover`` counts it when ``arb_rec_loss_ready`` takes the declaration.
 
 ``jfh_recover`` declares a gap lost with ``rec_arb_loss_valid`` and the
-feed. ``jfh_arb`` takes it (``arb_rec_loss_ready``) only when the feed's
+feed. The declaration is offered again every cycle while the view shows the
+same head hole with the head lock free, and it may move to another feed or
+drop without being taken. ``rec_tx_valid`` may also drop before
+``tx_rec_ready`` takes it, when the feed's gap has moved on, which is how a
+session change cancels a queued request. The request fields stay fixed while
+it is offered. ``jfh_arb`` takes it (``arb_rec_loss_ready``) only when the feed's
 head lock is free and no loss is pending in ``jfh_gapbuf``. It then takes the
 range [F, H) of the head gap, pops the hole, moves F_fill to the next hole's
 start, or to the tail lock's saved N or N when none remains, and sends
