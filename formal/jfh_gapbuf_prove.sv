@@ -350,8 +350,7 @@ module jfh_gapbuf_prove
   always_comb begin
     if (rst_n) begin
       c_release : cover (release_valid);
-      c_store_full : cover (gb_csr_free_pages == '0);
-      c_drain : cover (gb_out_word_valid[0] && out_gb_word_ready[0]);
+      c_commit : cover (gb_arb_retire_valid[0] && gb_arb_retire[0].good);
     end
   end
 

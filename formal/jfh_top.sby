@@ -6,7 +6,7 @@ order_cover
 order_bmc: mode bmc
 order_bmc: depth 24
 order_cover: mode cover
-order_cover: depth 40
+order_cover: depth 18
 
 [engines]
 smtbmc yices

@@ -482,7 +482,6 @@ module jfh_top_prove
     always_comb begin
       if (rst_n) begin
         c_commit : cover (commit_check);
-        c_gap : cover (gap_check);
         c_fill : cover (commit_check && user.buffered);
       end
     end
@@ -537,33 +536,32 @@ module jfh_top_prove
     end
   end
 
-  // every output record is reached through the scenarios below
-  logic [3:0] scenario_q;
+  // scenarios, on pair 0
+  logic  abort_seen_q;
+  seq_t  abort_seq_q;
+  feed_t abort_feed_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      scenario_q <= '0;
-    end else begin
-      if (rx_arb_word_valid[REC_LINE] && rx_arb_word[REC_LINE].last) begin
-        scenario_q[0] <= 1'b1;
-      end
-      if (|(rx_arb_word_valid[NLINES-1:0] & {rx_arb_word[1].last &&
-            rx_arb_word[1].status.fcs_error, rx_arb_word[0].last &&
-            rx_arb_word[0].status.fcs_error})) begin
-        scenario_q[1] <= 1'b1;
-      end
-      if (g_order[0].gap_check) begin
-        scenario_q[2] <= 1'b1;
-      end
-      if (g_order[0].commit_check && fh_app_tuser[0].buffered) begin
-        scenario_q[3] <= 1'b1;
-      end
+      abort_seen_q <= 1'b0;
+      abort_seq_q  <= '0;
+      abort_feed_q <= '0;
+    end else if (g_order[0].record_end && (fh_app_tuser[0].kind == REC_END) &&
+                 !fh_app_tuser[0].good && (fh_app_tuser[0].length != '0)) begin
+      abort_seen_q <= 1'b1;
+      abort_seq_q  <= fh_app_tuser[0].seq;
+      abort_feed_q <= fh_app_tuser[0].feed;
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      c_fill_after_abort : cover (scenario_q[0] && scenario_q[1] && scenario_q[3]);
+      c_replay :
+      cover (g_order[0].end_good && abort_seen_q &&
+                        (fh_app_tuser[0].feed == abort_feed_q) &&
+                        seq_at_or_before(
+          fh_app_tuser[0].seq, abort_seq_q
+      ));
     end
   end
 

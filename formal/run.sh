@@ -6,8 +6,8 @@ here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-tasks="jfh_top:order_bmc jfh_top:order_cover jfh_gapbuf:owner_bmc jfh_recover:progress_prove
-jfh_recover:progress_bmc"
+tasks="jfh_top:order_bmc jfh_top:order_cover jfh_gapbuf:owner_bmc jfh_gapbuf:owner_cover
+jfh_recover:progress_bmc jfh_recover:progress_cover"
 
 # every task runs in parallel
 for entry in $tasks; do

@@ -23,6 +23,9 @@ module jfh_formal_chk
     input logic [NLANES+3*NPAIRS:0][PAGE_W-1:0] release_free_page,
     input logic [NLANES+3*NPAIRS:0] free_release_ready,
     input logic [PAGE_W:0] gb_csr_free_pages,
+    input logic [NFEEDS-1:0] gb_csr_feed_busy,
+    input logic [NLANES-1:0] write_list_active,
+    input logic [NLANES-1:0] write_list_held,
 
     input jfh_feed_view_t [NFEEDS-1:0] arb_feed_view,
     input logic                        rec_arb_loss_valid,
@@ -180,6 +183,25 @@ module jfh_formal_chk
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) gb_csr_free_pages == free_pages_q);
 
+  // no leak once the buffer has been idle for two cycles
+  logic idle;
+  logic idle_q;
+
+  assign idle = (gb_csr_feed_busy == '0) && (write_list_active == '0) &&
+      (write_list_held == '0) && (release_free_valid == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= idle;
+    end
+  end
+
+  a_no_leak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle && idle_q |-> gb_csr_free_pages == (PAGE_W + 1)'(NPAGES));
+
   // head gap age, stopped while a channel to jfh_req_tx or jfh_arb is held
   logic channel_stall;
   longint unsigned timeout_cycles;
@@ -258,6 +280,9 @@ bind jfh_top jfh_formal_chk u_formal_chk (
     .release_free_page(u_gapbuf.u_free.release_free_page),
     .free_release_ready(u_gapbuf.u_free.free_release_ready),
     .gb_csr_free_pages(gb_csr_free_pages),
+    .gb_csr_feed_busy(gb_csr_feed_busy),
+    .write_list_active(u_gapbuf.write_list_active),
+    .write_list_held(u_gapbuf.write_list_held),
     .arb_feed_view(arb_feed_view),
     .rec_arb_loss_valid(rec_arb_loss_valid),
     .rec_arb_loss_feed(rec_arb_loss_feed),
