@@ -183,7 +183,8 @@ out with trim D - s. When no head is ready, no loss is pending and no close
 mode applies, and ``arb_feed_view`` shows an empty hole FIFO with
 ``hole_overflow`` set and the head lock free, the drain reports the range
 from D to the lower head's start on ``gb_arb_hole``, and ``jfh_arb`` pushes
-it as the head hole.
+it as the head hole. A report can cross a fill that ``jfh_arb`` has just decided
+for the same range, so ``jfh_arb`` ignores a report that ends at or before F.
 
 Feed view and recovery
 ----------------------
