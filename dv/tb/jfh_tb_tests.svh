@@ -2,6 +2,7 @@ class jfh_tests;
   jfh_env env;
   string  case_dir;
   string  capture_dir;
+  string  test_name;
 
   function new(jfh_env env);
     this.env = env;
@@ -23,7 +24,7 @@ class jfh_tests;
   endtask
 
   task automatic setup(string name);
-    env.req.open({capture_dir, "/", name, ".pcap"});
+    env.req.open({capture_dir, "/", test_name, ".pcap"});
     env.reset();
     env.load_case({case_dir, "/", name, ".txt"});
     env.configure();
@@ -420,7 +421,7 @@ class jfh_tests;
     bit error;
     jfh_feed_setup setup0;
     logic [31:0] build_value;
-    env.req.open({capture_dir, "/regmap.pcap"});
+    env.req.open({capture_dir, "/", test_name, ".pcap"});
     env.reset();
     final_phase = 1'b1;
     build_value = {16'(NPAGES), 8'(NFEEDS), 8'(NLINES)};
@@ -536,6 +537,7 @@ class jfh_tests;
   endtask
 
   task automatic run(string name);
+    test_name = name;
     case (name)
       "basic": test_flow("basic", 100);
       "pairs": test_flow("pairs", 75);
