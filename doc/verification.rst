@@ -115,7 +115,7 @@ reset          reset in mid-frame, APB access and a frame in the first cycle   r
 throughput     large build, every line at full rate with 96-byte frames and    throughput target
                1- to 30-byte messages, A/B duplicates with skew
 stall          3,000-cycle stall of pair 0 while both lines run                output held
-abort          the winner ends bad after more than three messages, cut        corner case 1
+abort          the winner ends bad after more than three messages, cut         corner case 1
                through; B's deferred copy must commit exactly once
 abortbuf       the same with the output stalled, so the winner is buffered     corner case 1, DR-8
 straddle       B's frames straddle the expected sequence                       corner case 2
