@@ -56,8 +56,9 @@ From the first cycle after reset, every ingress has ``fh_mac_tready`` high
 and never lowers it, APB accesses complete without wait states, and the
 register reset values hold. A MAC may be in mid-frame when reset ends, so
 each ingress discards beats up to and including the first ``tlast`` after
-reset. A frame whose first beat comes after that ``tlast`` is handled
-normally, even when it starts in the first cycle after reset.
+reset, without counting them. A line that is idle when reset ends therefore
+drops its first frame. Every frame whose first beat comes after that
+``tlast`` is handled normally.
 
 Ports
 -----
