@@ -10,6 +10,9 @@ SMALL_TESTS := basic pairs latency errors reset abort abortbuf straddle sametime
                stall drain heartbeat heartlost reqlat recover lost bigfill session registers \
                regmap late
 LARGE_TESTS := throughput
+REVIEW_TESTS :=
+BUFFER_TESTS :=
+SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv

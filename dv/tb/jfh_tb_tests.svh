@@ -536,6 +536,9 @@ class jfh_tests;
          ));
   endtask
 
+  `include "jfh_tb_tests_review.svh"
+  `include "jfh_tb_tests_buffer.svh"
+
   task automatic run(string name);
     test_name = name;
     case (name)
@@ -566,7 +569,12 @@ class jfh_tests;
       "recover": test_recovery("recover", 1'b1, 400);
       "late": test_late();
       "lost": test_recovery("lost", 1'b0, 400);
-      default: fail($sformatf("no test named %s", name));
+      default: begin
+        bit handled;
+        run_review(name, handled);
+        if (!handled) run_buffer(name, handled);
+        if (!handled) fail($sformatf("no test named %s", name));
+      end
     endcase
     env.req.close();
   endtask
