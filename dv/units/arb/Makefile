@@ -46,6 +46,7 @@ test: | $(OUT)
 	  else echo "FAIL $$name"; fail=$$((fail + 1)); fi; }; \
 	for t in $(TESTS); do run small $$t 1 arb_$$t; done; \
 	for s in $(SEEDS); do run small random $$s arb_random_s$$s; done; \
+	for s in $(SEEDS); do run small random_recovery $$s arb_random_recovery_s$$s; done; \
 	for t in $(PROOF_TESTS); do run proof $$t 1 arb_proof_$$t; done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 

@@ -372,7 +372,7 @@ module jfh_arb_tb;
             m.tail_holder, frame
         )) || (moves_expected && m.tail_holder != null) || (moves_fill && m.head_holder != null) ||
             (outcome == OUT_FILL && m.tail_holder != null && !seq_at_or_before(
-            e, m.tail_holder.seq
+            e, m.tail_holder.saved_expected
         )) || (outcome == OUT_FILL && m.fill_holder != null && lane_of_line(
             m.fill_holder.line
         ) != lane_of_line(
@@ -1218,7 +1218,18 @@ module jfh_arb_tb;
       n++;
     end
     tick(40);
-    if (!(rx_idle() && buffer_idle())) fail("traffic did not settle");
+    if (!(rx_idle() && buffer_idle())) begin
+      fail("traffic did not settle");
+      for (int f = 0; f < NFEEDS; f++) begin
+        if (gb_list[f][0].size() != 0 || gb_list[f][1].size() != 0 || gb_loss[f]) begin
+          $display("  feed %0d: fill %0d buffered %0d entries, D=%0d, loss %0d [%0d,%0d)", f,
+                   gb_list[f][0].size(), gb_list[f][1].size(), gb_drain[f], gb_loss[f],
+                   gb_loss_first[f], gb_loss_end[f]);
+        end
+      end
+      $display("  rx idle %0d, loss active %0d, queued %0d", rx_idle(), loss_active,
+               loss_queue.size());
+    end
   endtask
 
   task automatic declare_loss(int f);
@@ -1283,7 +1294,20 @@ module jfh_arb_tb;
   endtask
 
   // committed view, counters and the delivered stream
+  function automatic int unwritten_backlog(int f);
+    int count;
+    count = 0;
+    foreach (frames[i]) begin
+      if (frames[i].feed == f && frames[i].outcome inside {OUT_APPEND, OUT_FILL, OUT_SESSION} &&
+          !frames[i].good() && !frames[i].seen_write)
+        count++;
+    end
+    return count;
+  endfunction
+
   task automatic checkpoint(string where);
+    int unwritten_bad;
+    unwritten_bad = 0;
     for (int l = 0; l < NRX; l++) begin
       if (seen_overflows[l] != 0)
         fail($sformatf("%s: line %0d %0d overflows", where, l, seen_overflows[l]));
@@ -1349,7 +1373,7 @@ module jfh_arb_tb;
              m.dropped
              ));
       end
-      if (m.backlog != 0)
+      if (m.backlog != unwritten_backlog(f))
         fail($sformatf("%s: feed %0d reference backlog %0d", where, f, m.backlog));
     end
     for (int l = 0; l < NRX; l++) begin
@@ -1374,7 +1398,10 @@ module jfh_arb_tb;
       end else if (check_decisions) begin
         bit shown;
         shown = frame.seen_cut || frame.seen_write;
-        if ((frame.outcome inside {OUT_CUT, OUT_APPEND, OUT_FILL, OUT_MARKER, OUT_SESSION}) != shown)
+        // a frame already known bad may be dropped before the buffer write
+        if (frame.outcome inside {OUT_APPEND, OUT_FILL, OUT_SESSION} && !frame.good() && !shown) begin
+          unwritten_bad++;
+        end else if ((frame.outcome inside {OUT_CUT, OUT_APPEND, OUT_FILL, OUT_MARKER, OUT_SESSION}) != shown)
         begin
           fail($sformatf(
                "%s: %s decided %s but cut %0d written %0d",
@@ -1388,7 +1415,7 @@ module jfh_arb_tb;
       end
     end
     foreach (in_order[i]) begin
-      if (in_order[i].outcome == OUT_IN_ORDER) begin
+      if (in_order[i].outcome == OUT_IN_ORDER && in_order[i].good()) begin
         fail($sformatf("%s: %s neither cut through nor buffered", where, in_order[i].describe()));
       end
     end

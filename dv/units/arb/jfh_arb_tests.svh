@@ -476,6 +476,59 @@ task automatic test_reset();
   end
 endtask
 
+// rounds of A/B traffic where both lines sometimes lose a frame, repaired from the recovery
+// line at the head gap or declared lost
+task automatic test_random_recovery(int rounds);
+  seq_t s;
+  enable_feed(0, 0);
+  s = seq_t'(64'hFFFF_FFFF_FFFF_FF00);
+  for (int round = 0; round < rounds; round++) begin
+    seq_t lost_first;
+    int   lost_count;
+    lost_count = 0;
+    for (int i = 0; i < 5; i++) begin
+      jfh_arb_frame frame;
+      jfh_arb_frame other;
+      int fate;
+      frame = make_frame(LINE_A, 0, s, $urandom_range(6, 1));
+      other = copy_frame(frame, LINE_B);
+      fate  = $urandom_range(9);
+      if (i == 2 && $urandom_range(1) == 0) begin
+        lost_first = s;
+        lost_count = frame.count;
+      end else begin
+        if (fate == 0) frame.fcs_error = 1'b1;
+        else if (fate == 1) other.fcs_error = 1'b1;
+        if (fate != 2) send(frame, $urandom_range(3));
+        if (fate != 3) send(other, $urandom_range(10));
+      end
+      s += seq_t'(frame.count);
+    end
+    out_hold[0] = ($urandom_range(3) == 0);
+    wait_rx(30);
+    if (lost_count != 0) begin
+      if ($urandom_range(2) == 0) begin
+        declare_loss(0);
+      end else begin
+        jfh_arb_frame fill;
+        // the response covers the whole request, which runs to the highest hole
+        fill = make_frame(REC_LINE, 0, lost_first, span(lost_first, s));
+        if ($urandom_range(3) == 0) begin
+          jfh_arb_frame bad;
+          bad = copy_frame(fill, REC_LINE);
+          bad.fcs_error = 1'b1;
+          send(bad);
+        end
+        send(fill);
+      end
+    end
+    out_hold[0] = 1'b0;
+    settle();
+  end
+  expect_delivered(0, s, "random recovery");
+  checkpoint("random recovery");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "in_order": test_in_order();
@@ -494,6 +547,7 @@ task automatic run_test(string name);
     "overflow_count": test_overflow_count();
     "reset": test_reset();
     "random": test_random(150);
+    "random_recovery": test_random_recovery(40);
     default: fail({"unknown test ", name});
   endcase
 endtask
