@@ -25,6 +25,13 @@ module jfh_csr_chk
     input logic           [  PAGE_W:0] gb_csr_pool_pages
 );
 
+  // properties on reset values start one edge into simulation, because a reset net that
+  // starts low has no falling edge and its flops only clear at the first clock edge
+  logic armed_q;
+  initial armed_q = 1'b0;
+  always @(posedge clk) armed_q <= 1'b1;
+
+
   logic [ADDR_W-1:0] addr;
   logic access_done;
   logic read_only;
@@ -93,7 +100,7 @@ module jfh_csr_chk
 
   // apb slave
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !csr_apb_pready);
+  assert property (@(posedge clk) armed_q && !rst_n |-> !csr_apb_pready);
 
   a_no_wait_states :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

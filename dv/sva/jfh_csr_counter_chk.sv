@@ -8,6 +8,13 @@ module jfh_csr_counter_chk #(
     input logic [COUNT_W-1:0] count
 );
 
+  // properties on reset values start one edge into simulation, because a reset net that
+  // starts low has no falling edge and its flops only clear at the first clock edge
+  logic armed_q;
+  initial armed_q = 1'b0;
+  always @(posedge clk) armed_q <= 1'b1;
+
+
   logic [1:0] age_q;
 
   // the age flop resets asynchronously while the properties use the same reset to disable
@@ -31,7 +38,7 @@ module jfh_csr_counter_chk #(
   ))));
 
   a_reset_clears :
-  assert property (@(posedge clk) (age_q == 2'd0) |-> (count == '0));
+  assert property (@(posedge clk) armed_q && (age_q == 2'd0) |-> (count == '0));
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -31,6 +31,13 @@ module jfh_out_chk
     input logic                       app_out_tready
 );
 
+  // properties on reset values start one edge into simulation, because a reset net that
+  // starts low has no falling edge and its flops only clear at the first clock edge
+  logic armed_q;
+  initial armed_q = 1'b0;
+  always @(posedge clk) armed_q <= 1'b1;
+
+
   localparam int BEATS_W = COUNT_W - 3;
 
   default clocking cb @(posedge clk);
@@ -79,10 +86,10 @@ module jfh_out_chk
   ));
 
   a_out_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !out_app_tvalid);
+  assert property (disable iff (1'b0) armed_q && !rst_n |-> !out_app_tvalid);
 
   a_reset_closed :
-  assert property (disable iff (1'b0) !rst_n |->
+  assert property (disable iff (1'b0) armed_q && !rst_n |->
       !out_arb_idle && !out_gb_hdr_ready && !out_arb_ct_ready && !out_gb_word_ready);
 
   // record framing

@@ -28,6 +28,13 @@ module jfh_recover_chk
     input jfh_rec_evt_t [NFEEDS-1:0] rec_csr_evt
 );
 
+  // properties on reset values start one edge into simulation, because a reset net that
+  // starts low has no falling edge and its flops only clear at the first clock edge
+  logic armed_q;
+  initial armed_q = 1'b0;
+  always @(posedge clk) armed_q <= 1'b1;
+
+
   // per request of the pick, bucket wait plus the staging cycles
   localparam longint SERVICE_CYCLES = 8;
 
@@ -70,7 +77,7 @@ module jfh_recover_chk
       !arb_feed_view[rec_arb_loss_feed].head_locked);
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !rec_tx_valid && !rec_arb_loss_valid);
+  assert property (@(posedge clk) armed_q && !rst_n |-> !rec_tx_valid && !rec_arb_loss_valid);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -20,6 +20,13 @@ module jfh_req_tx_chk
     input logic              mac_tx_tready
 );
 
+  // properties on reset values start one edge into simulation, because a reset net that
+  // starts low has no falling edge and its flops only clear at the first clock edge
+  logic armed_q;
+  initial armed_q = 1'b0;
+  always @(posedge clk) armed_q <= 1'b1;
+
+
   localparam int FRAME_BEATS = 8;
   localparam int FRAME_BYTES = FRAME_BEATS * KEEP_W;
 
@@ -147,7 +154,7 @@ module jfh_req_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) tx_mac_tvalid |-> frames_open_q >= 1);
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !tx_mac_tvalid && !tx_rec_ready);
+  assert property (@(posedge clk) armed_q && !rst_n |-> !tx_mac_tvalid && !tx_rec_ready);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
