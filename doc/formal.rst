@@ -19,19 +19,21 @@ stated depth.
 Results
 -------
 
-=====================  ==============  =====  ==========  ====================
-task                   mode            depth  engine      properties
-=====================  ==============  =====  ==========  ====================
-``order_bmc``          bounded         24     smtbmc      ordering, page
-                                                          owners (top)
-``order_cover``        cover           30     smtbmc      gap, fill and replay
-                                                          reached
-``owner_bmc``          bounded         12     smtbmc      page owners
-                                                          (``jfh_gapbuf``)
-``progress_bmc``       bounded         60     smtbmc      gap progress
-``progress_cover``     cover           60     smtbmc      request and late
-                                                          loss reached
-=====================  ==============  =====  ==========  ====================
+=====================  =======  =====  ================  =====================
+task                   mode     depth  engine            properties
+=====================  =======  =====  ================  =====================
+``order_bmc``          bounded  14     smtbmc boolector  ordering and page
+                                                         owners at the top
+``order_cover``        cover    14     smtbmc boolector  commit and replay
+                                                         reached
+``owner_bmc``          bounded  16     smtbmc boolector  page owners in
+                                                         ``jfh_gapbuf``
+``owner_cover``        cover    16     smtbmc yices      release and retire
+                                                         reached
+``progress_bmc``       bounded  60     smtbmc yices      gap progress
+``progress_cover``     cover    60     smtbmc yices      request and late loss
+                                                         reached
+=====================  =======  =====  ================  =====================
 
 The depth is counted in clock cycles from the first cycle of reset. Reset
 takes two cycles in every harness.
@@ -75,10 +77,13 @@ property            statement
                     of the MSG records before it
 ==================  ==========================================================
 
-The cover ``c_fill_after_abort`` asks for a frame of the recovery line, an
-FCS error on a live line and a buffered commit in one trace. Its depth is
-the smallest depth at which the ordering proof covers a gap, a fill and a
-replay.
+The covers show how far the bounded proof reaches. ``c_commit`` asks for an
+END good of a started feed, and ``c_replay`` for an END good at or below the
+first sequence of an earlier END bad of the same feed. Both are reached at
+step 13, so the ordering proof covers a replay. A buffered commit (a fill
+drained behind its gap) was not reached by step 15, and a GAP record needs
+the hold, a request and its timeout first, so neither a fill nor a gap is
+covered at the stated depth.
 
 Page ownership
 --------------
@@ -151,8 +156,12 @@ Limits
 ------
 
 Every proof is bounded, so a failure deeper than the stated depth is not
-found. The gap progress proof reaches the bound only for gaps that open in
-the first 8 cycles after reset. PDR (``abc pdr``) and k-induction did not
-close the gap progress proof within 20 minutes, and the gap buffer proof
-alone grows past a minute per step beyond depth 12, so it relies on the
-ordering harness for deeper traffic.
+found. The gap progress proof reaches its bound of 52 cycles only for gaps
+that open within the first 7 cycles after reset. PDR (``abc pdr``) and
+k-induction did not close it within 20 minutes. The ordering harness and the
+gap buffer harness grow by minutes per step past the stated depths, which
+are the deepest that finish within the 15-minute budget on 8 cores. At depth
+14 the ordering harness has delivered at most two frames per line, so it
+proves ordering across cut-through, arbitration and replay but not across
+the drain of a fill or a declared loss. Those paths are covered only by the
+bound checker in the Verilator tests.

@@ -4,7 +4,7 @@ owner_cover
 
 [options]
 owner_bmc: mode bmc
-owner_bmc: depth 12
+owner_bmc: depth 16
 owner_cover: mode cover
 owner_cover: depth 16
 

@@ -91,7 +91,7 @@ module jfh_gapbuf_prove
   logic [PAGE_W-1:0] release_page;
   logic [CNT_W-1:0] free_pages;
 
-  // reset for two cycles
+  // the only initial value in the proof, so reset is asserted in the first two cycles
   always_ff @(posedge clk) begin
     if (reset_count_q != 2'd2) begin
       reset_count_q <= reset_count_q + 1'b1;

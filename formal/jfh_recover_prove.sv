@@ -53,7 +53,7 @@ module jfh_recover_prove
   logic [NFEEDS-1:0] loss_taken_q;
   logic [NFEEDS-1:0][1:0] head_locked_q;
 
-  // reset for two cycles
+  // the only initial value in the proof, so reset is asserted in the first two cycles
   always_ff @(posedge clk) begin
     if (reset_count_q != 2'd2) begin
       reset_count_q <= reset_count_q + 1'b1;

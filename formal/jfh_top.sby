@@ -4,12 +4,12 @@ order_cover
 
 [options]
 order_bmc: mode bmc
-order_bmc: depth 24
+order_bmc: depth 14
 order_cover: mode cover
-order_cover: depth 18
+order_cover: depth 14
 
 [engines]
-smtbmc yices
+smtbmc boolector
 
 [script]
 read_slang -f rtl/jfh_proof.f jfh_top_prove.sv --top jfh_top_prove

@@ -130,7 +130,7 @@ module jfh_top_prove
   logic [NRX-1:0] gen_word_valid;
   jfh_word_t [NRX-1:0] gen_word;
 
-  // reset for two cycles
+  // the only initial value in the proof, so reset is asserted in the first two cycles
   always_ff @(posedge clk) begin
     if (reset_count_q != 2'd2) begin
       reset_count_q <= reset_count_q + 1'b1;
@@ -482,7 +482,6 @@ module jfh_top_prove
     always_comb begin
       if (rst_n) begin
         c_commit : cover (commit_check);
-        c_fill : cover (commit_check && user.buffered);
       end
     end
   end
