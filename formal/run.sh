@@ -49,15 +49,18 @@ if not reports:
     sys.exit(0)
 for case in et.parse(reports[0]).getroot().iter("testcase"):
     name = case.get("id")
-    if not name:
+    kind = "COVER" if mode == "cover" else "ASSERT"
+    if not name or case.get("type") != kind:
         continue
-    if case.find("failure") is not None or case.find("error") is not None:
+    failure = case.find("failure")
+    if failure is not None:
         result = "FAIL"
-    elif status == "PASS":
-        result = "PASS"
+        note = failure.get("message", "").split("Trace file: ")[-1] if "Trace" in failure.get(
+            "message", "") else ""
     else:
-        result = status
-    print(f"{task:16} {name:40} {result:8} {mode} {reach} {engine}")
+        result = "PASS" if status == "PASS" else "UNKNOWN"
+        note = ""
+    print(f"{task:16} {name:40} {result:8} {mode} {reach} {engine} {note}".rstrip())
 PY
 done
 exit $rc
