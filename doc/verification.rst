@@ -142,6 +142,43 @@ regmap         reset value of every register, unmapped and read-only           r
                range, ``FLOOR`` and feed refusals
 =============  ==============================================================  ==================
 
+The review tests settle the cases of the design review and the model
+counterexamples one scenario each. Every one compares the delivered stream of
+its feeds, as committed sequences, GAP and SES records in output order, with
+the stream that the case states.
+
+==============  ==============================================================  =================
+test            what it checks                                                  covers
+==============  ==============================================================  =================
+review_sr1      hole [10,12) with 12 to 19 buffered, A's append [20,30) ends    review SR-1
+                bad while B's copy waits, and the fill lands during A's frame;
+                [20,30) comes once from B's copy, no GAP
+review_sr2      both lines lose 10, 20 and 30 with a hole FIFO of two, the      review SR-2
+                server answers; every sequence once, no GAP
+review_sr2lost  the same with a silent server; one GAP per lost sequence        review SR-2
+review_sr3      hole [10,12) with 12 and 13 buffered and the output idle; the   review SR-3
+                fill goes out before 12
+review_sr4      B fills [10,12) while a long frame of another feed of the       review SR-4
+                pair is buffered, then the server fills [12,14)
+review_sr5      output stalled, 5 to 9 buffered, [10,12) declared lost, 12      review SR-5
+                onward buffered; GAP first=10 count=2 between them
+review_sr6      1,514-byte frames back to back, B one cycle behind A, every A   review SR-6
+                copy with an FCS error; all delivered from B, no overflow, no
+                GAP
+review_model_1  a fill into the hole of a frame that then aborts; no request    model case 1
+review_model_2  a response [3,5) runs past N; 4 comes only from a live line     model case 2
+review_model_3  the feed starts while B carries the second session and A the    model case 3
+                first; only the second session is delivered
+review_model_4  session change followed by a loss of [2,4); GAP first=2         model case 4
+                count=2 after sequence 1 of the new session
+review_model_5  B, A and recovery-line headers of one range 1 to 3 cycles       model case 5, DR-3
+                apart; each sequence once
+review_model_6  B's one-byte frames end next to A's decision; each sequence     model case 6
+                once
+review_model_7  an aborted fill while a third hole overflows the hole FIFO;     model case 7
+                the overflowed hole is reported by GAP later
+==============  ==============================================================  =================
+
 The drain limit is checked between two drained records, with ``tready``
 held high, when the second record's frame had ended at the ingress at least
 64 cycles before the first record ended. A drained record that waits for its

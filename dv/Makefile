@@ -10,7 +10,9 @@ SMALL_TESTS := basic pairs latency errors reset abort abortbuf straddle sametime
                stall drain heartbeat heartlost reqlat recover lost bigfill session registers \
                regmap late
 LARGE_TESTS := throughput
-REVIEW_TESTS :=
+REVIEW_TESTS := review_sr1 review_sr2 review_sr2lost review_sr3 review_sr4 review_sr5 review_sr6 \
+                review_model_1 review_model_2 review_model_3 review_model_4 review_model_5 \
+                review_model_6 review_model_7
 BUFFER_TESTS :=
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS)
 

@@ -559,6 +559,336 @@ def case_registers():
     return case
 
 
+# review cases: rules settled in the design review and the model counterexamples
+
+REVIEW_REC_LINE = 4
+
+
+def recovery(case, feed, seq, messages, ident=0):
+    g = case.globals
+    body = payload(feed.session, seq, messages)
+    packet = (Ether(src=mac_text(g["SERVER_MAC"]), dst=mac_text(g["LOCAL_MAC"])) /
+              IP(src=ip_text(g["SERVER_IP"]), dst=ip_text(g["LOCAL_IP"]), id=ident,
+                 flags="DF", ttl=64) /
+              UDP(sport=g["SERVER_PORT"], dport=g["RECOV_PORT_BASE"] + feed.index, chksum=0) /
+              Raw(body))
+    return bytes(packet)
+
+
+def mac_text(value):
+    return ":".join("%02x" % ((value >> s) & 0xFF) for s in (40, 32, 24, 16, 8, 0))
+
+
+def review_feed(case, index=0, pair=0, **kwargs):
+    feed = case.feed(index, pair, **kwargs)
+    feed.next = 1
+    return feed
+
+
+def numbered(case, feed, count, low=1, high=30):
+    """Messages for the next count sequences, advancing the feed."""
+    seq = feed.next
+    messages = feed.messages(case.rng, count, low, high)
+    feed.next += count
+    return seq, messages
+
+
+def case_review_sr1():
+    case = Case("review_sr1", 41, "A's append ends bad while B's copy waits and a fill lands")
+    feed = review_feed(case, hold=0, retries=3)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 9)
+    data = frame(feed, seq, m)
+    lines.put(0, 0, data)
+    lines.put(1, 10, data)
+    numbered(case, feed, 2)
+    seq, m = numbered(case, feed, 8)
+    data = frame(feed, seq, m)
+    lines.put(0, 100, data)
+    lines.put(1, 110, data)
+    seq, m = numbered(case, feed, 10, 130, 150)
+    data = frame(feed, seq, m)
+    lines.put(0, 300, data, 1)
+    lines.put(1, 312, data)
+    seq, m = numbered(case, feed, 5)
+    data = frame(feed, seq, m)
+    lines.put(0, 900, data)
+    lines.put(1, 910, data)
+    return case
+
+
+def case_review_sr2(name, seed, description):
+    case = Case(name, seed, description)
+    feed = review_feed(case, hold=400, retries=2)
+    lines = Lines(case)
+    time = 0
+    while feed.next < 45:
+        if feed.next in (10, 20, 30):
+            numbered(case, feed, 1)
+            continue
+        count = min(5, 10 - feed.next % 10) if feed.next % 10 else 5
+        seq, m = numbered(case, feed, count)
+        data = frame(feed, seq, m)
+        start = lines.put(0, time, data)
+        lines.put(1, start + 8, data)
+        time = start + beats(data) + 24
+    return case
+
+
+def case_review_sr3():
+    case = Case("review_sr3", 43, "hole [10,12) with 12 and 13 buffered behind it, then the fill")
+    feed = review_feed(case, hold=0, retries=3)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 9)
+    data = frame(feed, seq, m)
+    lines.put(0, 0, data)
+    lines.put(1, 6, data)
+    numbered(case, feed, 2)
+    seq, m = numbered(case, feed, 2)
+    data = frame(feed, seq, m)
+    lines.put(0, 100, data)
+    lines.put(1, 106, data)
+    seq, m = numbered(case, feed, 4)
+    data = frame(feed, seq, m)
+    lines.put(0, 1500, data)
+    lines.put(1, 1506, data)
+    return case
+
+
+def case_review_sr4():
+    case = Case("review_sr4", 44, "B fills [10,12) while another feed's long frame is buffered")
+    feed = review_feed(case, hold=2000, retries=3)
+    other = review_feed(case, 1, 0, hold=2000, retries=3)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 9)
+    head = frame(feed, seq, m)
+    lines.put(0, 0, head)
+    lines.put(1, 6, head)
+    seq, m = numbered(case, other, 4)
+    data = frame(other, seq, m)
+    lines.put(0, 60, data)
+    lines.put(1, 66, data)
+    seq, m = numbered(case, feed, 2)
+    early = frame(feed, seq, m)
+    numbered(case, feed, 2)
+    seq, m = numbered(case, feed, 6)
+    data = frame(feed, seq, m)
+    lines.put(0, 120, data)
+    numbered(case, other, 2)
+    seq, m = numbered(case, other, 10, 130, 150)
+    long_frame = frame(other, seq, m)
+    lines.put(0, 200, long_frame)
+    lines.put(1, 230, early)
+    lines.put(1, 260, data)
+    seq, m = numbered(case, feed, 4)
+    data = frame(feed, seq, m)
+    lines.put(0, 2000, data)
+    lines.put(1, 2006, data)
+    seq, m = numbered(case, other, 3)
+    data = frame(other, seq, m)
+    lines.put(0, 2100, data)
+    lines.put(1, 2106, data)
+    return case
+
+
+def case_review_sr5():
+    case = Case("review_sr5", 45, "output stalled, a lost hole between buffered frames")
+    case.globals["RECOV_TIMEOUT"] = 1000
+    feed = review_feed(case, hold=200, retries=1)
+    lines = Lines(case)
+    for index, count in enumerate((4, 5, 2, 8, 4)):
+        seq, m = numbered(case, feed, count)
+        if index == 2:
+            continue
+        data = frame(feed, seq, m)
+        lines.put(0, 200 * index, data)
+        lines.put(1, 200 * index + 6, data)
+    return case
+
+
+def case_review_sr6():
+    case = Case("review_sr6", 46, "1,514-byte frames a cycle apart, A's copies with FCS errors")
+    feed = review_feed(case)
+    time = 0
+    a_free = 0
+    b_free = 0
+    for _ in range(16):
+        lengths = fill_area(case.rng, 1514 - 62, 100, 400)
+        messages = []
+        for length in lengths:
+            body = bytes(case.rng.randrange(256) for _ in range(length))
+            feed.store[(feed.session, feed.next + len(messages))] = body
+            messages.append(body)
+        data = frame(feed, feed.next, messages)
+        assert len(data) == 1514
+        feed.next += len(messages)
+        case.add(0, time - a_free, data, 1)
+        case.add(1, time + 1 - b_free, data)
+        a_free = time + beats(data)
+        b_free = a_free + 1
+        time += beats(data) + 2
+    return case
+
+
+def case_review_model_1():
+    case = Case("review_model_1", 51, "a fill into the hole of a frame that then aborts")
+    feed = review_feed(case, hold=2000, retries=3)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 1)
+    first = frame(feed, seq, m)
+    lines.put(0, 0, first)
+    seq, m = numbered(case, feed, 2)
+    fill = frame(feed, seq, m)
+    seq, m = numbered(case, feed, 1, 1200, 1300)
+    aborted = frame(feed, seq, m)
+    lines.put(0, 100, aborted, 1)
+    lines.put(1, 110, fill)
+    lines.put(1, 400, frame(feed, 4, [], flags=HEARTBEAT))
+    lines.put(1, 420, aborted)
+    for time in (600, 700):
+        seq, m = numbered(case, feed, 3)
+        data = frame(feed, seq, m)
+        lines.put(0, time, data)
+        lines.put(1, time + 6, data)
+    return case
+
+
+def case_review_model_2():
+    case = Case("review_model_2", 52, "a recovery response that runs past N")
+    case.globals["RECOV_TIMEOUT"] = 1000
+    feed = review_feed(case, hold=0, retries=1)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 1)
+    data = frame(feed, seq, m)
+    lines.put(0, 0, data)
+    lines.put(1, 6, data)
+    beat = frame(feed, 4, [], flags=HEARTBEAT)
+    lines.put(0, 60, beat)
+    lines.put(1, 66, beat)
+    seq, m = numbered(case, feed, 3)
+    lines.put(REVIEW_REC_LINE, 300, recovery(case, feed, 2, m[:1], 1))
+    lines.put(REVIEW_REC_LINE, 400, recovery(case, feed, 3, m[1:], 2))
+    data = frame(feed, 4, m[2:])
+    lines.put(0, 700, data)
+    lines.put(1, 706, data)
+    seq, m = numbered(case, feed, 3)
+    data = frame(feed, seq, m)
+    lines.put(0, 800, data)
+    lines.put(1, 806, data)
+    return case
+
+
+def case_review_model_3():
+    case = Case("review_model_3", 53, "the feed starts while its lines straddle a session change")
+    feed = review_feed(case)
+    lines = Lines(case)
+    old = []
+    for count in (1, 2, 1):
+        seq, m = numbered(case, feed, count)
+        old.append(frame(feed, seq, m))
+    feed.session += 0x100
+    feed.next = 1
+    new = []
+    for count in (1, 3, 2, 2):
+        seq, m = numbered(case, feed, count)
+        new.append(frame(feed, seq, m))
+    lines.put(1, 0, new[0])
+    lines.put(0, 20, old[0])
+    lines.put(0, 80, old[2])
+    for index, data in enumerate(new[1:]):
+        lines.put(1, 200 + 100 * index, data)
+        lines.put(0, 230 + 100 * index, data)
+    return case
+
+
+def case_review_model_4():
+    case = Case("review_model_4", 54, "a session change with the next range lost on both lines")
+    case.globals["RECOV_TIMEOUT"] = 1000
+    feed = review_feed(case, hold=200, retries=1)
+    lines = Lines(case)
+    time = 0
+    for _ in range(3):
+        seq, m = numbered(case, feed, 2)
+        data = frame(feed, seq, m)
+        lines.put(0, time, data)
+        lines.put(1, time + 6, data)
+        time += 80
+    feed.session += 0x100
+    feed.next = 1
+    for index, count in enumerate((1, 2, 1, 3)):
+        seq, m = numbered(case, feed, count)
+        if index == 1:
+            continue
+        data = frame(feed, seq, m)
+        lines.put(0, time, data)
+        lines.put(1, time + 6, data)
+        time += 80
+    return case
+
+
+def case_review_model_5():
+    case = Case("review_model_5", 55, "B, A and recovery headers of one range 1 to 3 cycles apart")
+    feed = review_feed(case)
+    lines = Lines(case)
+    time = 0
+    for index in range(24):
+        seq, m = numbered(case, feed, case.rng.randint(1, 3), 1, 20)
+        data = frame(feed, seq, m)
+        skew = 1 + index % 3
+        start = lines.put(1, time, data)
+        lines.put(0, start + skew, data)
+        if index % 2 == 0:
+            lines.put(REVIEW_REC_LINE, start + 2 * skew, recovery(case, feed, seq, m, index))
+        time = start + beats(data) + 40
+    return case
+
+
+def case_review_model_6():
+    case = Case("review_model_6", 56, "B's short frame ends next to A's decision")
+    feed = review_feed(case)
+    lines = Lines(case)
+    time = 0
+    for index in range(12):
+        seq, m = numbered(case, feed, 1, 1, 1)
+        data = frame(feed, seq, m)
+        start = lines.put(1, time, data)
+        lines.put(0, start + index % 3, data)
+        time = start + 40
+    return case
+
+
+def case_review_model_7():
+    case = Case("review_model_7", 57, "an aborted fill whose hole no longer fits the FIFO")
+    case.globals["RECOV_TIMEOUT"] = 1000
+    feed = review_feed(case, hold=0, retries=1)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 1)
+    lines.put(0, 0, frame(feed, seq, m))
+    seq, lost = numbered(case, feed, 1, 1200, 1300)
+    for time in (60, 120):
+        seq, m = numbered(case, feed, 1)
+        lines.put(0, time, frame(feed, seq, m))
+        numbered(case, feed, 1)
+    lines.put(REVIEW_REC_LINE, 200, recovery(case, feed, 2, lost, 1), 1)
+    seq, m = numbered(case, feed, 1)
+    lines.put(0, 260, frame(feed, seq, m))
+    for time in (3000, 3100):
+        seq, m = numbered(case, feed, 2)
+        lines.put(0, time, frame(feed, seq, m))
+    return case
+
+
+def review_cases():
+    return [case_review_sr1(),
+            case_review_sr2("review_sr2", 42, "three holes on both lines, the server answers"),
+            case_review_sr2("review_sr2lost", 42, "three holes on both lines, the server is silent"),
+            case_review_sr3(), case_review_sr4(), case_review_sr5(), case_review_sr6(),
+            case_review_model_1(), case_review_model_2(), case_review_model_3(),
+            case_review_model_4(), case_review_model_5(), case_review_model_6(),
+            case_review_model_7()]
+
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -578,6 +908,8 @@ def main():
         args.folder)
     case_recovery("lost", 18, "frames lost on both lines, the server stays silent").write(
         args.folder)
+    for case in review_cases():
+        case.write(args.folder)
 
 
 if __name__ == "__main__":
