@@ -69,7 +69,8 @@ while IFS=$'\t' read -r id unit file line old new test; do
   copy=$out/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  git -C "$root" ls-files -z | (cd "$root" && xargs -0 cp --parents -t "$copy")
+  # the committed tree, so work in progress never reaches a mutant
+  git -C "$root" archive HEAD | tar -x -C "$copy"
   if ! apply "$copy" "$file" "$line" "$old" "$new"; then
     echo "GONE $id"
     broken=$((broken + 1))
