@@ -310,6 +310,17 @@ package jfh_tb_pkg;
     endfunction
 
     function void sample ();
+      // reset cuts the record in flight, and its tail never comes
+      if (vif.rst_n !== 1'b1 && current != null) begin
+        note($sformatf(
+             "pair %0d: record seq %0d from cycle %0d cut by reset after %0d beats",
+             pair,
+             current.user.seq,
+             current.first_cycle,
+             current.beats
+             ));
+        current = null;
+      end
       if (!(vif.fh_app_tvalid[pair] === 1'b1 && vif.app_fh_tready[pair])) return;
       beats++;
       last_beat_cycle = cycle;
@@ -399,6 +410,7 @@ package jfh_tb_pkg;
     endfunction
 
     function void sample ();
+      if (vif.rst_n !== 1'b1) current.delete();
       if (!(vif.fh_req_tvalid === 1'b1 && vif.req_fh_tready)) return;
       if (current.size() == 0) first_cycle = cycle;
       for (int i = 0; i < KEEP_W; i++)
