@@ -93,6 +93,7 @@ package jfh_tb_pkg;
     int               beat;
     int               gap_left;
     bit               reset_window;
+    bit               unsynced;
     bit               enabled;
     longint           lost_beats;
 
@@ -143,7 +144,13 @@ package jfh_tb_pkg;
     endfunction
 
     function void sample ();
+      // the ingress drops beats up to and including its first tlast after reset
+      if (!vif.fh_mac_tready[line]) unsynced = 1'b1;
       if (!vif.mac_fh_tvalid[line] || current == null) return;
+      if (unsynced && vif.fh_mac_tready[line]) begin
+        current.cut_by_reset = 1'b1;
+        if (vif.mac_fh_tlast[line]) unsynced = 1'b0;
+      end
       // outside reset a refused beat is flagged and the frame is still followed by the model
       if (!vif.fh_mac_tready[line]) begin
         lost_beats++;
