@@ -116,6 +116,16 @@ per feed) and epoch closes are free, and disable closes and feed clears are
 left out. The feed view shows both feeds enabled with no hole overflow, so
 the drain never reports a hole.
 
+The ordering harness checks ``a_alloc_free``, ``a_release_held`` and
+``a_free_count`` on the whole datapath. In the bound checker, ``a_no_leak``
+applies once ``jfh_gapbuf`` shows no busy feed, no active or held write port
+and no pending release for two cycles in a row.
+
+Within depth 16 the gap buffer harness reaches a retired frame (step 10) and
+a released page (step 8, from a frame that ends bad), but no drain, so pages
+released by the drain and the walkers are checked only in the ordering
+harness and in simulation.
+
 The proofs check that no page has two owners and that the count is
 conserved, but not which list holds a held page. Membership of the fill
 list, the buffered list, a write port's staging or a drain's prefetch is left
@@ -127,7 +137,7 @@ Gap progress
 ``jfh_recover_prove`` drives ``jfh_recover`` alone with a hold of 2 ns
 (1 cycle), one retry, a timeout of 8 ns (4 cycles) and one request token
 every 4 cycles. The feed view, the hole events, the buffer pressure and both
-readies are free, with three rules taken from ``jfh_arb``. A loss that
+readies are free, with two rules taken from ``jfh_arb``. A loss that
 ``jfh_arb`` takes is popped, so the same head gap does not show in the next
 cycle. A head lock that is released stays free for at least two cycles. Both
 feeds are enabled.
