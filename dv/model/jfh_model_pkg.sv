@@ -357,6 +357,8 @@ package jfh_model_pkg;
                 st.frontier, st.expected
             ) && earlier(
                 st.frontier, e
+            ) && not_later(
+                e, st.expected
             )))
           return DECIDE_RECOVERY_DUPLICATE;
       end
