@@ -217,8 +217,7 @@ step  condition                                         outcome
 Trimmed messages are counted per line. A recovery-line frame is accepted only
 when it carries the current session and lies at the head gap: s at or before
 F, F before N, e after F, and e at or before N. A response that reaches past
-N would otherwise move N while a live frame of the same range may still be
-arriving. Every other recovery frame of an enabled feed
+N would be a head fill that moves F past N. Every other recovery frame of an enabled feed
 is dropped and counted as a duplicate of the recovery line, which covers a
 response that arrives after its gap was declared lost.
 
