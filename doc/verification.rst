@@ -179,6 +179,47 @@ review_model_7  an aborted fill while a third hole overflows the hole FIFO;     
                 the overflowed hole is reported by GAP later
 ==============  ==============================================================  =================
 
+The buffer tests load the gap buffer, the recovery path and the registers at
+their limits. Times are converted from nanoseconds at 25/64 cycles per ns, and
+a request is timed from the ``tlast`` of the frame that opened its gap.
+
+================  ==============================================================  =================
+test              what it checks                                                  covers
+================  ==============================================================  =================
+buffer_quota      96-byte frames at full rate behind a gap filled after a 7,813   DR-9
+                  cycle round trip at ``quota_kib`` 64; one request, recovered,
+                  no GAP, lowest ``BUF_STATUS.FREE`` reported
+buffer_full       a 1 KiB quota on pair 0 and a ``FLOOR`` of 300 on pair 1 with   quota and floor
+                  a silent server; an enable whose floor does not fit is
+                  refused, overflows are counted, the first GAP comes before
+                  the hold and retry timers, and the feeds go on to the end
+buffer_pages      large frames behind a slow fill use over 80 % of the pages;     page leak
+                  ``FREE`` is back at ``NPAGES`` after the drain, and ``POOL``
+                  too once the feed is idle
+buffer_alldrain   eight feeds on both pairs with one 1-byte message per frame     DR-12
+                  drain at once; idle cycles between drained records at most 2
+buffer_retry      silent server; retries + 1 requests one timeout apart, one      loss bound
+                  GAP within hold + (retries + 1) x timeout + 32 cycles
+buffer_rate       eight feeds gapped at once with ``REQ_RATE`` 400 and            rate limiter
+                  ``REQ_BURST`` 2; every window of requests within the bucket,
+                  no slower than the bucket allows, all recovered
+buffer_holdtimer  request at ``hold_ns`` with line B enabled and silent, within   hold timer
+                  32 cycles with line B disabled, and at B's next frame when B
+                  lags 400 cycles behind a 10 us hold
+buffer_txstall    ``req_fh_tready`` low for 30,000 cycles; requests go out whole  request port
+                  afterwards, every gap filled or reported by GAP
+buffer_partial    the server drops 30 % of its responses, packs at most 3         partial fills
+                  messages in one and often only 1; each sequence once or in
+                  a GAP
+buffer_disable    disable with two open gaps and buffered data gives two GAP      DR-7, disable
+                  records and the data in order while ``BUSY`` reads 1;
+                  disable in mid-frame, writes refused while busy, enable
+                  again with no old frame in the new feed
+buffer_counters   FCS errors, malformed frames, duplicates, trims, gaps,          counters
+                  requests, recovered and lost on every line at once, every
+                  counter against the model, and the shared HI latch
+================  ==============================================================  =================
+
 The drain limit is checked between two drained records, with ``tready``
 held high, when the second record's frame had ended at the ingress at least
 64 cycles before the first record ended. A drained record that waits for its

@@ -13,7 +13,9 @@ LARGE_TESTS := throughput
 REVIEW_TESTS := review_sr1 review_sr2 review_sr2lost review_sr3 review_sr4 review_sr5 review_sr6 \
                 review_model_1 review_model_2 review_model_3 review_model_4 review_model_5 \
                 review_model_6 review_model_7
-BUFFER_TESTS :=
+BUFFER_TESTS := buffer_quota buffer_retry buffer_holdtimer buffer_pages buffer_rate \
+                buffer_txstall buffer_partial buffer_full buffer_alldrain buffer_disable \
+                buffer_counters
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \

@@ -889,6 +889,573 @@ def review_cases():
 
 
 
+# gap buffer, recovery and register cases
+
+
+def frame96(case, feed):
+    messages = feed.messages(case.rng, 1, 32, 32)
+    data = frame(feed, feed.next, messages)
+    feed.next += 1
+    return data
+
+
+def case_buffer_quota():
+    case = Case("buffer_quota", 41, "96-byte frames at full rate behind a 20 us round trip")
+    case.globals["RECOV_TIMEOUT"] = 40000
+    feed = case.feed(0, 0, quota=64, hold=0, retries=1)
+    lines = Lines(case)
+    time = 0
+    for index in range(1100):
+        data = frame96(case, feed)
+        if index != 30:
+            start = lines.put(0, time, data)
+            lines.put(1, start + 4, data)
+        time += beats(data) + 1
+    return case
+
+
+def case_buffer_retry():
+    case = Case("buffer_retry", 42, "one hole on both lines, the server stays silent")
+    case.globals["RECOV_TIMEOUT"] = 3000
+    feed = case.feed(0, 0, hold=1500, retries=2)
+    lines = Lines(case)
+    time = 0
+    for index in range(120):
+        messages = feed.messages(case.rng, case.rng.randint(1, 4), 1, 30)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        if index != 20:
+            start = lines.put(0, time, data)
+            lines.put(1, start + 20, data)
+        time += beats(data) + 100
+    return case
+
+
+def case_buffer_holdtimer():
+    case = Case("buffer_holdtimer", 43, "hold ended by the timer with line B silent, and by B")
+    silent = case.feed(0, 0, hold=4000, retries=1)
+    lagging = case.feed(1, 1, hold=10000, retries=1)
+    lines = Lines(case)
+    time = 0
+    for index in range(60):
+        messages = silent.messages(case.rng, 2, 1, 30)
+        data = frame(silent, silent.next, messages)
+        silent.next += 2
+        if index not in (10, 40):
+            lines.put(0, time, data)
+        time += beats(data) + (4000 if index in (10, 40) else 60)
+    time = 0
+    for index in range(60):
+        messages = lagging.messages(case.rng, 2, 1, 30)
+        data = frame(lagging, lagging.next, messages)
+        lagging.next += 2
+        if index != 15:
+            start = lines.put(2, time, data)
+            lines.put(3, start + 400, data)
+        time += beats(data) + 60
+    return case
+
+
+def case_buffer_pages():
+    case = Case("buffer_pages", 44, "large frames on line A only behind a slow fill")
+    case.globals["RECOV_TIMEOUT"] = 200000
+    feed = case.feed(0, 0, quota=1000, hold=2000, retries=1)
+    lines = Lines(case)
+    time = 0
+    for index in range(250):
+        messages = feed.messages(case.rng, 8, 100, 120)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        if index != 3:
+            lines.put(0, time, data)
+        time += beats(data) + 2
+    return case
+
+
+def case_buffer_rate():
+    case = Case("buffer_rate", 45, "eight feeds gapped at once with a slow request rate")
+    case.globals["REQ_RATE"] = 400
+    case.globals["REQ_BURST"] = 2
+    case.globals["RECOV_TIMEOUT"] = 30000
+    feeds = [case.feed(i, i % 2, hold=0, retries=2) for i in range(8)]
+    lines = Lines(case)
+    time = {0: 0, 1: 0}
+    for round_index in range(30):
+        for feed in feeds:
+            messages = feed.messages(case.rng, 2, 1, 20)
+            data = frame(feed, feed.next, messages)
+            feed.next += 2
+            if round_index != 10:
+                start = lines.put(2 * feed.pair, time[feed.pair], data)
+                lines.put(2 * feed.pair + 1, start + 8, data)
+            time[feed.pair] += beats(data) + 20
+    return case
+
+
+def case_buffer_full():
+    case = Case("buffer_full", 48, "a 1 KiB quota on pair 0 and a floor that leaves a small pool")
+    case.globals["FLOOR"] = 300
+    case.globals["RECOV_TIMEOUT"] = 60000
+    small = case.feed(0, 0, quota=1, hold=10000, retries=0)
+    large = case.feed(1, 1, quota=1000, hold=16000, retries=0)
+    case.feed(2, 1)
+    lines = Lines(case)
+    time = 0
+    for index in range(80):
+        data = frame96(case, small)
+        if index != 10:
+            start = lines.put(0, time, data)
+            lines.put(1, start + 4, data)
+        time += beats(data) + 30
+    time = 0
+    for index in range(160):
+        messages = large.messages(case.rng, 8, 100, 120)
+        data = frame(large, large.next, messages)
+        large.next += len(messages)
+        if index != 5:
+            start = lines.put(2, time, data)
+            lines.put(3, start + 4, data)
+        time += beats(data) + 4
+    return case
+
+
+def case_buffer_alldrain():
+    case = Case("buffer_alldrain", 49, "one-byte frames on every pair behind holes filled together")
+    feeds = [case.feed(i, i % 2, hold=0, retries=1) for i in range(8)]
+    lines = Lines(case)
+    time = {0: 0, 1: 0}
+    for round_index in range(40):
+        for feed in feeds:
+            messages = feed.messages(case.rng, 1, 1, 1)
+            data = frame(feed, feed.next, messages)
+            feed.next += 1
+            if round_index != 4:
+                start = lines.put(2 * feed.pair, time[feed.pair], data)
+                lines.put(2 * feed.pair + 1, start + 2, data)
+            time[feed.pair] += beats(data)
+    return case
+
+
+def case_buffer_disable():
+    case = Case("buffer_disable", 50, "disable in mid-frame on pair 0, and with open gaps on pair 1")
+    case.globals["RECOV_TIMEOUT"] = 30000
+    plain = case.feed(0, 0)
+    gapped = case.feed(1, 1, hold=14000, retries=0)
+    in_order(case, [plain], 120, (5, 30), (10, 60), 1, 60, 8)
+    lines = Lines(case)
+    time = 0
+    for index in range(60):
+        messages = gapped.messages(case.rng, 3, 1, 40)
+        data = frame(gapped, gapped.next, messages)
+        gapped.next += len(messages)
+        if index not in (10, 20):
+            start = lines.put(2, time, data)
+            lines.put(3, start + 6, data)
+        time += beats(data) + 50
+    return case
+
+
+def case_buffer_counters():
+    case = Case("buffer_counters", 51, "errors on pair 0, trims and losses on pair 1, all at once")
+    bad_feeds = [case.feed(0, 0), case.feed(1, 0)]
+    trimmed = case.feed(2, 1)
+    lossy = case.feed(3, 1, hold=500, retries=0)
+    rng = case.rng
+    lines = Lines(case)
+    time = 0
+    faults = ["fcs", "zero", "count_more", "truncated", "checksum", "good", "other_group"]
+    for round_index in range(6):
+        for fault in faults:
+            feed = rng.choice(bad_feeds)
+            messages = feed.messages(rng, rng.randint(2, 6), 1, 50)
+            seq = feed.next
+            good = frame(feed, seq, messages)
+            bad = None
+            fcs = 0
+            if fault == "fcs":
+                bad, fcs = good, 1
+            elif fault == "zero":
+                lengths = [len(m) for m in messages]
+                lengths[1] = 0
+                bad = frame(feed, seq, messages, lengths=lengths)
+            elif fault == "count_more":
+                bad = frame(feed, seq, messages, count=len(messages) + 1)
+            elif fault == "truncated":
+                bad = good[:70 + rng.randint(0, 8)]
+            elif fault == "checksum":
+                bad = frame(feed, seq, messages, ip_fields={"chksum": 0x1234})
+            elif fault == "other_group":
+                bad = frame(feed, seq, messages, group=0xEF0A0F0F)
+            feed.next += len(messages)
+            if bad is not None:
+                start = lines.put(0, time, bad, fcs)
+                time = start + beats(bad) + 6
+            start = lines.put(1, time, good)
+            lines.put(0, start + beats(good) + 30, good)
+            time = start + beats(good) + rng.randint(60, 90)
+    pair1 = Lines(case)
+    for line in (2, 3):
+        pair1.free[line] = 0
+    time = 0
+    remap = {0: 2, 1: 3}
+
+    class Shifted:
+        def put(self, line, start, data, fcs=0):
+            return pair1.put(remap[line], start, data, fcs)
+
+    for index in range(8):
+        time = straddle_frames(case, trimmed, Shifted(), time)
+        for step in range(3):
+            messages = lossy.messages(rng, rng.randint(1, 4), 1, 30)
+            data = frame(lossy, lossy.next, messages)
+            lossy.next += len(messages)
+            if step != 1:
+                start = pair1.put(2, time, data)
+                pair1.put(3, start + 10, data)
+            time += beats(data) + 200
+    return case
+
+
+def buffer_cases():
+    cases = [case_buffer_quota(), case_buffer_retry(), case_buffer_holdtimer(),
+             case_buffer_pages(), case_buffer_rate(), case_buffer_full(),
+             case_buffer_alldrain(), case_buffer_disable(), case_buffer_counters()]
+    cases.append(case_recovery("buffer_partial", 46,
+                               "losses on both lines, answered in part by the server"))
+    cases.append(case_recovery("buffer_txstall", 47,
+                               "losses on both lines while the request port is held"))
+    return cases
+
+
+# review cases: rules settled in the design review and the model counterexamples
+
+REVIEW_REC_LINE = 4
+
+
+def recovery(case, feed, seq, messages, ident=0):
+    g = case.globals
+    body = payload(feed.session, seq, messages)
+    packet = (Ether(src=mac_text(g["SERVER_MAC"]), dst=mac_text(g["LOCAL_MAC"])) /
+              IP(src=ip_text(g["SERVER_IP"]), dst=ip_text(g["LOCAL_IP"]), id=ident,
+                 flags="DF", ttl=64) /
+              UDP(sport=g["SERVER_PORT"], dport=g["RECOV_PORT_BASE"] + feed.index, chksum=0) /
+              Raw(body))
+    return bytes(packet)
+
+
+def mac_text(value):
+    return ":".join("%02x" % ((value >> s) & 0xFF) for s in (40, 32, 24, 16, 8, 0))
+
+
+def review_feed(case, index=0, pair=0, **kwargs):
+    feed = case.feed(index, pair, **kwargs)
+    feed.next = 1
+    return feed
+
+
+def numbered(case, feed, count, low=1, high=30):
+    """Messages for the next count sequences, advancing the feed."""
+    seq = feed.next
+    messages = feed.messages(case.rng, count, low, high)
+    feed.next += count
+    return seq, messages
+
+
+def case_review_sr1():
+    case = Case("review_sr1", 41, "A's append ends bad while B's copy waits and a fill lands")
+    feed = review_feed(case, hold=0, retries=3)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 9)
+    data = frame(feed, seq, m)
+    lines.put(0, 0, data)
+    lines.put(1, 10, data)
+    numbered(case, feed, 2)
+    seq, m = numbered(case, feed, 8)
+    data = frame(feed, seq, m)
+    lines.put(0, 100, data)
+    lines.put(1, 110, data)
+    seq, m = numbered(case, feed, 10, 130, 150)
+    data = frame(feed, seq, m)
+    lines.put(0, 300, data, 1)
+    lines.put(1, 312, data)
+    seq, m = numbered(case, feed, 5)
+    data = frame(feed, seq, m)
+    lines.put(0, 900, data)
+    lines.put(1, 910, data)
+    return case
+
+
+def case_review_sr2(name, seed, description):
+    case = Case(name, seed, description)
+    feed = review_feed(case, hold=400, retries=2)
+    lines = Lines(case)
+    time = 0
+    while feed.next < 45:
+        if feed.next in (10, 20, 30):
+            numbered(case, feed, 1)
+            continue
+        count = min(5, 10 - feed.next % 10) if feed.next % 10 else 5
+        seq, m = numbered(case, feed, count)
+        data = frame(feed, seq, m)
+        start = lines.put(0, time, data)
+        lines.put(1, start + 8, data)
+        time = start + beats(data) + 24
+    return case
+
+
+def case_review_sr3():
+    case = Case("review_sr3", 43, "hole [10,12) with 12 and 13 buffered behind it, then the fill")
+    feed = review_feed(case, hold=0, retries=3)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 9)
+    data = frame(feed, seq, m)
+    lines.put(0, 0, data)
+    lines.put(1, 6, data)
+    numbered(case, feed, 2)
+    seq, m = numbered(case, feed, 2)
+    data = frame(feed, seq, m)
+    lines.put(0, 100, data)
+    lines.put(1, 106, data)
+    seq, m = numbered(case, feed, 4)
+    data = frame(feed, seq, m)
+    lines.put(0, 1500, data)
+    lines.put(1, 1506, data)
+    return case
+
+
+def case_review_sr4():
+    case = Case("review_sr4", 44, "B fills [10,12) while another feed's long frame is buffered")
+    feed = review_feed(case, hold=2000, retries=3)
+    other = review_feed(case, 1, 0, hold=2000, retries=3)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 9)
+    head = frame(feed, seq, m)
+    lines.put(0, 0, head)
+    lines.put(1, 6, head)
+    seq, m = numbered(case, other, 4)
+    data = frame(other, seq, m)
+    lines.put(0, 60, data)
+    lines.put(1, 66, data)
+    seq, m = numbered(case, feed, 2)
+    early = frame(feed, seq, m)
+    numbered(case, feed, 2)
+    seq, m = numbered(case, feed, 6)
+    data = frame(feed, seq, m)
+    lines.put(0, 120, data)
+    numbered(case, other, 2)
+    seq, m = numbered(case, other, 10, 130, 150)
+    long_frame = frame(other, seq, m)
+    lines.put(0, 200, long_frame)
+    lines.put(1, 230, early)
+    lines.put(1, 260, data)
+    seq, m = numbered(case, feed, 4)
+    data = frame(feed, seq, m)
+    lines.put(0, 2000, data)
+    lines.put(1, 2006, data)
+    seq, m = numbered(case, other, 3)
+    data = frame(other, seq, m)
+    lines.put(0, 2100, data)
+    lines.put(1, 2106, data)
+    return case
+
+
+def case_review_sr5():
+    case = Case("review_sr5", 45, "output stalled, a lost hole between buffered frames")
+    case.globals["RECOV_TIMEOUT"] = 1000
+    feed = review_feed(case, hold=200, retries=1)
+    lines = Lines(case)
+    for index, count in enumerate((4, 5, 2, 8, 4)):
+        seq, m = numbered(case, feed, count)
+        if index == 2:
+            continue
+        data = frame(feed, seq, m)
+        lines.put(0, 200 * index, data)
+        lines.put(1, 200 * index + 6, data)
+    return case
+
+
+def case_review_sr6():
+    case = Case("review_sr6", 46, "1,514-byte frames a cycle apart, A's copies with FCS errors")
+    feed = review_feed(case)
+    time = 0
+    a_free = 0
+    b_free = 0
+    for _ in range(16):
+        lengths = fill_area(case.rng, 1514 - 62, 100, 400)
+        messages = []
+        for length in lengths:
+            body = bytes(case.rng.randrange(256) for _ in range(length))
+            feed.store[(feed.session, feed.next + len(messages))] = body
+            messages.append(body)
+        data = frame(feed, feed.next, messages)
+        assert len(data) == 1514
+        feed.next += len(messages)
+        case.add(0, time - a_free, data, 1)
+        case.add(1, time + 1 - b_free, data)
+        a_free = time + beats(data)
+        b_free = a_free + 1
+        time += beats(data) + 2
+    return case
+
+
+def case_review_model_1():
+    case = Case("review_model_1", 51, "a fill into the hole of a frame that then aborts")
+    feed = review_feed(case, hold=2000, retries=3)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 1)
+    first = frame(feed, seq, m)
+    lines.put(0, 0, first)
+    seq, m = numbered(case, feed, 2)
+    fill = frame(feed, seq, m)
+    seq, m = numbered(case, feed, 1, 1200, 1300)
+    aborted = frame(feed, seq, m)
+    lines.put(0, 100, aborted, 1)
+    lines.put(1, 110, fill)
+    lines.put(1, 400, frame(feed, 4, [], flags=HEARTBEAT))
+    lines.put(1, 420, aborted)
+    for time in (600, 700):
+        seq, m = numbered(case, feed, 3)
+        data = frame(feed, seq, m)
+        lines.put(0, time, data)
+        lines.put(1, time + 6, data)
+    return case
+
+
+def case_review_model_2():
+    case = Case("review_model_2", 52, "a recovery response that runs past N")
+    case.globals["RECOV_TIMEOUT"] = 1000
+    feed = review_feed(case, hold=0, retries=1)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 1)
+    data = frame(feed, seq, m)
+    lines.put(0, 0, data)
+    lines.put(1, 6, data)
+    beat = frame(feed, 4, [], flags=HEARTBEAT)
+    lines.put(0, 60, beat)
+    lines.put(1, 66, beat)
+    seq, m = numbered(case, feed, 3)
+    lines.put(REVIEW_REC_LINE, 300, recovery(case, feed, 2, m[:1], 1))
+    lines.put(REVIEW_REC_LINE, 400, recovery(case, feed, 3, m[1:], 2))
+    data = frame(feed, 4, m[2:])
+    lines.put(0, 700, data)
+    lines.put(1, 706, data)
+    seq, m = numbered(case, feed, 3)
+    data = frame(feed, seq, m)
+    lines.put(0, 800, data)
+    lines.put(1, 806, data)
+    return case
+
+
+def case_review_model_3():
+    case = Case("review_model_3", 53, "the feed starts while its lines straddle a session change")
+    feed = review_feed(case)
+    lines = Lines(case)
+    old = []
+    for count in (1, 2, 1):
+        seq, m = numbered(case, feed, count)
+        old.append(frame(feed, seq, m))
+    feed.session += 0x100
+    feed.next = 1
+    new = []
+    for count in (1, 3, 2, 2):
+        seq, m = numbered(case, feed, count)
+        new.append(frame(feed, seq, m))
+    lines.put(1, 0, new[0])
+    lines.put(0, 20, old[0])
+    lines.put(0, 80, old[2])
+    for index, data in enumerate(new[1:]):
+        lines.put(1, 200 + 100 * index, data)
+        lines.put(0, 230 + 100 * index, data)
+    return case
+
+
+def case_review_model_4():
+    case = Case("review_model_4", 54, "a session change with the next range lost on both lines")
+    case.globals["RECOV_TIMEOUT"] = 1000
+    feed = review_feed(case, hold=200, retries=1)
+    lines = Lines(case)
+    time = 0
+    for _ in range(3):
+        seq, m = numbered(case, feed, 2)
+        data = frame(feed, seq, m)
+        lines.put(0, time, data)
+        lines.put(1, time + 6, data)
+        time += 80
+    feed.session += 0x100
+    feed.next = 1
+    for index, count in enumerate((1, 2, 1, 3)):
+        seq, m = numbered(case, feed, count)
+        if index == 1:
+            continue
+        data = frame(feed, seq, m)
+        lines.put(0, time, data)
+        lines.put(1, time + 6, data)
+        time += 80
+    return case
+
+
+def case_review_model_5():
+    case = Case("review_model_5", 55, "B, A and recovery headers of one range 1 to 3 cycles apart")
+    feed = review_feed(case)
+    lines = Lines(case)
+    time = 0
+    for index in range(24):
+        seq, m = numbered(case, feed, case.rng.randint(1, 3), 1, 20)
+        data = frame(feed, seq, m)
+        skew = 1 + index % 3
+        start = lines.put(1, time, data)
+        lines.put(0, start + skew, data)
+        if index % 2 == 0:
+            lines.put(REVIEW_REC_LINE, start + 2 * skew, recovery(case, feed, seq, m, index))
+        time = start + beats(data) + 40
+    return case
+
+
+def case_review_model_6():
+    case = Case("review_model_6", 56, "B's short frame ends next to A's decision")
+    feed = review_feed(case)
+    lines = Lines(case)
+    time = 0
+    for index in range(12):
+        seq, m = numbered(case, feed, 1, 1, 1)
+        data = frame(feed, seq, m)
+        start = lines.put(1, time, data)
+        lines.put(0, start + index % 3, data)
+        time = start + 40
+    return case
+
+
+def case_review_model_7():
+    case = Case("review_model_7", 57, "an aborted fill whose hole no longer fits the FIFO")
+    case.globals["RECOV_TIMEOUT"] = 1000
+    feed = review_feed(case, hold=0, retries=1)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 1)
+    lines.put(0, 0, frame(feed, seq, m))
+    seq, lost = numbered(case, feed, 1, 1200, 1300)
+    for time in (60, 120):
+        seq, m = numbered(case, feed, 1)
+        lines.put(0, time, frame(feed, seq, m))
+        numbered(case, feed, 1)
+    lines.put(REVIEW_REC_LINE, 200, recovery(case, feed, 2, lost, 1), 1)
+    seq, m = numbered(case, feed, 1)
+    lines.put(0, 260, frame(feed, seq, m))
+    for time in (3000, 3100):
+        seq, m = numbered(case, feed, 2)
+        lines.put(0, time, frame(feed, seq, m))
+    return case
+
+
+def review_cases():
+    return [case_review_sr1(),
+            case_review_sr2("review_sr2", 42, "three holes on both lines, the server answers"),
+            case_review_sr2("review_sr2lost", 42, "three holes on both lines, the server is silent"),
+            case_review_sr3(), case_review_sr4(), case_review_sr5(), case_review_sr6(),
+            case_review_model_1(), case_review_model_2(), case_review_model_3(),
+            case_review_model_4(), case_review_model_5(), case_review_model_6(),
+            case_review_model_7()]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -909,6 +1476,8 @@ def main():
     case_recovery("lost", 18, "frames lost on both lines, the server stays silent").write(
         args.folder)
     for case in review_cases():
+        case.write(args.folder)
+    for case in buffer_cases():
         case.write(args.folder)
 
 
