@@ -11,7 +11,7 @@ ELAB_BUILDS = large small proof
 
 # the three checks are independent, so they run side by side
 ci:
-	$(MAKE) -j4 --output-sync=target lint elab test
+	$(MAKE) -j4 --output-sync=target lint elab test formal
 
 lint: lint-format lint-verilator lint-slang
 
@@ -51,3 +51,6 @@ synth:
 
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants
+
+formal:
+	formal/run.sh $(BUILD)/formal
