@@ -11,7 +11,8 @@ ELAB_BUILDS = large small proof
 
 # the three checks are independent, so they run side by side
 ci:
-	$(MAKE) -j4 --output-sync=target lint elab test formal
+	$(MAKE) -j4 --output-sync=target lint elab formal test
+	@cat $(BUILD)/results/summary.txt
 
 lint: lint-format lint-verilator lint-slang
 

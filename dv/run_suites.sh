@@ -48,7 +48,9 @@ for suite in "${suites[@]}"; do
   fi
 done
 
-echo "known failures: $expected (listed in the README)"
-echo "$passed passed, $failed failed"
+{
+  echo "known failures: $expected (listed in the README)"
+  echo "$passed passed, $failed failed"
+} | tee "$results/summary.txt"
 [ $failed -eq 0 ] || status=1
 exit $status
