@@ -122,6 +122,15 @@ after a stop are discarded, and pages are given back only between rows the
 parser has accepted, so a stopped stream never frees a page its list still
 needs.
 
+A stream that ends while no other feed of the pair has an action is followed
+at once by a stream on the other list of the same feed, without a new
+action. The parser keeps its running D and epoch for such a chained stream,
+so a switch between the fill list and the buffered list does not wait for
+the last record's handover. A feed chains at most once per action,
+and never while a loss, an epoch close, a disable or a flush is pending. The
+walker is not started on a list while a chained stream of its feed is being
+issued or parsed.
+
 The emitter hands segments to ``jfh_out`` back to back. D and its epoch move
 when a segment header is handed over, and a feed with a segment not yet
 handed over takes no new action. ``gb_arb_drained_valid`` reports each frame

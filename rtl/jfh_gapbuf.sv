@@ -106,6 +106,7 @@ module jfh_gapbuf
   act_t [NPAIRS-1:0][NFEEDS-1:0] pair_act;
   logic [NPAIRS-1:0][NFEEDS-1:0] drain_feed_busy;
   logic [NFEEDS-1:0] feed_loss_stop;
+  logic [NFEEDS-1:0] feed_plain;
   logic [NPAIRS-1:0] drain_feed_dset_valid;
   jfh_dset_t [NPAIRS-1:0] drain_feed_dset;
   logic [NPAIRS-1:0] drain_feed_loss_issued;
@@ -260,6 +261,7 @@ module jfh_gapbuf
         .feed_drain_epoch(drain_epoch_q),
         .feed_drain_session(session_q),
         .feed_drain_loss_stop(feed_loss_stop),
+        .feed_drain_plain(feed_plain),
         .feed_drain_loss_first(loss_first_q),
         .list_drain_walk_ok(walk_ok_q),
         .drain_walk_start(drain_walk_start[pair]),
@@ -504,6 +506,7 @@ module jfh_gapbuf
   end
 
   assign feed_loss_stop = loss_pending_q & ~loss_issued_q;
+  assign feed_plain = ~(loss_pending_q | epoch_close_q | disable_q | flush_q);
 
   // pages of empty lists return when no writer holds the list
   always_comb begin

@@ -11,6 +11,7 @@ module jfh_gapbuf_drain
     input logic     [NFEEDS-1:0]      feed_drain_epoch,
     input session_t [NFEEDS-1:0]      feed_drain_session,
     input logic     [NFEEDS-1:0]      feed_drain_loss_stop,
+    input logic     [NFEEDS-1:0]      feed_drain_plain,
     input seq_t     [NFEEDS-1:0]      feed_drain_loss_first,
     input logic     [NFEEDS-1:0][1:0] list_drain_walk_ok,
 
@@ -77,9 +78,11 @@ module jfh_gapbuf_drain
   localparam int RELQ_LIMIT = RELQ_DEPTH - DR_PREFETCH_ROWS / PAGE_ROWS - 2;
   localparam int RELQ_W = PAGE_W + FEED_W + 1;
   localparam int SKIPQ_COUNT_W = $clog2(5);
-  localparam int START_W = FEED_W + 2 + STREAM_ID_W;
+  localparam int START_W = FEED_W + 3 + STREAM_ID_W;
   localparam int END_W = STREAM_ROWS_W + $bits(pos_t);
   localparam int DESC_COUNT_W = $clog2(3);
+  localparam int CHAIN_LIMIT = 1;
+  localparam int CHAIN_COUNT_W = $clog2(CHAIN_LIMIT + 1);
 
   typedef enum logic [2:0] {
     I_SELECT,
@@ -110,6 +113,8 @@ module jfh_gapbuf_drain
   pos_t head_q;
   logic [FRAME_ROWS_W-1:0] act_rows_q;
   logic contention_q;
+  logic chained_q;
+  logic [CHAIN_COUNT_W-1:0] chains_q;
   pos_t cursor_q;
   logic [FRAME_ROWS_W-1:0] rows_left_q;
   logic [STREAM_ROWS_W-1:0] issued_q;
@@ -127,6 +132,7 @@ module jfh_gapbuf_drain
   feed_t parse_feed_q;
   jfh_list_e parse_list_q;
   logic parse_silent_q;
+  logic parse_chain_q;
   logic [STREAM_ROWS_W-1:0] parsed_q;
   logic parse_first_q;
   logic [PAGE_W-1:0] parse_page_q;
@@ -148,6 +154,11 @@ module jfh_gapbuf_drain
   logic pick_valid;
   feed_t pick;
   logic take_pick;
+  logic other_waiting;
+  logic chain_take;
+  logic parse_chain;
+  logic walk_clash_issuer;
+  logic walk_clash_parser;
   pos_t issue_pos;
   pos_t live_tail;
   logic room;
@@ -239,7 +250,24 @@ module jfh_gapbuf_drain
     end
   end
 
-  assign take_pick = pick_valid && ((issuer_q == I_SELECT) || end_push);
+  assign other_waiting = (candidates & ~(NFEEDS'(1) << feed_q)) != '0;
+
+  // next stream of the same feed
+  // A stream that ends with no other feed waiting goes straight on to the feed's
+  // other list, and the parser keeps its running D, so the list switch does not
+  // wait for the last record's handover and a new action. The chain limit bounds
+  // the time a feed can hold its drain while nothing is ready.
+  always_comb begin
+    logic other_nonempty;
+    other_nonempty = list_drain_state[feed_q][!act_q.list].has_page &&
+        (list_drain_state[feed_q][!act_q.list].head != list_drain_state[feed_q][!act_q.list].tail);
+    chain_take = end_push && (32'(chains_q) < CHAIN_LIMIT) && !act_q.silent && feed_drain_plain[feed_q] &&
+        ((act_q.kind == ACT_FRAME) || (act_q.kind == ACT_FETCH) || (act_q.kind == ACT_SKIP)) &&
+        !other_waiting && other_nonempty &&
+        !(!walk_drain_idle && (walk_drain_feed == feed_q));
+  end
+
+  assign take_pick = pick_valid && ((issuer_q == I_SELECT) || end_push) && !chain_take;
 
   assign live_tail = list_drain_state[feed_q][act_q.list].tail;
   assign room = (32'(row_count) + 32'(inflight_q)) < DR_PREFETCH_ROWS &&
@@ -290,7 +318,7 @@ module jfh_gapbuf_drain
 
   // issuer events wait for a cycle without parser events
   assign parse_event = row_in || parse_finish;
-  assign issuer_blocked = (issuer_q == I_ACT) && (parse_event ||
+  assign issuer_blocked = (issuer_q == I_ACT) && ((parse_event && !chained_q) ||
       ((act_q.kind == ACT_GAP || act_q.kind == ACT_SES) && !token_ready) ||
       ((act_q.kind == ACT_SKIP) && contention_q && !act_q.silent && !skip_ready) ||
       ((act_q.kind == ACT_FRAME || act_q.kind == ACT_SKIP || act_q.kind == ACT_FETCH) &&
@@ -309,6 +337,8 @@ module jfh_gapbuf_drain
       issued_q <= '0;
       peek_after_q <= 1'b0;
       contention_q <= 1'b0;
+      chained_q <= 1'b0;
+      chains_q <= '0;
     end else begin
       if (row_grant != row_in) begin
         inflight_q <= row_grant ? inflight_q + 1'b1 : inflight_q - 1'b1;
@@ -334,6 +364,13 @@ module jfh_gapbuf_drain
       if (take_pick) begin
         rr_q <= (32'(pick) == NFEEDS - 1) ? '0 : FEED_W'(pick + 1'b1);
         contention_q <= (candidates & ~(NFEEDS'(1) << pick)) != '0;
+        chained_q <= 1'b0;
+        chains_q <= '0;
+      end
+      if (chain_take) begin
+        contention_q <= 1'b0;
+        chained_q <= 1'b1;
+        chains_q <= chains_q + 1'b1;
       end
       case (issuer_q)
         I_SELECT: begin
@@ -389,7 +426,7 @@ module jfh_gapbuf_drain
         I_FINISH: begin
           if (end_push) begin
             stream_id_q <= stream_id_q + 1'b1;
-            issuer_q <= take_pick ? I_ACT : I_SELECT;
+            issuer_q <= (take_pick || chain_take) ? I_ACT : I_SELECT;
           end
         end
         default: issuer_q <= I_SELECT;
@@ -399,6 +436,17 @@ module jfh_gapbuf_drain
 
   // a peek after a frame is issued only when the list holds another frame
   always_ff @(posedge clk) begin
+    if (chain_take) begin
+      act_q <= '{
+          kind: ACT_FRAME,
+          list: jfh_list_e'(!act_q.list),
+          silent: 1'b0,
+          loss: 1'b0,
+          gap_count: '0,
+          target: '0
+      };
+      head_q <= list_drain_state[feed_q][!act_q.list].head;
+    end
     if (take_pick) begin
       feed_q <= pick;
       act_q <= feed_drain_act[pick];
@@ -469,7 +517,7 @@ module jfh_gapbuf_drain
 
   always_ff @(posedge clk) begin
     if (start_push && start_ready) begin
-      start_entry_q[start_tail_q] <= {feed_q, act_q.list, act_q.silent, stream_id_q};
+      start_entry_q[start_tail_q] <= {feed_q, act_q.list, act_q.silent, chained_q, stream_id_q};
     end
   end
 
@@ -554,6 +602,7 @@ module jfh_gapbuf_drain
       ((parsed_q + STREAM_ROWS_W'(row_in)) == end_out[END_W-1-:STREAM_ROWS_W]);
   assign end_pop = parse_finish;
   assign start_pop = (parser_q == P_IDLE) && start_valid;
+  assign parse_chain = start_out[STREAM_ID_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -572,7 +621,9 @@ module jfh_gapbuf_drain
             parse_first_q <= 1'b1;
             parse_rows_left_q <= '0;
             parse_output_q <= 1'b0;
-            parse_emitted_q <= 1'b0;
+            if (!parse_chain) begin
+              parse_emitted_q <= 1'b0;
+            end
           end
         end
         P_ACTIVE, P_STOPPED: begin
@@ -606,10 +657,13 @@ module jfh_gapbuf_drain
   always_ff @(posedge clk) begin
     if (start_pop) begin
       parse_feed_q   <= start_out[START_W-1-:FEED_W];
-      parse_list_q   <= jfh_list_e'(start_out[STREAM_ID_W+1]);
-      parse_silent_q <= start_out[STREAM_ID_W];
-      parse_point_q  <= feed_drain_point[start_out[START_W-1-:FEED_W]];
-      parse_epoch_q  <= feed_drain_epoch[start_out[START_W-1-:FEED_W]];
+      parse_list_q   <= jfh_list_e'(start_out[STREAM_ID_W+2]);
+      parse_silent_q <= start_out[STREAM_ID_W+1];
+      parse_chain_q  <= parse_chain;
+      if (!parse_chain) begin
+        parse_point_q <= feed_drain_point[start_out[START_W-1-:FEED_W]];
+        parse_epoch_q <= feed_drain_epoch[start_out[START_W-1-:FEED_W]];
+      end
     end
     if (row_in && parser_q == P_ACTIVE) begin
       parse_page_q <= tag_pos.page;
@@ -940,16 +994,35 @@ module jfh_gapbuf_drain
     end
   end
 
+  // the walker stays off a list that a chained stream or its parser still holds
+  always_comb begin
+    walk_clash_issuer = chained_q || ((parser_q != P_IDLE) && (parse_feed_q == feed_q) &&
+        (parse_list_q != act_q.list));
+    walk_clash_parser = parse_chain_q || ((issuer_q != I_SELECT) && (feed_q == parse_feed_q) &&
+        (act_q.list != parse_list_q));
+    for (int e = 0; e < 2; e++) begin
+      if (start_entry_valid_q[e] && (start_entry_q[e][START_W-1-:FEED_W] == feed_q) &&
+          (start_entry_q[e][STREAM_ID_W+2] != act_q.list)) begin
+        walk_clash_issuer = 1'b1;
+      end
+      if (start_entry_valid_q[e] && (start_entry_q[e][START_W-1-:FEED_W] == parse_feed_q) &&
+          (start_entry_q[e][STREAM_ID_W+2] != parse_list_q)) begin
+        walk_clash_parser = 1'b1;
+      end
+    end
+  end
+
   // covered frames on the other list of the feed in service are skipped by the walker
   always_comb begin
     drain_walk_start = 1'b0;
     drain_walk_feed  = feed_q;
     drain_walk_list  = jfh_list_e'(!act_q.list);
     if (walk_drain_idle) begin
-      if ((issuer_q != I_SELECT) && (issuer_q != I_ACT) &&
+      if ((issuer_q != I_SELECT) && (issuer_q != I_ACT) && !chain_take && !walk_clash_issuer &&
           list_drain_walk_ok[feed_q][!act_q.list]) begin
         drain_walk_start = 1'b1;
-      end else if ((parser_q != P_IDLE) && list_drain_walk_ok[parse_feed_q][!parse_list_q]) begin
+      end else if ((parser_q != P_IDLE) && !chain_take && !walk_clash_parser &&
+                   list_drain_walk_ok[parse_feed_q][!parse_list_q]) begin
         drain_walk_start = 1'b1;
         drain_walk_feed  = parse_feed_q;
         drain_walk_list  = jfh_list_e'(!parse_list_q);
