@@ -71,7 +71,7 @@ $(foreach t,$(LARGE_TESTS),$(eval $(call run_test,$(t),large)))
 
 test:
 	rm -f $(TB_BUILD)/logs/passed $(TB_BUILD)/logs/failed
-	$(MAKE) --no-print-directory $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS))
+	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS))
 	@passed=$$(cat $(TB_BUILD)/logs/passed 2>/dev/null | wc -l); \
 	failed=$$(cat $(TB_BUILD)/logs/failed 2>/dev/null | wc -l); \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0

@@ -12,6 +12,18 @@ passed=0
 failed=0
 expected=0
 status=0
+# the suites build and run side by side
+for suite in "${suites[@]}"; do
+  name=$(echo "$suite" | tr / _)
+  if [ -f "$suite/Makefile" ]; then
+    (
+      make --no-print-directory -C "$suite" test >"$results/$name.log" 2>&1
+      echo $? >"$results/$name.rc"
+    ) &
+  fi
+done
+wait
+
 for suite in "${suites[@]}"; do
   name=$(echo "$suite" | tr / _)
   log=$results/$name.log
@@ -21,8 +33,7 @@ for suite in "${suites[@]}"; do
     continue
   fi
   echo "suite $suite"
-  make --no-print-directory -C "$suite" test >"$log" 2>&1
-  rc=$?
+  rc=$(cat "$results/$name.rc" 2>/dev/null || echo 1)
   verdicts=$(grep -E '^(PASS|FAIL):? ' "$log" | sed -E 's/^(PASS|FAIL):? +([^ ]+).*/\1 \2/')
   if [ -z "$verdicts" ]; then
     echo "FAIL $name: no verdicts (exit $rc)"
