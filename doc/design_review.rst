@@ -23,7 +23,7 @@ SR-1 to SR-6 from a second reading of the plan.
      - data corruption
      - A list head is ready only when it starts at or before D, and the lower
        of two ready heads goes first.
-     - pending
+     - unit test ``gapbuf_dr1``; no top-level test of this sequence yet
    * - DR-2
      - Cut-through frames never moved D, so a later appended frame was never
        ready and a later GAP began at a stale D. At 8 bits the stale D also
@@ -31,7 +31,7 @@ SR-1 to SR-6 from a second reading of the plan.
      - hang, wrong GAP
      - D is set to s at the first frame and to e at each cut-through END
        good, and F uses D only within its epoch.
-     - pending
+     - unit test ``gapbuf_dr2`` at 64 and 8 bits; top-level ``lost`` at 64 bits
    * - DR-3
      - A's header read the feed table one cycle before B's copy, and A's
        decision was not yet written. B was appended as new data and
@@ -39,7 +39,7 @@ SR-1 to SR-6 from a second reading of the plan.
      - data corruption
      - The decision stage forwards every decision still in the
        read-to-write window on all lanes.
-     - pending
+     - pipeline model ``jfh_feedtab_pipe``; unit test ``arb_dr3``; top-level ``sametime`` and ``review_model_5``. The RTL holds a second decision on a feed back until the first is written instead of forwarding, see the microarchitecture manual
    * - DR-4
      - A heartbeat opened hole [1000,1010) with a marker. The drain took the
        marker at once, so the range was skipped without GAP or never
@@ -47,7 +47,7 @@ SR-1 to SR-6 from a second reading of the plan.
      - hang or skip
      - A marker is skipped only at or before D, and H comes from the hole
        FIFO.
-     - pending
+     - top-level ``heartbeat`` and ``heartlost``; unit test ``gapbuf_dr4``
    * - DR-5
      - A leads B by three frames and loses one. After B's fill, F did not
        pass A's buffered frames, so each later B copy became another fill,
@@ -55,7 +55,7 @@ SR-1 to SR-6 from a second reading of the plan.
      - target miss
      - A FIFO of two holes per feed, and F_fill jumps to the next hole or to
        N when a hole closes.
-     - pending
+     - top-level ``skew``
    * - DR-6
      - After a session change, F mixed the old epoch's D with new numbers and
        dropped new frames as duplicates. A lagging B on the old session
@@ -63,7 +63,7 @@ SR-1 to SR-6 from a second reading of the plan.
      - data corruption
      - The previous session is kept and its frames are stale. D carries its
        epoch, and F uses F_fill alone across an epoch change.
-     - pending
+     - top-level ``session``
    * - DR-7
      - A feed disabled with an appended frame in flight showed idle, was
        reconfigured and enabled, and the old frame linked into the new feed.
@@ -72,7 +72,7 @@ SR-1 to SR-6 from a second reading of the plan.
      - A feed is busy until both locks are free, its backlog is zero and its
        lists are empty. Configuration writes to a busy feed are refused, its
        floor stays reserved, and enable clears all of its state.
-     - pending
+     - top-level ``buffer_disable`` (fails, see the known issues)
    * - DR-8
      - With the buffer engine lagging, a fill linked at its ingress END
        before its rows were written and the drain read stale rows. After END
@@ -80,28 +80,28 @@ SR-1 to SR-6 from a second reading of the plan.
      - data corruption
      - The END status travels with the frame through staging. The header row
        is written last, and the frame links or rewinds only after it retires.
-     - pending
+     - unit test ``gapbuf_dr8``; formal task ``owner_bmc``
    * - DR-9
      - One frame per 256-byte cell used a 64 KiB quota in 9.5 us with
        96-byte frames, less than a 20 us round trip, so every gap was lost.
      - target miss
      - Frames are packed at row granularity in their list's pages, and quota
        is counted in pages. 64 KiB holds about 1,000 such frames.
-     - pending
+     - top-level ``buffer_quota``
    * - DR-10
      - A zero-length message made a 96-byte frame need 16 output beats per
        14.5 cycles and put four boundaries in one word.
      - target miss
      - A zero message length is a framing error, so a frame needs at most 11
        beats and a word holds at most three boundaries.
-     - pending
+     - top-level ``errors`` and ``throughput``
    * - DR-11
      - A recovery fill waited 180 cycles behind a live append's lock while 12
        more recovery headers arrived and overflowed an 8-entry queue.
      - data loss
      - Separate head and tail locks, so a fill below the append's start
        proceeds, and header queues of at least 24 entries.
-     - pending
+     - top-level ``bigfill``
    * - DR-12
      - With one-message frames, eight drains each needed a row per two
        output beats, and with their rows in one bank the last drain idled
@@ -109,14 +109,14 @@ SR-1 to SR-6 from a second reading of the plan.
      - target miss
      - Drains stream rows at up to one per cycle, banks serve drains round
        robin, and prefetch covers the documented worst wait.
-     - pending
+     - unit test ``gapbuf_dr12`` and top-level ``buffer_alldrain``; the target is missed, see the known issues
    * - DR-13
      - One response covered 47 buffered frames, and the drain skipped them
        one descriptor read at a time, idling 141 cycles.
      - target miss
      - The drain streams its list at four times the output rate and skips
        covered frames ahead of the output.
-     - pending
+     - unit test ``gapbuf_dr13`` and top-level ``drain``; the target is missed, see the known issues
    * - SR-1
      - F=10, hole [10,12), N=20. A's [20,30) is appended under the tail lock
        and B's copy deferred. A fill of [10,12) closes the last hole and
@@ -125,7 +125,7 @@ SR-1 to SR-6 from a second reading of the plan.
      - data loss
      - While a tail lock is held, closing the last hole moves F_fill only to
        the N saved in the lock.
-     - pending
+     - top-level ``review_sr1``; unit test ``arb_tail_rule``
    * - SR-2
      - Holes at 10, 20 and 30 with a FIFO of two. After both queued holes
        fill, F_fill either jumps past 30 or follows D, which stops at 30
@@ -133,14 +133,14 @@ SR-1 to SR-6 from a second reading of the plan.
      - data loss or hang
      - An overflow flag blocks the jump to N. The drain reports the unknown
        hole [D, start) and jfh_arb pushes it as the head hole.
-     - pending
+     - top-level ``review_sr2`` and ``review_sr2lost``; unit tests ``arb_overflow`` and ``gapbuf_hole_report``
    * - SR-3
      - A fill closes the hole and F passes the buffered data while the
        fill's rows still wait for their bank. The drain sends the buffered
        data first, D passes the fill, and the fill is skipped without GAP.
      - data loss
      - Drain readiness and marker skipping test against D, not F.
-     - pending
+     - top-level ``review_sr3``
    * - SR-4
      - The head lock ended at the ingress END while the fill still waited
        for its buffer engine, so a recovery fill of the next range was
@@ -148,18 +148,18 @@ SR-1 to SR-6 from a second reading of the plan.
      - data corruption
      - A fill list has one owner from the decision until the fill retires,
        and other lanes' fills for the feed wait.
-     - pending
+     - top-level ``review_sr4``; unit test ``arb_fill_owner``
    * - SR-5
      - With the output stalled, 5-9 buffered, D=5 and hole [10,12) lost, the
        drain emitted GAP first=5 count=7 and discarded 5-9.
      - data loss
      - A loss reaches the drain as an explicit range, and its GAP goes out
        only when D reaches the range's start.
-     - pending
+     - top-level ``review_sr5``; unit test ``gapbuf_close_loss``
    * - SR-6
      - With A aborting every frame and B clean at 1,500 bytes, B's deferred
        copy and its next frame did not fit in a 256-word line buffer, so
        every second frame was dropped.
      - data loss
      - Line buffers hold 512 words, two full-size message areas.
-     - pending
+     - top-level ``review_sr6``; unit test ``arb_line_buffer``

@@ -215,6 +215,19 @@ range [F, H) of the head gap, pops the hole, moves F_fill to the next hole's
 start, or to the tail lock's saved N or N when none remains, and sends
 ``CLOSE_LOSS``. A later recovery frame for the range is a duplicate.
 
+Decision spacing
+----------------
+
+The feed table is read one cycle before a decision and written about two
+cycles after it. Instead of forwarding the values of a decision still in
+that window, ``jfh_arb`` holds a later decision on the same feed back until
+the earlier one has been written, when the earlier one changes the table. A
+duplicate or a deferral changes nothing, so it holds nothing back. Decisions
+that move a feed are therefore at least four cycles apart. A line delivers at
+most one header every nine cycles, so the hold only delays a recovery fill
+that meets a live frame of the same feed, and the header queue absorbs it.
+The pipeline model checks the forwarding of the plan, not this hold.
+
 Feed rules that settle open cases
 ---------------------------------
 

@@ -255,9 +255,5 @@ test. ``make -C dv gen`` rebuilds the case files with scapy.
 Not yet covered
 ---------------
 
-The following planned checks are not yet written: counters of mixed traffic
-on every line at once, disable with open
-gaps and buffered data, the quota and floor exhaustion cases, the 20 us round
-trip at ``quota_kib`` 64, every pair draining at once, retries and the loss
-bound timing, the rate limiter with many feeds gapped, the recovery MAC holding
-``tready`` low, and the 8-bit proof build.
+No top-level test runs the proof build, so the 8-bit sequence is covered only
+by the unit testbenches and the formal proofs. Every test runs with one seed.
