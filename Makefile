@@ -47,8 +47,10 @@ test:
 model:
 	model/run.sh $(BUILD)/model
 
+UNIT ?= jfh_top
+
 synth:
-	syn/run.sh $(BUILD)/syn
+	syn/run.sh $(BUILD)/syn/$(UNIT) $(UNIT)
 
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants
