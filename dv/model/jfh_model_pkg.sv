@@ -193,7 +193,7 @@ package jfh_model_pkg;
       return wrap(a) == wrap(b) || earlier(a, b);
     endfunction
 
-    // a frame that started before a disable completes normally
+    // a frame that passed its word 7 before a disable completes normally
     function void note_start(jfh_frame frame);
       frame.enabled_at_start = new[nfeeds];
       foreach (feed_setup[f]) frame.enabled_at_start[f] = feed_setup[f].enable;

@@ -364,8 +364,11 @@ class jfh_env;
   function void process_cycle();
     // ingress frames finished this cycle, line A ahead of line B
     foreach (macs[i]) begin
-      while (macs[i].starts.size() > 0) model.note_start(macs[i].starts.pop_front());
-      while (macs[i].headers.size() > 0) ingress_header(macs[i].headers.pop_front());
+      // a frame sees the enables as they stand in the cycle of its word 7
+      while (macs[i].headers.size() > 0) begin
+        model.note_start(macs[i].headers[0]);
+        ingress_header(macs[i].headers.pop_front());
+      end
     end
     foreach (macs[i]) begin
       while (macs[i].finished.size() > 0) begin

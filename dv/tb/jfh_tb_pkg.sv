@@ -89,7 +89,6 @@ package jfh_tb_pkg;
     jfh_frame         current;
     jfh_frame         finished     [$];
     jfh_frame         headers      [$];
-    jfh_frame         starts       [$];
     int               beat;
     int               gap_left;
     bit               reset_window;
@@ -163,7 +162,6 @@ package jfh_tb_pkg;
         current.refused = 1'b1;
       end
       if (beat == 0) begin
-        starts.push_back(current);
         current.first_cycle = cycle;
         current.timestamp   = vif.ptp_fh_time;
       end
