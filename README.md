@@ -137,7 +137,11 @@ failing. In short:
   correct. The cause is not found.
 - `review_sr6`: with every frame of line A aborting at 1,514 bytes, line B's
   replayed copies overflow its line buffer and every second frame is lost
-  to GAP records.
+  to GAP records. Once the output is busy the feed runs buffered, and the
+  pair's one buffer engine copies every aborted A frame in full, so it needs
+  two frame times per frame. Closing an aborted frame after one word removes
+  the loss but gives the write port short bad frames, which the arbiter's
+  unit testbench does not accept yet, so that change is not in.
 - `buffer_disable`: FEED_STATUS can show a disabled feed idle while some of
   its records are still to be delivered. A feed reconfigured and enabled in
   that window could receive them, so this is a data corruption risk.
