@@ -114,8 +114,9 @@ data pins only).
 | `jfh_line_rx` (one line) | 8,392 | +653 ps |
 | `jfh_out` (one pair) | 13,247 | +313 ps |
 | `jfh_req_tx` | 3,109 | +1,393 ps |
+| `jfh_recover` | 103,451 | +602 ps |
 | `jfh_csr` | 78,653 | +992 ps |
-| `jfh_recover`, `jfh_gapbuf`, `jfh_arb` | not measured | not measured |
+| `jfh_gapbuf`, `jfh_arb` | not measured | not measured |
 
 
 ## Known issues
@@ -157,8 +158,8 @@ failing. In short:
   frames dropped for lack of pages. These are not triaged.
 - An idle line drops its first frame after reset, because an ingress
   discards everything up to its first tlast after reset.
-- Full-size synthesis runs out of memory on this machine, and `jfh_recover`,
-  `jfh_gapbuf` and `jfh_arb` have no synthesis figures. The `jfh_csr` figures
+- Full-size synthesis runs out of memory on this machine, and `jfh_gapbuf`
+  and `jfh_arb` have no synthesis figures. The `jfh_csr` figures
   come from the same steps run by hand. Layout has not been run, and the
   project has no layout target yet.
 - `jfh_arb` keeps its header queues in flops (about 125,000 in the large
