@@ -191,6 +191,61 @@ def case_latency():
     return case
 
 
+def faulty_pair(lines, rng, feed, fault, time, vlan=None, other=None):
+    # a bad copy of a frame on line A, then the good frame on line B and again on A
+    messages = feed.messages(rng, rng.randint(2, 6), 1, 50)
+    seq = feed.next
+    good = frame(feed, seq, messages)
+    bad = None
+    fcs = 0
+    if fault == "fcs":
+        bad, fcs = good, 1
+    elif fault == "zero":
+        lengths = [len(m) for m in messages]
+        lengths[1] = 0
+        bad = frame(feed, seq, messages, lengths=lengths)
+    elif fault == "count_more":
+        bad = frame(feed, seq, messages, count=len(messages) + 1)
+    elif fault == "count_less":
+        bad = frame(feed, seq, messages, count=len(messages) - 1)
+    elif fault == "truncated":
+        bad = good[:70 + rng.randint(0, 8)]
+    elif fault == "checksum":
+        bad = frame(feed, seq, messages, ip_fields={"chksum": 0x1234})
+    elif fault == "options":
+        bad = frame(feed, seq, messages, ip_fields={"options": [b"\x01\x01\x01\x00"]})
+    elif fault == "more_fragments":
+        bad = frame(feed, seq, messages, ip_fields={"flags": "MF"})
+    elif fault == "offset":
+        bad = frame(feed, seq, messages, ip_fields={"frag": 16})
+    elif fault == "udp_length":
+        bad = frame(feed, seq, messages, udp_fields={"len": len(good) - 14 - 20 + 4})
+    elif fault == "short":
+        bad = bytes(Ether(src=SOURCE_MAC, dst="01:00:5e:0a:00:01") /
+                    IP(src=SOURCE_IP, dst=ip_text(feed.group), flags="DF", ttl=32) /
+                    UDP(sport=30000, dport=feed.port) / Raw(b"\x00" * 10))
+    elif fault == "early_end":
+        bad = good[:56]
+    elif fault == "vlan":
+        good = frame(feed, seq, messages, vlan=vlan)
+    elif fault == "other_type":
+        bad = good[:12] + b"\x86\xdd" + good[14:]
+    elif fault == "other_group":
+        bad = frame(feed, seq, messages, group=0xEF0A0F0F)
+    elif fault == "other_port":
+        bad = frame(other, seq, messages, group=feed.group)
+    elif fault == "arp":
+        bad = bytes(Ether(src=SOURCE_MAC, dst="ff:ff:ff:ff:ff:ff") /
+                    ARP(psrc=SOURCE_IP, pdst="10.20.0.9"))
+    feed.next += len(messages)
+    if bad is not None:
+        start = lines.put(0, time, bad, fcs)
+        time = start + beats(bad) + 6
+    start = lines.put(1, time, good)
+    lines.put(0, start + beats(good) + 30, good)
+    return start + beats(good) + rng.randint(60, 90)
+
+
 def case_errors():
     case = Case("errors", 14, "bad copies on line A, each followed by a good copy on line B")
     feeds = [case.feed(0, 0), case.feed(1, 0)]
@@ -210,57 +265,7 @@ def case_errors():
                 lines.put(1, start + 2, hb)
                 time = start + 40
                 continue
-            messages = feed.messages(rng, rng.randint(2, 6), 1, 50)
-            seq = feed.next
-            good = frame(feed, seq, messages)
-            bad = None
-            fcs = 0
-            if fault == "fcs":
-                bad, fcs = good, 1
-            elif fault == "zero":
-                lengths = [len(m) for m in messages]
-                lengths[1] = 0
-                bad = frame(feed, seq, messages, lengths=lengths)
-            elif fault == "count_more":
-                bad = frame(feed, seq, messages, count=len(messages) + 1)
-            elif fault == "count_less":
-                bad = frame(feed, seq, messages, count=len(messages) - 1)
-            elif fault == "truncated":
-                bad = good[:70 + rng.randint(0, 8)]
-            elif fault == "checksum":
-                bad = frame(feed, seq, messages, ip_fields={"chksum": 0x1234})
-            elif fault == "options":
-                bad = frame(feed, seq, messages, ip_fields={"options": [b"\x01\x01\x01\x00"]})
-            elif fault == "more_fragments":
-                bad = frame(feed, seq, messages, ip_fields={"flags": "MF"})
-            elif fault == "offset":
-                bad = frame(feed, seq, messages, ip_fields={"frag": 16})
-            elif fault == "udp_length":
-                bad = frame(feed, seq, messages, udp_fields={"len": len(good) - 14 - 20 + 4})
-            elif fault == "short":
-                bad = bytes(Ether(src=SOURCE_MAC, dst="01:00:5e:0a:00:01") /
-                            IP(src=SOURCE_IP, dst=ip_text(feed.group), flags="DF", ttl=32) /
-                            UDP(sport=30000, dport=feed.port) / Raw(b"\x00" * 10))
-            elif fault == "early_end":
-                bad = good[:56]
-            elif fault == "vlan":
-                good = frame(feed, seq, messages, vlan=100 + round_index)
-            elif fault == "other_type":
-                bad = good[:12] + b"\x86\xdd" + good[14:]
-            elif fault == "other_group":
-                bad = frame(feed, seq, messages, group=0xEF0A0F0F)
-            elif fault == "other_port":
-                bad = frame(other, seq, messages, group=feed.group)
-            elif fault == "arp":
-                bad = bytes(Ether(src=SOURCE_MAC, dst="ff:ff:ff:ff:ff:ff") /
-                            ARP(psrc=SOURCE_IP, pdst="10.20.0.9"))
-            feed.next += len(messages)
-            if bad is not None:
-                start = lines.put(0, time, bad, fcs)
-                time = start + beats(bad) + 6
-            start = lines.put(1, time, good)
-            lines.put(0, start + beats(good) + 30, good)
-            time = start + beats(good) + rng.randint(60, 90)
+            time = faulty_pair(lines, rng, feed, fault, time, vlan=100 + round_index, other=other)
     return case
 
 
@@ -1067,32 +1072,7 @@ def case_buffer_counters():
     for round_index in range(6):
         for fault in faults:
             feed = rng.choice(bad_feeds)
-            messages = feed.messages(rng, rng.randint(2, 6), 1, 50)
-            seq = feed.next
-            good = frame(feed, seq, messages)
-            bad = None
-            fcs = 0
-            if fault == "fcs":
-                bad, fcs = good, 1
-            elif fault == "zero":
-                lengths = [len(m) for m in messages]
-                lengths[1] = 0
-                bad = frame(feed, seq, messages, lengths=lengths)
-            elif fault == "count_more":
-                bad = frame(feed, seq, messages, count=len(messages) + 1)
-            elif fault == "truncated":
-                bad = good[:70 + rng.randint(0, 8)]
-            elif fault == "checksum":
-                bad = frame(feed, seq, messages, ip_fields={"chksum": 0x1234})
-            elif fault == "other_group":
-                bad = frame(feed, seq, messages, group=0xEF0A0F0F)
-            feed.next += len(messages)
-            if bad is not None:
-                start = lines.put(0, time, bad, fcs)
-                time = start + beats(bad) + 6
-            start = lines.put(1, time, good)
-            lines.put(0, start + beats(good) + 30, good)
-            time = start + beats(good) + rng.randint(60, 90)
+            time = faulty_pair(lines, rng, feed, fault, time)
     pair1 = Lines(case)
     for line in (2, 3):
         pair1.free[line] = 0
