@@ -9,7 +9,7 @@ ELAB_BUILDS = large small proof
 
 .PHONY: ci lint lint-format lint-verilator lint-slang elab test model synth mutants formal
 
-# the three checks are independent, so they run side by side
+# the four checks are independent, so they run side by side
 ci:
 	$(MAKE) -j4 --output-sync=target lint elab formal test
 	@cat $(BUILD)/results/summary.txt
