@@ -199,8 +199,8 @@ step  condition                                         outcome
       change what that frame changed
 3     first frame after enable                          the feed adopts the frame's session, and
                                                         N and F become s; then step 7 applies
-4     session equals the previous session               stale: dropped, counted as duplicate
-5     session differs from current and previous         session change, below
+4     session older than the current one                stale: dropped, counted as duplicate
+5     session newer than the current one                session change, below
 6     count zero (heartbeat)                            if s is after N, hole [N, s) opens and N
                                                         becomes s; otherwise dropped
 7     e at or before F                                  duplicate: dropped and counted
@@ -213,6 +213,11 @@ step  condition                                         outcome
                                                         trimmed when e is after N, otherwise
                                                         dropped as duplicate
 ====  ================================================  ==========================================
+
+Sessions are ordered. One session is newer than another when its 8 bytes,
+read as a big-endian unsigned number, are greater (in the proof build, its
+low 8 bits). Step 4 and step 5 compare against the current session only, so
+no previous session is kept.
 
 Trimmed messages are counted per line. A recovery-line frame is accepted only
 when it carries the current session and lies at the head gap: s at or before
@@ -255,7 +260,12 @@ request left, the remaining range is requested again, up to the feed's
 ``retries``. A response that fills part of the gap does not restore
 retries. When retries are exhausted, or at once when the feed's buffer quota
 refuses a frame, the head gap is declared lost: a GAP record for it follows
-every buffered message before it, and the loss is counted in ``LOST``. A hole
+every buffered message before it, and the loss is counted in ``LOST``. A
+declaration names the epoch and the head gap it was made for. It waits while
+a fill of the feed is in flight and then applies to the head gap [F, H) as
+it stands, or is dropped without a record when a fill has closed that gap or
+the session has changed. A declaration therefore never reaches a later hole
+or a hole of a newer epoch. A hole
 that closes by fills is counted in ``RECOVERED``. Each request frame is
 counted in ``REQUESTS``.
 
@@ -267,15 +277,30 @@ exactly 25/64 cycles per ns, and no timer expires early.
 Session change
 ~~~~~~~~~~~~~~
 
-A frame whose session differs from both the current and the previous session
-changes the session when it ends good. The old session becomes the previous
-one, the epoch toggles, and the new epoch's first expected sequence is 1, so
-a first frame with s after 1 opens hole [1, s). Every open hole of the old
-epoch is declared lost. The old epoch's buffered data drains with GAP
-records for its holes, an SES record carrying the new session follows, and
-then the new epoch's records. Frames of the previous session arriving later,
-for example on a lagging line, are stale. The end-of-session flag only
-marks the END record of its frame.
+A frame or heartbeat whose session is newer than the current one changes the
+session when it ends good. It is always buffered, and it waits for every
+frame of the feed still arriving to end. The epoch toggles and the new
+epoch's first expected sequence is 1, so a first frame with s after 1 opens
+hole [1, s), and a heartbeat sets N to s. Every open hole of the old epoch is
+declared lost. The old epoch's buffered data drains with a GAP record for
+each of its holes, an SES record carrying the new session follows, and then
+the new epoch's records. Frames of an older session arriving later, for
+example on a lagging line, are stale. The end-of-session flag only marks the
+END record of its frame.
+
+At most two epochs are live. Until the SES record of a change has been
+handed to the output, a frame of a session newer than the current one is
+refused: it is dropped and counted as a duplicate, like a stale frame. The
+sequences it carried then come back as the new session's head gap when a
+later frame of that session is decided, and they are recovered or reported
+by a GAP record.
+
+A feed enabled while its two lines straddle a session change adopts the
+session of the first frame it decides. When the other line then brings the
+newer session, that is a session change with one SES record, and when it
+brings the older one, its frames are stale. The feed therefore ends on the
+newer session whichever line comes first, with exactly one SES record when
+it saw the older session and none when it did not.
 
 Enable and disable
 ~~~~~~~~~~~~~~~~~~
@@ -383,11 +408,21 @@ A and B headers one to three cycles apart   the earlier is decided first, the la
 live frame and a drained frame for a pair   the live frame is cut through only if its feed has
                                             nothing buffered and the output is idle; otherwise
                                             it is buffered. Either way the feed's order holds
-recovery fill and a live append, one feed   a fill below the append's start proceeds without
-                                            waiting
+recovery fill and a live append, one feed   a fill that ends at or before the N that the
+                                            append found proceeds without waiting. Any other
+                                            fill, including one of a hole that the append
+                                            itself opened, waits for the append's END
+a duplicate of one line and a new frame of  the duplicate delays neither the decision nor the
+the other, any skew                         cut-through of the new frame
 two fills of one feed from two lines        the later waits until the earlier is written
-loss declaration and a fill in flight       the declaration waits until the fill has ended; the
-                                            range declared lost is what remains open then
+loss declaration and a fill in flight       the declaration waits until the fill has ended. If
+                                            the fill ended good and closed the gap, nothing is
+                                            declared lost and the next hole keeps its own hold
+                                            and retries. Otherwise the range declared lost is
+                                            what remains open then
+loss declaration and a session change       a declaration of the old epoch is dropped. The old
+                                            epoch's holes go out as GAP records before SES
+a newer session while the old epoch drains  refused, dropped and counted as a duplicate
 response after its gap was declared lost    dropped, counted as a recovery-line duplicate
 several counter events in one cycle         every event is counted
 counter LO read and an event                the read returns the value before the event, and
@@ -428,7 +463,9 @@ These targets are measured by the testbench.
 
 * Latency: for untagged, in-order frames with an idle output, the first
   message beat is valid on ``fh_app_tdata`` within 6 cycles of the cycle in
-  which ingress word 7 (bytes 56 to 63) transfers.
+  which ingress word 7 (bytes 56 to 63) transfers. This holds with both
+  lines of the pair active at any skew between them, because a decision
+  that only drops a frame never delays a later one.
 * Throughput: with both lines of every pair at full rate carrying 96-byte
   frames, nothing is lost and the output keeps up.
 * Request latency: the first request beat is valid within 32 cycles of the
