@@ -242,17 +242,29 @@ the other line delivered good.
 Gaps and recovery
 ~~~~~~~~~~~~~~~~~
 
-A hole opens when a good frame or heartbeat reveals missing sequences, and
-it is counted in ``GAPS``. The block requests the head gap after a hold,
+A hole opens when a good frame or heartbeat reveals missing sequences. It is
+counted in ``GAPS`` once, when that frame or heartbeat ends good, however
+many other holes are open and whether a later response fills it alone or
+together with other holes. The block requests the head gap after a hold,
 which ends when every enabled line of the pair has delivered a frame of the
 feed starting after F, or when ``hold_ns`` has passed since the head gap
 appeared, whichever is first. The request covers first = F and
 count = min(G - F, 65535), where G is the end of the highest open hole, so
 one request covers every known hole of the feed.
 
+A request is issued when the round robin picks its feed, and its range is
+taken from the feed's state at that moment. No request is issued while the
+previous request frame has a beat left to transfer, so the first beat of an
+issued request is valid on ``fh_req_tdata`` at most 6 cycles later. A frame
+held back by ``req_fh_tready`` goes out unchanged, also when fills have
+closed part or all of its range meanwhile, and the responses to a range that
+is already filled are dropped as recovery-line duplicates.
+
 If the head gap is still open ``RECOV_TIMEOUT`` nanoseconds after the
-request left, the remaining range is requested again, up to the feed's
-``retries``. A response that fills part of the gap does not restore
+request was issued, the remaining range is requested again, up to the feed's
+``retries``. The timeout runs while the frame waits for ``req_fh_tready``,
+so a retry can fall due before its predecessor has left, and it is then
+issued once that frame has left. A response that fills part of the gap does not restore
 retries. When retries are exhausted, or at once when the feed's buffer quota
 refuses a frame, the head gap is declared lost: a GAP record for it follows
 every buffered message before it, and the loss is counted in ``LOST``. A hole
@@ -260,8 +272,9 @@ that closes by fills is counted in ``RECOVERED``. Each request frame is
 counted in ``REQUESTS``.
 
 Each head gap ends in a fill or a GAP record within
-``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus the rate limiter's wait and
-the drain of the data before it. Nanosecond values convert to cycles at
+``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus the rate limiter's wait,
+the time ``req_fh_tready`` holds request frames back, and the drain of the
+data before it. Nanosecond values convert to cycles at
 exactly 25/64 cycles per ns, and no timer expires early.
 
 Session change
@@ -283,9 +296,12 @@ Enable and disable
 Setting a feed's enable clears all of the feed's state. Its first frame then
 starts it. Clearing enable stops new decisions for the feed, declares its
 open holes lost, and drains its buffered data with a GAP record for every
-hole, in sequence order. ``FEED_STATUS`` shows the feed busy until the last
-record has left. Configuration writes to an enabled or busy feed are refused
-(see the register reference).
+hole, in sequence order. ``FEED_STATUS.BUSY`` stays set until the last beat
+of the feed's last record has transferred on its pair's output. A register
+access whose setup phase falls in the cycle after that transfer, or earlier,
+still sees the feed busy, and configuration writes to an enabled or busy
+feed are refused (see the register reference). No record of a feed's old
+configuration can therefore appear after it has been enabled again.
 
 Records
 -------
@@ -398,6 +414,10 @@ frame of that feed or line                  access cycle comes before the cycle 
 disable during a frame of the feed          the frame in flight completes or aborts normally,
                                             and no later frame is decided
 two requests due in one cycle               round robin between feeds
+request frame held by ``req_fh_tready``     the frame goes out unchanged, and the response to
+and a fill of its range                     the filled part is dropped as a duplicate
+disable and a record of the feed still in   ``BUSY`` stays set until the record's last beat
+the pair's output                           has transferred
 ==========================================  ====================================================
 
 Error cases

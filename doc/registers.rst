@@ -188,8 +188,9 @@ Feed enable and refusal rules
 -----------------------------
 
 A feed is busy while ``FEED_STATUS.BUSY`` is set. It is set while the feed
-holds a lock, has frames or markers in the buffer or on their way to it, or
-has a loss or disable drain pending. It is also set for the 7 cycles after
+holds a lock, has frames or markers in the buffer or on their way to it, has
+a loss or disable drain pending, or has a record on its way to its pair's
+output or waiting there for ``app_fh_tready``. It is also set for the 7 cycles after
 enable is cleared, which covers the time the units take to pick up the
 disable. A busy feed keeps its floor reserved. Configuration writes are
 refused while a feed is enabled or busy.
@@ -222,4 +223,5 @@ third.
 An accepted enable clears all of the feed's state in every unit, and the
 feed starts at its next frame. Clearing ENABLE stops new decisions for the
 feed, declares its open gaps lost and drains its buffered data, and the feed
-stays busy until the last record of that drain has left.
+stays busy until the last beat of its last record has transferred on the
+output, as the interface specification states under Enable and disable.
