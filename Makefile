@@ -7,7 +7,7 @@ MACRO_MODELS = dv/models/fakeram7_256x256.sv dv/models/fakeregfile_128x64.sv
 LINT_BUILDS = large small
 ELAB_BUILDS = large small proof
 
-.PHONY: ci lint lint-format lint-verilator lint-slang elab test model synth mutants formal
+.PHONY: ci lint lint-format lint-verilator lint-slang elab test model synth pnr mutants formal
 
 # the four checks are independent, so they run side by side
 ci:
@@ -48,9 +48,14 @@ model:
 	model/run.sh $(BUILD)/model
 
 UNIT ?= jfh_top
+BUILD_SIZE ?= large
 
 synth:
-	syn/run.sh $(BUILD)/syn/$(UNIT) $(UNIT)
+	BUILD_SIZE=$(BUILD_SIZE) syn/run.sh $(BUILD)/syn/$(BUILD_SIZE)/$(UNIT) $(UNIT)
+
+# layout runs one unit at the small build, outside CI
+pnr:
+	pnr/run.sh $(BUILD)/pnr/$(UNIT) $(UNIT)
 
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants

@@ -7,7 +7,10 @@ export DESIGN_NICKNAME ?= jfh_top
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
-export VERILOG_FILES = $(addprefix $(JFH_ROOT)/,$(shell grep '^rtl/' $(JFH_ROOT)/rtl/jfh_large.f))
+export BUILD_SIZE ?= large
+JFH_FILE_LIST = $(JFH_ROOT)/rtl/jfh_$(BUILD_SIZE).f
+export VERILOG_FILES = $(addprefix $(JFH_ROOT)/,$(shell grep '^rtl/' $(JFH_FILE_LIST)))
+export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(shell grep '^+define+' $(JFH_FILE_LIST)))
 export SDC_FILE = $(JFH_ROOT)/syn/constraint.sdc
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \

@@ -1,18 +1,19 @@
 #!/usr/bin/env bash
-# synthesizes the large build, or one unit of it, with the OpenROAD flow and times it at the
-# slow corner: syn/run.sh <output folder> [top module]
+# synthesizes a build, or one unit of it, with the OpenROAD flow and times it at the slow corner:
+# BUILD_SIZE=large|small syn/run.sh <output folder> [top module]
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${1:-$root/build/syn}")
 top=${2:-jfh_top}
+export BUILD_SIZE=${BUILD_SIZE:-large}
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow directory}"
 mkdir -p "$out"
 flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk"
-  WORK_HOME="$out" DESIGN_NAME="$top" DESIGN_NICKNAME="$top" NUM_CORES="$(nproc)")
+  WORK_HOME="$out" DESIGN_NAME="$top" DESIGN_NICKNAME="$top" NUM_CORES="${NUM_CORES:-$(nproc)}")
 
 start=$(date +%s)
-"${flow[@]}" synth
-echo "synthesis of $top took $(($(date +%s) - start)) s"
+/usr/bin/time -f "peak memory of synthesis: %M KiB" "${flow[@]}" synth
+echo "synthesis of $top at the $BUILD_SIZE build took $(($(date +%s) - start)) s"
 
 export JFH_TOP=$top
 export JFH_NETLIST=$out/results/asap7/$top/base/1_2_yosys.v
@@ -22,4 +23,4 @@ JFH_LIBS=$("${flow[@]}" print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 export JFH_LIBS
 mkdir -p "$JFH_REPORTS"
 sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$out/sta.log"
-python3 "$root/syn/summary.py" "$JFH_REPORTS"
+python3 "$root/syn/summary.py" "$JFH_REPORTS" "$out/reports/asap7/$top/base/synth_stat.txt"

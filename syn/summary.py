@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Prints cell counts, worst setup slack per unit and the worst paths from the timing reports."""
+"""Prints cell counts, area, worst setup slack per unit and the worst paths from the reports."""
 import re
 import sys
 from pathlib import Path
 
 reports = Path(sys.argv[1])
+synth_stat = Path(sys.argv[2])
 cells = {}
 for line in (reports / "units.txt").read_text().splitlines():
     _, unit, count = line.split()
@@ -22,6 +23,10 @@ for unit in units:
     text = "unconstrained" if value is None else f"{value:.1f}"
     print(f"{unit:<20} {cells.get(unit, 0):>9} {text:>24}")
 print(f"{'total':<20} {sum(cells.values()):>9}")
+area = re.findall(r"Chip area for (?:top )?module '\\\S+': ([0-9.]+)", synth_stat.read_text())
+if not area:
+    sys.exit(f"no chip area in {synth_stat}")
+print(f"area {float(area[-1]):.1f} um2")
 print(" ".join((reports / "worst_slack.txt").read_text().split()))
 print(" ".join((reports / "tns.txt").read_text().split()))
 
