@@ -441,7 +441,9 @@ module jfh_arb_lane
     end
   end
 
-  jfh_arb_reader u_buf_reader (
+  jfh_arb_reader #(
+      .CLOSE_ABORTED(1'b1)
+  ) u_buf_reader (
       .clk(clk),
       .rst_n(rst_n),
       .lane_reader_active(buf_active),

@@ -1,7 +1,9 @@
 module jfh_arb_reader
   import jfh_pkg::*;
   import jfh_arb_pkg::*;
-(
+#(
+    parameter bit CLOSE_ABORTED = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -28,6 +30,7 @@ module jfh_arb_reader
   jfh_status_t issued_status_q;
   logic issue;
   logic issue_last;
+  logic aborted;
   jfh_word_t fetched;
   // a read is issued only while the skid buffer has room for its data
   /* verilator lint_off UNUSEDSIGNAL */
@@ -42,7 +45,11 @@ module jfh_arb_reader
   // read ahead while the skid buffer has room
   assign issue = lane_reader_active && (index_q < line_reader_avail) &&
       ((2'(skid_count) + 2'(issued_q)) < 2'(SKID_DEPTH)) && !(issued_q && issued_last_q);
-  assign issue_last = line_reader_ended && (index_q == line_reader_words - 1'b1);
+  // A frame that has ended bad closes with the next word, because the gap buffer rewinds it anyway.
+  // The output engine keeps the full length, since jfh_out reports a short frame as a framing error.
+  assign aborted = CLOSE_ABORTED &&
+      (line_reader_status.fcs_error || line_reader_status.framing_error);
+  assign issue_last = line_reader_ended && ((index_q == line_reader_words - 1'b1) || aborted);
   assign reader_line_read = issue;
   assign reader_line_index = index_q;
 
@@ -81,6 +88,8 @@ module jfh_arb_reader
     end else begin
       if (reader_lane_done) begin
         index_q <= '0;
+      end else if (issue && issue_last) begin
+        index_q <= line_reader_words;
       end else if (issue) begin
         index_q <= index_q + 1'b1;
       end

@@ -1,9 +1,11 @@
 ROOT := $(abspath ../../..)
-OUT ?= $(ROOT)/build/units/arb
+BUILD ?= build
+# a relative build folder is taken from the repository root, as make test runs from there
+OUT ?= $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/units/arb
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
 TESTS := in_order straddle replay fill overflow heartbeat session enable loss dr3 tail_rule \
-  fill_owner line_buffer overflow_count reset
+  fill_owner line_buffer overflow_count reset abort_1514 abort_96 abort_512 abort_stalled
 PROOF_TESTS := in_order straddle dr3 fill heartbeat reset
 TB := $(CURDIR)/jfh_arb_tb_pkg.sv $(CURDIR)/jfh_arb_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)

@@ -820,6 +820,8 @@ module jfh_arb_tb;
                    ));
             end
             frame.written_epoch = arb_gb_wr_hdr[l].epoch;
+            // a copy that has already ended bad must close after one word
+            frame.close_early = frame.ended && !frame.good();
             gb_write_frame[l]   = frame;
             gb_write_index[l]   = 0;
             gb_write_active[l]  = (frame.count != 0);
@@ -846,14 +848,21 @@ module jfh_arb_tb;
                 break;
               end
             end
-            if (arb_gb_wr_word[l].last != (gb_write_index[l] == frame.words_to_send - 1)) begin
+            // a bad frame may close short, and must when its END came before its header
+            if (frame.good() ? (arb_gb_wr_word[l].last != (gb_write_index[l] == frame.words_to_send - 1))
+                : frame.close_early ? !arb_gb_wr_word[l].last
+                : (gb_write_index[l] == frame.words_to_send - 1) && !arb_gb_wr_word[l].last) begin
               fail($sformatf(
-                   "%s buffer word %0d last=%0d",
+                   "%s buffer word %0d of %0d last=%0d",
                    frame.describe(),
                    gb_write_index[l],
+                   frame.words_to_send,
                    arb_gb_wr_word[l].last
                    ));
             end
+            if (arb_gb_wr_word[l].last && !frame.good() &&
+                gb_write_index[l] != frame.words_to_send - 1)
+              frame.closed_short = 1'b1;
             gb_write_index[l]++;
             if (arb_gb_wr_word[l].last) begin
               if (arb_gb_wr_word[l].status.fcs_error != frame.fcs_error ||

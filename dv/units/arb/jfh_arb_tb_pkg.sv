@@ -49,6 +49,8 @@ package jfh_arb_tb_pkg;
     bit written_epoch;
     bit fill_in_tail;
     bit end_waiting;
+    bit close_early;
+    bit closed_short;
 
     // values a lock saved
     seq_t saved_expected;

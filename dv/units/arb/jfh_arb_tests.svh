@@ -529,6 +529,43 @@ task automatic test_random_recovery(int rounds);
   checkpoint("random recovery");
 endtask
 
+// line A aborts every frame and line B, one cycle behind, carries the same frames intact; frames
+// follow each other at the wire rate of 25 Gb/s and the write port takes a word every cycle
+task automatic test_abort_stream(int area_len, int count, int total, bit stall);
+  seq_t s;
+  int closed_short;
+  int wire_cycles;
+  ct_ready_percent = 100;
+  gb_ready_percent = 100;
+  enable_feed(0, 0);
+  out_hold[0] = stall;
+  s = 1000;
+  closed_short = 0;
+  // Ethernet to flags, FCS, preamble and inter-frame gap
+  wire_cycles = (62 + area_len + 4 + 20 + KEEP_W - 1) / KEEP_W;
+  for (int i = 0; i < total; i++) begin
+    jfh_arb_frame frame;
+    jfh_arb_frame other;
+    int pace;
+    frame = sized_frame(LINE_A, 0, s, count, area_len);
+    other = copy_frame(frame, LINE_B);
+    frame.fcs_error = 1'b1;
+    pace = wire_cycles - (2 + frame.words_to_send + MIN_FRAME_GAP);
+    if (pace < 0) pace = 0;
+    send(frame, pace);
+    send(other, (i == 0) ? pace + 1 : pace);
+    s += seq_t'(count);
+  end
+  wait_rx(200);
+  out_hold[0] = 1'b0;
+  settle(200000);
+  expect_delivered(0, s, "aborted line A");
+  if (seen_opened[0] != 0) fail($sformatf("%0d holes opened", seen_opened[0]));
+  foreach (frames[i]) if (frames[i].closed_short) closed_short++;
+  if (stall && closed_short == 0) fail("no aborted copy was closed short");
+  checkpoint("aborted line A");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "in_order": test_in_order();
@@ -548,6 +585,10 @@ task automatic run_test(string name);
     "reset": test_reset();
     "random": test_random(150);
     "random_recovery": test_random_recovery(40);
+    "abort_1514": test_abort_stream(1514 - 62, 8, 16, 1'b0);
+    "abort_96": test_abort_stream(96 - 4 - 62, 4, 200, 1'b0);
+    "abort_512": test_abort_stream(512 - 4 - 62, 6, 60, 1'b0);
+    "abort_stalled": test_abort_stream(1514 - 62, 8, 16, 1'b1);
     default: fail({"unknown test ", name});
   endcase
 endtask
