@@ -120,6 +120,13 @@ with its status. A marker is a header with ``count`` zero and no words. The
 order of frames on a port is the lane's decision order. ``jfh_gapbuf`` may
 hold either ready low at any time.
 
+A frame with a bad status may end short. When a frame has already ended bad
+by the time the lane's buffer engine reaches it, the engine sends its header
+and then one area word with ``last`` and the bad status. A frame that ends bad
+while the engine is copying it ends with the next word sent. The gap buffer
+rewinds such a frame anyway, so its remaining words would only take write
+cycles from the other line's replays.
+
 The stored frame is a sequence of 64-bit words packed into 256-bit rows,
 starting on a row boundary.
 
@@ -214,6 +221,39 @@ head lock is free and no loss is pending in ``jfh_gapbuf``. It then takes the
 range [F, H) of the head gap, pops the hole, moves F_fill to the next hole's
 start, or to the tail lock's saved N or N when none remains, and sends
 ``CLOSE_LOSS``. A later recovery frame for the range is a duplicate.
+
+Line buffers
+------------
+
+Each line of ``jfh_arb`` has a line buffer of ``LB_WORDS`` area words and a
+queue of ``HDRQ_DEPTH`` frame headers. Both are 1R1W RAM behind
+``jfh_ram_1r1w``. A frame is admitted at its header when both have room, and
+otherwise dropped and counted as an overflow.
+
+==========================  ===========  ===========  ==================================
+store                       large        small        content
+==========================  ===========  ===========  ==================================
+area words                  512 x 64     512 x 64     message areas in arrival order
+header RAM                  128 x 64     128 x 64     four rows per queue entry: session,
+                                                      sequence, timestamp, unused
+queue entry flops           32 entries   32 entries   feed, count, area length, area
+                                                      start and size, status, decision
+==========================  ===========  ===========  ==================================
+
+The session row is written with the header, and the sequence and timestamp
+rows in the two cycles after it. A line delivers at most one header every
+nine cycles, so a header never waits for the write port.
+
+Two clients read the header RAM, one row a cycle. The decision takes the
+candidate's fields from a staging register, loaded from the ingress header
+when the frame is the next candidate on arrival, from a copy of the last
+accepted header when that is the next candidate, and otherwise by a
+three-row fetch. A fetch therefore happens only behind a backlog of two or
+more frames, and it adds three cycles to each such decision. The buffer
+engine's write header takes its sequence and timestamp from a second staging
+register, fetched for the oldest buffered entry whose header has not been
+sent, so the fetch for a line's next buffered frame runs while the engine
+sends the current one. The candidate's fetch goes first.
 
 Decision spacing
 ----------------

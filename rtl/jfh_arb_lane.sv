@@ -89,7 +89,9 @@ module jfh_arb_lane
   logic [NL-1:0] head_valid;
   jfh_arb_kind_e [NL-1:0] head_kind;
   logic [NL-1:0] head_marker;
+  logic [NL-1:0] head_wr_hdr_valid;
   jfh_wr_hdr_t [NL-1:0] head_wr_hdr;
+  logic [NL-1:0] head_wr_hdr_taken;
   logic [NL-1:0] head_ended;
   jfh_status_t [NL-1:0] head_status;
   logic [NL-1:0][AREA_WORDS_W-1:0] head_words;
@@ -152,7 +154,9 @@ module jfh_arb_lane
         .head_entry(head_entry[i]),
         .head_kind(head_kind[i]),
         .head_marker(head_marker[i]),
+        .head_wr_hdr_valid(head_wr_hdr_valid[i]),
         .head_wr_hdr(head_wr_hdr[i]),
+        .head_wr_hdr_taken(head_wr_hdr_taken[i]),
         .head_ended(head_ended[i]),
         .head_status(head_status[i]),
         .head_words(head_words[i]),
@@ -423,8 +427,13 @@ module jfh_arb_lane
 
   assign bl = (NL > 1) ? bufq_line : 1'b0;
   assign buf_at_head = bufq_valid && head_valid[bl] && (head_kind[bl] == KIND_BUF);
-  assign arb_gb_wr_hdr_valid = buf_at_head && !buf_words_q;
+  assign arb_gb_wr_hdr_valid = buf_at_head && !buf_words_q && head_wr_hdr_valid[bl];
   assign arb_gb_wr_hdr = head_wr_hdr[bl];
+  always_comb begin
+    for (int i = 0; i < NL; i++) begin
+      head_wr_hdr_taken[i] = arb_gb_wr_hdr_valid && gb_arb_wr_hdr_ready && (bl == 1'(i));
+    end
+  end
   assign buf_active = buf_at_head && buf_words_q && !head_marker[bl];
   assign buf_marker_done = buf_at_head && buf_words_q && head_marker[bl] && head_ended[bl];
   assign bufq_pop = buf_done || buf_marker_done;

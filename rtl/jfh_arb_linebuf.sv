@@ -35,7 +35,9 @@ module jfh_arb_linebuf
     output logic          [      HDRQ_W-1:0] head_entry,
     output jfh_arb_kind_e                    head_kind,
     output logic                             head_marker,
+    output logic                             head_wr_hdr_valid,
     output jfh_wr_hdr_t                      head_wr_hdr,
+    input  logic                             head_wr_hdr_taken,
     output logic                             head_ended,
     output jfh_status_t                      head_status,
     output logic          [AREA_WORDS_W-1:0] head_words,
@@ -54,14 +56,32 @@ module jfh_arb_linebuf
 
   localparam int PTR_W = HDRQ_W + 1;
   localparam int FILL_W = LB_ADDR_W + 1;
+  localparam int ROW_SEL_W = 2;
+  localparam int HDR_RAM_DEPTH = HDRQ_DEPTH << ROW_SEL_W;
+  localparam int HDR_RAM_ADDR_W = HDRQ_W + ROW_SEL_W;
 
-  // header queue, wide fields kept in separate arrays below the macro threshold
+  // rows of a header in the header RAM
+  typedef enum logic [ROW_SEL_W-1:0] {
+    ROW_SESSION = 2'd0,
+    ROW_SEQ = 2'd1,
+    ROW_TIME = 2'd2
+  } row_e;
+
+  typedef struct packed {
+    session_t session;
+    seq_t seq;
+    logic [TS_W-1:0] timestamp;
+  } wide_t;
+
+  typedef struct packed {
+    seq_t seq;
+    logic [TS_W-1:0] timestamp;
+  } stamp_t;
+
+  // header queue, with session, sequence and timestamp in RAM
   feed_t feed_q[HDRQ_DEPTH];
-  session_t session_q[HDRQ_DEPTH];
-  seq_t seq_q[HDRQ_DEPTH];
   logic [COUNT_W-1:0] count_q[HDRQ_DEPTH];
   logic [AREA_LEN_W-1:0] area_len_q[HDRQ_DEPTH];
-  logic [TS_W-1:0] timestamp_q[HDRQ_DEPTH];
   logic [LB_ADDR_W-1:0] start_q[HDRQ_DEPTH];
   logic [AREA_WORDS_W-1:0] alloc_q[HDRQ_DEPTH];
   logic [AREA_WORDS_W-1:0] words_q[HDRQ_DEPTH];
@@ -83,6 +103,8 @@ module jfh_arb_linebuf
   logic recv_drop_q;
   logic [HDRQ_W-1:0] recv_entry_q;
   logic [AREA_WORDS_W-1:0] recv_count_q;
+  feed_t recv_feed_q;
+  seq_t recv_seq_q;
 
   logic [HDRQ_W-1:0] tail_index;
   logic [HDRQ_W-1:0] decide_index;
@@ -103,6 +125,41 @@ module jfh_arb_linebuf
   logic [AREA_WORDS_W-1:0] word_count;
   logic [LB_ADDR_W-1:0] write_addr;
   logic [PTR_W-1:0] decide_next;
+
+  // header RAM writes, candidate and write-header fields, fetch sequencer
+  wide_t last_wide_q;
+  logic [HDRQ_W-1:0] last_entry_q;
+  logic store_pending_q;
+  row_e store_row_q;
+  logic hdr_write;
+  logic [HDR_RAM_ADDR_W-1:0] hdr_write_addr;
+  logic [WORD_W-1:0] hdr_write_data;
+  wide_t cand_wide_q;
+  logic cand_wide_valid_q;
+  logic cand_fetch_q;
+  logic cand_change;
+  logic next_is_tail;
+  logic next_is_last;
+  stamp_t write_wide_q;
+  logic write_wide_valid_q;
+  logic write_fetch_q;
+  logic write_fetch_busy_q;
+  logic [PTR_W-1:0] write_ptr_q;
+  logic [HDRQ_W-1:0] write_index;
+  logic write_decided;
+  logic write_wanted;
+  logic write_skip;
+  logic write_advance;
+  logic fetch_busy_q;
+  logic fetch_for_write_q;
+  row_e fetch_row_q;
+  logic [HDRQ_W-1:0] fetch_entry_q;
+  logic fetch_free;
+  logic fetch_start;
+  logic return_valid_q;
+  logic return_for_write_q;
+  row_e return_row_q;
+  logic [WORD_W-1:0] hdr_read_data;
 
   assign tail_index = tail_q[HDRQ_W-1:0];
   assign decide_index = decide_q[HDRQ_W-1:0];
@@ -130,8 +187,8 @@ module jfh_arb_linebuf
 
   // frame end
   assign end_valid = word_last;
-  assign end_info.feed = word_old ? feed_q[recv_entry_q] : rx_arb_hdr.feed;
-  assign end_info.seq = word_old ? seq_q[recv_entry_q] : rx_arb_hdr.seq;
+  assign end_info.feed = word_old ? recv_feed_q : rx_arb_hdr.feed;
+  assign end_info.seq = word_old ? recv_seq_q : rx_arb_hdr.seq;
   assign end_info.good = !rx_arb_word.status.fcs_error && !rx_arb_word.status.framing_error;
 
   // candidate for the decision
@@ -145,13 +202,13 @@ module jfh_arb_linebuf
     cand_fcs_error = rx_arb_word.status.fcs_error;
     cand_framing_error = rx_arb_word.status.framing_error;
     if (decide_q != tail_q) begin
-      cand_valid = 1'b1;
+      cand_valid = cand_wide_valid_q;
       cand_hdr.feed = feed_q[decide_index];
-      cand_hdr.session = session_q[decide_index];
-      cand_hdr.seq = seq_q[decide_index];
+      cand_hdr.session = cand_wide_q.session;
+      cand_hdr.seq = cand_wide_q.seq;
       cand_hdr.count = count_q[decide_index];
       cand_hdr.area_len = area_len_q[decide_index];
-      cand_hdr.timestamp = timestamp_q[decide_index];
+      cand_hdr.timestamp = cand_wide_q.timestamp;
       cand_retry = retry_q[decide_index];
       cand_end_now = word_old && word_last && (recv_entry_q == decide_index);
       cand_ended = ended_q[decide_index] || cand_end_now;
@@ -192,14 +249,166 @@ module jfh_arb_linebuf
   assign head_words = words_q[head_index];
   assign head_avail = (recv_active_q && (recv_entry_q == head_index)) ? recv_count_q :
       words_q[head_index];
+  assign head_wr_hdr_valid = write_wide_valid_q && (write_ptr_q == head_q);
   assign head_wr_hdr.feed = feed_q[head_index];
   assign head_wr_hdr.list = list_q[head_index];
   assign head_wr_hdr.epoch = epoch_q[head_index];
-  assign head_wr_hdr.seq = seq_q[head_index];
+  assign head_wr_hdr.seq = write_wide_q.seq;
   assign head_wr_hdr.count = marker_q[head_index] ? '0 : count_q[head_index];
   assign head_wr_hdr.area_len = marker_q[head_index] ? '0 : area_len_q[head_index];
-  assign head_wr_hdr.timestamp = timestamp_q[head_index];
+  assign head_wr_hdr.timestamp = write_wide_q.timestamp;
   assign head_wr_hdr.pages = pages_q[head_index];
+
+  // header RAM writes, the session with the header and the other rows after it
+  always_comb begin
+    hdr_write = accept || store_pending_q;
+    hdr_write_addr = {tail_index, ROW_SESSION};
+    hdr_write_data = WORD_W'(rx_arb_hdr.session);
+    if (!accept) begin
+      hdr_write_addr = {last_entry_q, store_row_q};
+      hdr_write_data = (store_row_q == ROW_SEQ) ? WORD_W'(last_wide_q.seq) :
+          WORD_W'(last_wide_q.timestamp);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_pending_q <= 1'b0;
+      store_row_q <= ROW_SEQ;
+    end else begin
+      if (accept) begin
+        store_pending_q <= 1'b1;
+        store_row_q <= ROW_SEQ;
+      end else if (store_pending_q) begin
+        store_pending_q <= store_row_q != ROW_TIME;
+        store_row_q <= ROW_TIME;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      last_wide_q.session <= rx_arb_hdr.session;
+      last_wide_q.seq <= rx_arb_hdr.seq;
+      last_wide_q.timestamp <= rx_arb_hdr.timestamp;
+      last_entry_q <= tail_index;
+    end
+  end
+
+  // candidate fields come from the ingress, the last header or a fetch
+  assign cand_change = decide_done || (decide_q == tail_q);
+  assign next_is_tail = decide_next == tail_q;
+  assign next_is_last = decide_next == (tail_q - 1'b1);
+
+  // write-header fields of the oldest buffered entry not yet sent
+  assign write_index = write_ptr_q[HDRQ_W-1:0];
+  assign write_decided = write_ptr_q != decide_q;
+  assign write_wanted = write_decided && (kind_q[write_index] == KIND_BUF);
+  assign write_skip = write_decided && (kind_q[write_index] != KIND_BUF);
+  assign write_advance = write_skip || (write_wide_valid_q && head_wr_hdr_taken) ||
+      (retire && (write_ptr_q == head_q));
+
+  // fetch sequencer, one row a cycle, candidate first
+  assign fetch_free = !fetch_busy_q || (fetch_row_q == ROW_TIME);
+  assign fetch_start = fetch_free && (cand_fetch_q || write_fetch_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_wide_valid_q <= 1'b0;
+      cand_fetch_q <= 1'b0;
+      write_wide_valid_q <= 1'b0;
+      write_fetch_q <= 1'b0;
+      write_fetch_busy_q <= 1'b0;
+      write_ptr_q <= '0;
+      fetch_busy_q <= 1'b0;
+      fetch_for_write_q <= 1'b0;
+      fetch_row_q <= ROW_SESSION;
+      fetch_entry_q <= '0;
+      return_valid_q <= 1'b0;
+      return_for_write_q <= 1'b0;
+      return_row_q <= ROW_SESSION;
+    end else begin
+      if (cand_change) begin
+        cand_wide_valid_q <= next_is_tail ? accept : next_is_last;
+        cand_fetch_q <= !next_is_tail && !next_is_last;
+      end else if (return_valid_q && !return_for_write_q && (return_row_q == ROW_TIME)) begin
+        cand_wide_valid_q <= 1'b1;
+      end
+
+      if (write_advance) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+        write_wide_valid_q <= 1'b0;
+      end else if (write_wanted && !write_wide_valid_q && !write_fetch_busy_q) begin
+        if (write_ptr_q == (tail_q - 1'b1)) begin
+          write_wide_valid_q <= 1'b1;
+        end else begin
+          write_fetch_q <= 1'b1;
+          write_fetch_busy_q <= 1'b1;
+        end
+      end else if (return_valid_q && return_for_write_q && (return_row_q == ROW_TIME)) begin
+        write_wide_valid_q <= 1'b1;
+        write_fetch_busy_q <= 1'b0;
+      end
+
+      if (fetch_start) begin
+        fetch_busy_q <= 1'b1;
+        fetch_for_write_q <= !cand_fetch_q;
+        fetch_row_q <= cand_fetch_q ? ROW_SESSION : ROW_SEQ;
+        fetch_entry_q <= cand_fetch_q ? decide_index : write_index;
+        if (cand_fetch_q) begin
+          cand_fetch_q <= 1'b0;
+        end else begin
+          write_fetch_q <= 1'b0;
+        end
+      end else if (fetch_busy_q) begin
+        fetch_busy_q <= fetch_row_q != ROW_TIME;
+        fetch_row_q  <= (fetch_row_q == ROW_SESSION) ? ROW_SEQ : ROW_TIME;
+      end
+      return_valid_q <= fetch_busy_q;
+      return_for_write_q <= fetch_for_write_q;
+      return_row_q <= fetch_row_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_change && next_is_tail) begin
+      cand_wide_q.session <= rx_arb_hdr.session;
+      cand_wide_q.seq <= rx_arb_hdr.seq;
+      cand_wide_q.timestamp <= rx_arb_hdr.timestamp;
+    end else if (cand_change) begin
+      cand_wide_q <= last_wide_q;
+    end else if (return_valid_q && !return_for_write_q) begin
+      case (return_row_q)
+        ROW_SESSION: cand_wide_q.session <= session_t'(hdr_read_data);
+        ROW_SEQ: cand_wide_q.seq <= seq_t'(hdr_read_data);
+        default: cand_wide_q.timestamp <= hdr_read_data[TS_W-1:0];
+      endcase
+    end
+    if (!write_advance && write_wanted && !write_wide_valid_q && !write_fetch_busy_q) begin
+      write_wide_q.seq <= last_wide_q.seq;
+      write_wide_q.timestamp <= last_wide_q.timestamp;
+    end else if (return_valid_q && return_for_write_q) begin
+      if (return_row_q == ROW_SEQ) begin
+        write_wide_q.seq <= seq_t'(hdr_read_data);
+      end else begin
+        write_wide_q.timestamp <= hdr_read_data[TS_W-1:0];
+      end
+    end
+  end
+
+  jfh_ram_1r1w #(
+      .DEPTH(HDR_RAM_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_hdr_ram (
+      .clk(clk),
+      .write(hdr_write),
+      .write_addr(hdr_write_addr),
+      .write_data(hdr_write_data),
+      .write_mask({WORD_W{1'b1}}),
+      .read(fetch_busy_q),
+      .read_addr({fetch_entry_q, fetch_row_q}),
+      .read_data(hdr_read_data)
+  );
 
   jfh_ram_1r1w #(
       .DEPTH(LB_WORDS),
@@ -274,11 +483,10 @@ module jfh_arb_linebuf
   always_ff @(posedge clk) begin
     if (accept) begin
       feed_q[tail_index] <= rx_arb_hdr.feed;
-      session_q[tail_index] <= rx_arb_hdr.session;
-      seq_q[tail_index] <= rx_arb_hdr.seq;
       count_q[tail_index] <= rx_arb_hdr.count;
       area_len_q[tail_index] <= rx_arb_hdr.area_len;
-      timestamp_q[tail_index] <= rx_arb_hdr.timestamp;
+      recv_feed_q <= rx_arb_hdr.feed;
+      recv_seq_q <= rx_arb_hdr.seq;
       start_q[tail_index] <= alloc_ptr_q[LB_ADDR_W-1:0];
       alloc_q[tail_index] <= need_words;
       words_q[tail_index] <= AREA_WORDS_W'(word_new && word_write);
