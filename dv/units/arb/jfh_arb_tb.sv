@@ -345,7 +345,9 @@ module jfh_arb_tb;
       end
     end else if (seq_at_or_before(s, f_now) && f_now == m.expected) begin
       trim = span(s, f_now);
-      outcome = ((m.backlog == 0 || unresolved_in_order(frame.feed)) &&
+      // a buffered copy that ended bad before it was written may have been dropped at its
+      // decision, so it does not force this frame into the buffer
+      outcome = ((m.backlog == unsent_bad(frame.feed) || unresolved_in_order(frame.feed)) &&
                  !out_hold[pair_of_feed(frame.feed)]) ? OUT_IN_ORDER : OUT_APPEND;
       moves_expected = 1'b1;
       moves_fill = (outcome == OUT_IN_ORDER);
@@ -452,6 +454,17 @@ module jfh_arb_tb;
         expect_dset(frame.feed, frame.end_seq());
       end
     end
+  endfunction
+
+  function automatic int unsent_bad(int f);
+    int count;
+    count = 0;
+    foreach (frames[i]) begin
+      if (frames[i].feed == f && frames[i].outcome inside {OUT_APPEND, OUT_FILL, OUT_SESSION} &&
+          frames[i].ended && !frames[i].good() && !frames[i].seen_write)
+        count++;
+    end
+    return count;
   endfunction
 
   function automatic bit unresolved_in_order(int f);
@@ -613,6 +626,11 @@ module jfh_arb_tb;
         if (arb_rec_hole_evt[f].opened) seen_opened[f]++;
         if (arb_rec_hole_evt[f].filled) seen_filled[f]++;
         seen_dropped[f] += int'(arb_rec_hole_evt[f].dropped);
+        if (trace && (arb_rec_hole_evt[f].opened || arb_rec_hole_evt[f].filled)) begin
+          $display("@%0d feed %0d hole opened %0d filled %0d, model %0d %0d holes %p %p", cycle,
+                   f, seen_opened[f], seen_filled[f], model[f].opened, model[f].filled,
+                   model[f].hole_start, model[f].hole_end);
+        end
       end
 
       // END of frames whose last word was taken, then decisions in line order

@@ -227,15 +227,25 @@ package jfh_arb_tb_pkg;
       frame.saved_gap_hi = gap_hi;
     endfunction
 
+    // only the frame's own changes revert, because a fill below the tail lock may have
+    // closed a hole while the tail frame was still arriving
     function void restore(jfh_arb_frame frame);
       if (frame.lock_tail) begin
         expected = frame.saved_expected;
         gap_hi   = frame.saved_gap_hi;
+        overflow = frame.saved_overflow;
+        repeat (frame.holes_opened) begin
+          void'(hole_start.pop_back());
+          void'(hole_end.pop_back());
+        end
       end
       if (frame.lock_head || frame.fill_in_tail) fill_end = frame.saved_fill;
-      hole_start = frame.saved_hole_start;
-      hole_end   = frame.saved_hole_end;
-      overflow   = frame.saved_overflow;
+      if (frame.lock_head) begin
+        for (int i = frame.holes_filled - 1; i >= 0; i--) begin
+          hole_start.push_front(frame.saved_hole_start[i]);
+          hole_end.push_front(frame.saved_hole_end[i]);
+        end
+      end
     endfunction
 
     function void open_hole(jfh_arb_frame frame, seq_t first, seq_t last_end);
