@@ -16,7 +16,10 @@ REVIEW_TESTS := review_sr1 review_sr2 review_sr2lost review_sr3 review_sr4 revie
 BUFFER_TESTS := buffer_quota buffer_retry buffer_holdtimer buffer_pages buffer_rate \
                 buffer_txstall buffer_partial buffer_full buffer_alldrain buffer_disable \
                 buffer_counters
-SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS)
+DRAIN_TESTS := drain_alternate drain_trim drain_backlog drain_lists
+HAZARD_TESTS := hazard_latency hazard_tail hazard_quota hazard_quotabad hazard_epoch \
+                hazard_epochfill hazard_sessions
+SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv

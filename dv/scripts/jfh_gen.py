@@ -1107,6 +1107,342 @@ def buffer_cases():
     return cases
 
 
+# drain run-ahead cases and the decision hazards of the amended plan
+
+
+def sized(case, feed, size, step=8, low=8, high=96):
+    """Messages of lengths in whole words that fill a frame of exactly size bytes."""
+    area = size - 62
+    lengths = []
+    while area > 0:
+        if area <= high + 2:
+            length = area - 2
+        else:
+            length = step * case.rng.randint(low // step, high // step)
+            if area - length - 2 < 3:
+                length = area - 2 - 3
+        lengths.append(length)
+        area -= length + 2
+    messages = []
+    for length in lengths:
+        body = bytes(case.rng.randrange(256) for _ in range(length))
+        feed.store[(feed.session, feed.next + len(messages))] = body
+        messages.append(body)
+    data = frame(feed, feed.next, messages)
+    assert len(data) == size
+    feed.next += len(messages)
+    return data
+
+
+def out_beats(data):
+    """Output beats of a frame built by frame(): its MSG records and END."""
+    position = 62
+    count = struct.unpack(">H", data[58:60])[0]
+    total = 1
+    for _ in range(count):
+        length = struct.unpack(">H", data[position:position + 2])[0]
+        total += (length + 7) // 8
+        position += 2 + length
+    return total
+
+
+def case_drain_alternate():
+    case = Case("drain_alternate", 61, "two feeds of a pair fill holes while the other drains")
+    feeds = [case.feed(0, 0, hold=16000, retries=3), case.feed(1, 0, hold=16000, retries=3)]
+    for feed in feeds:
+        feed.next = 1
+    lines = Lines(case)
+    time = 0
+    fills = []
+    # feed 0 loses its frame at the start of each round, feed 1 a few frames later
+    for round_index in range(3):
+        lost = {}
+        for index in range(120):
+            feed = feeds[index % 2]
+            seq, m = numbered(case, feed, case.rng.randint(1, 3), 1, 20)
+            data = frame(feed, seq, m)
+            if index in (2, 9):
+                lost[feed.index] = data
+            else:
+                time = lines.put(0, time, data) + beats(data) + 2
+        first, second = (0, 1) if round_index % 2 == 0 else (1, 0)
+        fills.append((time - 300, lost[first]))
+        fills.append((time - 240, lost[second]))
+        time += 600
+    for start, data in fills:
+        lines.put(1, start, data)
+    for index in range(20):
+        feed = feeds[index % 2]
+        seq, m = numbered(case, feed, 2, 1, 20)
+        data = frame(feed, seq, m)
+        start = lines.put(0, time, data)
+        lines.put(1, start + 6, data)
+        time = start + beats(data) + 30
+    return case
+
+
+def case_drain_trim():
+    case = Case("drain_trim", 62, "fills that overlap buffered frames whose trimmed messages are long")
+    feed = review_feed(case, hold=16000, retries=3)
+    lines = Lines(case)
+    time = 0
+    seq, m = numbered(case, feed, 9, 1, 30)
+    data = frame(feed, seq, m)
+    lines.put(0, time, data)
+    lines.put(1, time + 6, data)
+    time += 200
+    # hole [h, h+k), A's next frame starts with long messages that B's fill also carries
+    for hole, long_count, long_length, tail_count in ((2, 5, 200, 5), (3, 4, 300, 2),
+                                                       (1, 6, 180, 4)):
+        start_seq = feed.next
+        _, early = numbered(case, feed, hole, 8, 40)
+        _, long_part = numbered(case, feed, long_count, long_length, long_length + 8)
+        _, tail = numbered(case, feed, tail_count, 1, 20)
+        appended = frame(feed, start_seq + hole, long_part + tail)
+        lines.put(0, time, appended)
+        time += beats(appended) + 4
+        for _ in range(3):
+            seq, m = numbered(case, feed, 3, 1, 20)
+            data = frame(feed, seq, m)
+            lines.put(0, time, data)
+            time += beats(data) + 10
+        fill = frame(feed, start_seq, early + long_part)
+        lines.put(1, time + 300, fill)
+        time += 300 + beats(fill) + 600
+    seq, m = numbered(case, feed, 4, 1, 20)
+    data = frame(feed, seq, m)
+    lines.put(0, time, data)
+    lines.put(1, time + 6, data)
+    return case
+
+
+def one_row(case, feed):
+    seq, m = numbered(case, feed, 1, 1, 1)
+    return frame(feed, seq, m)
+
+
+def case_drain_backlog():
+    case = Case("drain_backlog", 63, "500 one-row frames drained after a fill under full bank load")
+    case.globals["RECOV_TIMEOUT"] = 40000
+    backlog = review_feed(case, 0, 0, hold=16000, retries=1)
+    other = review_feed(case, 2, 1, hold=16000, retries=1)
+    revealed = review_feed(case, 3, 1, hold=0, retries=1)
+    lines = Lines(case)
+    # a heartbeat on line B of pair 1 opens [2,302) on a feed that the server answers
+    lines.put(3, 0, one_row(case, revealed))
+    for _ in range(300):
+        one_row(case, revealed)
+    lines.put(3, 40, frame(revealed, revealed.next, [], flags=HEARTBEAT))
+
+    # one frame, a lost frame, then one-row frames at line rate on line A of each pair
+    for feed, line_a in ((backlog, 0), (other, 2)):
+        time = 0
+        lines.put(line_a, time, one_row(case, feed))
+        time += 11
+        lost = one_row(case, feed)
+        for index in range(800):
+            data = one_row(case, feed)
+            lines.put(line_a, time, data)
+            time += 11
+            if index == 499:
+                lines.put(line_a + 1, time + 20, lost)
+    return case
+
+
+def case_drain_lists():
+    case = Case("drain_lists", 64, "fill and buffered list heads that alternate in sequence")
+    feed = review_feed(case, hold=16000, retries=3)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 9)
+    data = frame(feed, seq, m)
+    lines.put(0, 0, data)
+    lines.put(1, 6, data)
+    # two holes at a time, each filled by B while the output is stalled
+    time = 300
+    for _ in range(10):
+        holes = []
+        for _ in range(2):
+            seq, m = numbered(case, feed, 2, 1, 20)
+            holes.append(frame(feed, seq, m))
+            seq, m = numbered(case, feed, 2, 1, 20)
+            data = frame(feed, seq, m)
+            time = lines.put(0, time, data) + beats(data) + 8
+        time += 30
+        for data in holes:
+            time = lines.put(1, time, data) + beats(data) + 8
+        time += 30
+    time += 1200
+    for _ in range(4):
+        seq, m = numbered(case, feed, 2, 1, 20)
+        data = frame(feed, seq, m)
+        start = lines.put(0, time, data)
+        lines.put(1, start + 6, data)
+        time = start + beats(data) + 30
+    return case
+
+
+def case_hazard_latency():
+    case = Case("hazard_latency", 65, "runs of in-order frames with B lagging A by 0 to 15 cycles")
+    feed = case.feed(0, 0)
+    lines = Lines(case)
+    time = 0
+    for skew in range(16):
+        for size in (65, 96, 128, 256, 512, 1024, 1514):
+            for gap in (1, 2, 3, 5):
+                data = sized(case, feed, size)
+                start = lines.put(0, time, data)
+                lines.put(1, start + skew, data)
+                # the next word 7 comes after this frame has left an idle output
+                done = max(start + 7 + 6 + out_beats(data), start + beats(data) + 7) + 3
+                time = max(start + beats(data) + gap, done - 7)
+            time += 40
+    return case
+
+
+def case_hazard_tail():
+    case = Case("hazard_tail", 66, "a fill of a hole that an in-flight append opened")
+    feed = case.feed(0, 0, hold=16000, retries=3)
+    feed.next = 90
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 10, 1, 30)
+    data = frame(feed, seq, m)
+    lines.put(0, 0, data)
+    lines.put(1, 6, data)
+    time = 200
+    # B's copy of the aborted [s, s+10) is decided 2, 3 and 40 cycles after A's append
+    for offset in (2, 3, 40):
+        seq, m = numbered(case, feed, 10, 90, 110)
+        first = frame(feed, seq, m)
+        seq, m = numbered(case, feed, 10, 120, 140)
+        second = frame(feed, seq, m)
+        lines.put(0, time, first, 1)
+        start = lines.put(0, time + beats(first) + 2, second, 1)
+        lines.put(1, start + offset, first)
+        time = start + beats(second) + 120
+        lines.put(1, time, second)
+        time += beats(second) + 200
+    seq, m = numbered(case, feed, 5, 1, 30)
+    data = frame(feed, seq, m)
+    lines.put(0, time, data)
+    lines.put(1, time + 6, data)
+    return case
+
+
+def case_hazard_quota(name, seed, fill_fcs):
+    case = Case(name, seed, "a quota refusal while a recovery fill holds the head lock, fill %s"
+                % ("bad" if fill_fcs else "good"))
+    case.globals["RECOV_TIMEOUT"] = 20000
+    feed = case.feed(0, 0, quota=11, hold=0, retries=1)
+    feed.next = 90
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 10, 1, 30)
+    data = frame(feed, seq, m)
+    lines.put(0, 0, data)
+    lines.put(1, 6, data)
+    time = 100
+    # hole [100,110), about 40 pages of [110,200), hole [200,210), then [210,220)
+    seq, fill_messages = numbered(case, feed, 10, 100, 120)
+    fill = recovery(case, feed, seq, fill_messages, 1)
+    for _ in range(9):
+        seq, m = numbered(case, feed, 10, 98, 98)
+        data = frame(feed, seq, m)
+        time = lines.put(0, time, data) + beats(data) + 4
+    numbered(case, feed, 10)
+    seq, m = numbered(case, feed, 10, 1, 30)
+    data = frame(feed, seq, m)
+    time = lines.put(0, time, data) + beats(data) + 300
+    # A's 1,514-byte append is refused while the fill is in flight; B's copy comes later
+    seq, m = numbered(case, feed, 9, 140, 150)
+    big = frame(feed, seq, m)
+    start = lines.put(REVIEW_REC_LINE, time, fill, fill_fcs)
+    lines.put(0, start + 20, big)
+    lines.put(1, start + 3000, big)
+    time = start + 3500
+    for _ in range(2):
+        seq, m = numbered(case, feed, 3, 1, 30)
+        data = frame(feed, seq, m)
+        start = lines.put(0, time, data)
+        lines.put(1, start + 6, data)
+        time = start + beats(data) + 40
+    return case
+
+
+def case_hazard_epoch():
+    case = Case("hazard_epoch", 68, "an old-epoch loss due while the session change is in flight")
+    case.globals["RECOV_TIMEOUT"] = 2560
+    feed = review_feed(case, hold=0, retries=0)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 9, 1, 30)
+    data = frame(feed, seq, m)
+    lines.put(0, 0, data)
+    lines.put(1, 400, data)
+    numbered(case, feed, 2)
+    seq, m = numbered(case, feed, 8, 1, 30)
+    data = frame(feed, seq, m)
+    reveal_end = lines.put(0, 60, data) + beats(data)
+    lines.put(1, 460, data)
+    # the loss of [10,12) falls due about 1,000 cycles after the request
+    feed.session += 0x100
+    feed.next = 1
+    seq, m = numbered(case, feed, 5, 1, 30)
+    first = frame(feed, seq, m)
+    lines.put(0, 800, first, 1)
+    seq, m = numbered(case, feed, 10, 130, 140)
+    change = frame(feed, seq, m)
+    lines.put(0, reveal_end + 11 + 1000 - 80 - 7, change)
+    lines.put(1, 1300, first)
+    lines.put(1, 1400, change)
+    time = 1700
+    for _ in range(2):
+        seq, m = numbered(case, feed, 3, 1, 30)
+        data = frame(feed, seq, m)
+        start = lines.put(0, time, data)
+        lines.put(1, start + 6, data)
+        time = start + beats(data) + 40
+    return case
+
+
+def case_hazard_sessions():
+    case = Case("hazard_sessions", 69, "S2 and then S3 arrive while S1 is still buffered")
+    feed = review_feed(case, hold=0, retries=2)
+    lines = Lines(case)
+    time = 0
+
+    def both(data, skew=6):
+        nonlocal time
+        start = lines.put(0, time, data)
+        lines.put(1, start + skew, data)
+        time = start + beats(data) + 40
+
+    # S1 cut through, then S1 buffered under a stall that starts at cycle 300
+    for _ in range(2):
+        both(frame(feed, *numbered(case, feed, 4, 1, 30)))
+    time = 400
+    for _ in range(2):
+        both(frame(feed, *numbered(case, feed, 4, 1, 30)))
+    feed.session += 0x100
+    feed.next = 1
+    for _ in range(2):
+        both(frame(feed, *numbered(case, feed, 3, 1, 30)))
+    # S3 before S1 has drained, and again well after the stall ends at cycle 2300
+    feed.session += 0x100
+    feed.next = 1
+    for _ in range(3):
+        both(frame(feed, *numbered(case, feed, 3, 1, 30)))
+    time = 4000
+    for _ in range(2):
+        both(frame(feed, *numbered(case, feed, 3, 1, 30)))
+    return case
+
+
+def drain_hazard_cases():
+    return [case_drain_alternate(), case_drain_trim(), case_drain_backlog(), case_drain_lists(),
+            case_hazard_latency(), case_hazard_tail(),
+            case_hazard_quota("hazard_quota", 67, 0),
+            case_hazard_quota("hazard_quotabad", 67, 1),
+            case_hazard_epoch(), case_hazard_sessions()]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -1129,6 +1465,8 @@ def main():
     for case in review_cases():
         case.write(args.folder)
     for case in buffer_cases():
+        case.write(args.folder)
+    for case in drain_hazard_cases():
         case.write(args.folder)
 
 

@@ -538,6 +538,8 @@ class jfh_tests;
 
   `include "jfh_tb_tests_review.svh"
   `include "jfh_tb_tests_buffer.svh"
+  `include "jfh_tb_tests_drain.svh"
+  `include "jfh_tb_tests_hazard.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -573,6 +575,8 @@ class jfh_tests;
         bit handled;
         run_review(name, handled);
         if (!handled) run_buffer(name, handled);
+        if (!handled) run_drain(name, handled);
+        if (!handled) run_hazard(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase

@@ -1,0 +1,223 @@
+  // cut-through latency per A/B skew, both lines active
+  task automatic test_hazard_latency();
+    longint skew_of[u64_t];
+    longint worst[16];
+    int measured[16];
+    int buffered = 0;
+    bit first_of_frame = 1'b1;
+    setup("hazard_latency");
+    env.board.measure_latency = 1'b1;
+    start_traffic();
+    env.drain(3000, 1000000);
+    finish_checks();
+
+    foreach (env.ingress_log[i]) begin
+      jfh_frame a = env.ingress_log[i];
+      if (a.line != 0 || a.kind != FRAME_COUNTED) continue;
+      foreach (env.ingress_log[j]) begin
+        jfh_frame b = env.ingress_log[j];
+        if (b.line == 1 && b.kind == FRAME_COUNTED && b.seq == a.seq) begin
+          skew_of[a.seq] = b.first_cycle - a.first_cycle;
+          break;
+        end
+      end
+    end
+
+    foreach (env.outs[0].records[i]) begin
+      jfh_record record = env.outs[0].records[i];
+      if (record.user.kind != REC_MSG) begin
+        first_of_frame = 1'b1;
+        continue;
+      end
+      if (first_of_frame) begin
+        jfh_frame frame = env.board.find(record.user.timestamp, 0, record.user.seq, 1'b0);
+        if (record.user.buffered) buffered++;
+        else if (frame != null && skew_of.exists(frame.seq)) begin
+          longint skew = skew_of[frame.seq];
+          longint latency = record.first_cycle - frame.word7_cycle;
+          if (skew >= 0 && skew < 16) begin
+            measured[skew]++;
+            if (latency > worst[skew]) worst[skew] = latency;
+          end
+        end
+      end
+      first_of_frame = 1'b0;
+    end
+
+    for (int skew = 0; skew < 16; skew++) begin
+      note($sformatf(
+           "latency: skew %0d, %0d frames, maximum %0d cycles", skew, measured[skew], worst[skew]));
+      if (measured[skew] == 0) fail($sformatf("latency: no frame measured at skew %0d", skew));
+      if (worst[skew] > 6)
+        fail($sformatf("latency: %0d cycles at skew %0d, limit 6", worst[skew], skew));
+    end
+    note($sformatf(
+         "latency: %0d frames measured, maximum %0d cycles, %0d in-order frames buffered",
+         env.board.latency_count,
+         env.board.latency_max,
+         buffered
+         ));
+    if (buffered > 0)
+      fail($sformatf("latency: %0d in-order frames were buffered behind an idle output", buffered));
+  endtask
+
+  // line of the ingress frame of the last committed MSG record that carries seq
+  function automatic int hazard_committed_line(int f, longint seq);
+    jfh_record frame_records[$];
+    int line = -1;
+    foreach (env.outs[0].records[i]) begin
+      jfh_record record = env.outs[0].records[i];
+      if (int'(record.user.feed) != f) continue;
+      if (record.user.kind == REC_MSG) frame_records.push_back(record);
+      if (record.user.kind != REC_END) continue;
+      if (record.user.good) begin
+        foreach (frame_records[j]) begin
+          jfh_frame source;
+          if (frame_records[j].user.seq != seq) continue;
+          source = env.board.find(frame_records[j].user.timestamp, f, seq, 1'b0);
+          if (source != null) line = source.line;
+        end
+      end
+      frame_records.delete();
+    end
+    return line;
+  endfunction
+
+  // a fill of the hole that an in-flight append opened waits for that append to end
+  task automatic test_hazard_tail();
+    review_start("hazard_tail", 1'b0);
+    env.drain(3000, 400000);
+    finish_checks();
+    review_expect_stream(0, review_range(90, 165));
+    for (longint seq = 100; seq < 160; seq += 20)
+      if (hazard_committed_line(0, seq) != 1)
+        fail($sformatf("tail: [%0d, %0d) was not delivered from B's copy", seq, seq + 10));
+  endtask
+
+  // a quota refusal while the recovery fill [100,110) holds the head lock
+  task automatic test_hazard_quota(string name, bit fill_bad);
+    longint overflows;
+    longint expected_end;
+    review_start(name, 1'b1, 2500);
+    loose_pair[0] = 1'b1;
+    monitor_recovery();
+
+    // the refusal must have happened by the end of the fill
+    while (1) begin
+      bit seen = 1'b0;
+      @(negedge env.vif.clk);
+      foreach (env.ingress_log[i])
+        if (env.ingress_log[i].line == REC_LINE && env.ingress_log[i].seq == 100) seen = 1'b1;
+      if (seen || cycle > 20000) break;
+    end
+    env.read_counter(env.line_reg(0, LINE_OVERFLOWS), overflows);
+    note($sformatf("quota: line 0 overflows %0d when the fill ended", overflows));
+    if (overflows == 0) fail("quota: no frame was refused while the fill was in flight");
+
+    env.drain(20000, 2000000);
+    monitor_on = 1'b0;
+    finish_checks(!fill_bad);
+    expected_end = env.model.state[0].expected;
+    if (fill_bad) begin
+      review_expect_stream(0, {
+                           review_range(90, 100), " G100+10 ", review_range(110, expected_end)
+                           });
+    end else begin
+      review_expect_stream(0, review_range(90, expected_end));
+    end
+    review_expect_register(env.feed_reg(0, FEED_LOST), fill_bad ? 1 : 0, "feed 0 lost");
+  endtask
+
+  // a loss of the old epoch falls due while the session change holds both locks
+  task automatic test_hazard_epoch(string name, bit answer);
+    jfh_frame change;
+    longint due;
+    review_start("hazard_epoch", answer, 300);
+    monitor_recovery();
+    env.drain(5000, 400000);
+    monitor_on = 1'b0;
+    finish_checks(1'b0);
+    review_expect_stream(0, {
+                         review_range(1, 10),
+                         answer ? " 10 11 " : " G10+2 ",
+                         review_range(12, 20),
+                         " S ",
+                         review_range(1, env.model.state[0].expected)
+                         });
+    if (hazard_committed_line(0, 1) != 1) fail("epoch: [1,6) of the new session was not B's copy");
+    if (answer) return;
+    foreach (env.ingress_log[i]) begin
+      jfh_frame frame = env.ingress_log[i];
+      if (frame.line == 0 && frame.kind == FRAME_COUNTED && frame.seq == 6 && frame.good())
+        change = frame;
+    end
+    if (change == null || request_at[0].size() == 0) begin
+      fail("epoch: the session change or the old epoch's request was not seen");
+      return;
+    end
+    due = request_at[0][0] + 8 + 1000;
+    note($sformatf(
+         "epoch: old loss due near cycle %0d, session change decided %0d, ended %0d",
+         due,
+         change.word7_cycle,
+         change.last_cycle
+         ));
+    if (due < change.word7_cycle + 10 || due > change.last_cycle - 10)
+      fail("epoch: the old epoch's loss did not fall due while the session change was in flight");
+  endtask
+
+  // S2 and S3 arrive while S1 is still buffered behind a stalled output
+  task automatic test_hazard_sessions();
+    longint start;
+    review_start("hazard_sessions", 1'b1, 300);
+    start = cycle;
+    until_cycle(start + 300);
+    env.outs[0].stall_left = 2000;
+    env.drain(5000, 400000);
+    finish_checks();
+    review_expect_stream(0, {review_range(1, 17), " S ", review_range(1, 7), " S ", review_range(
+                         1, 16)});
+    if (env.board.ses_records[0] != 2)
+      fail($sformatf("sessions: %0d SES records, expected 2", env.board.ses_records[0]));
+
+    // the refused change leaves S3's first sequences to recovery
+    for (longint seq = 1; seq < 10; seq += 3)
+      if (hazard_committed_line(0, seq) != REC_LINE)
+        fail($sformatf(
+             "sessions: S3 sequence %0d came from line %0d, expected the recovery line",
+             seq,
+             hazard_committed_line(
+                 0, seq
+             )
+             ));
+    foreach (env.outs[0].records[i]) begin
+      jfh_record record = env.outs[0].records[i];
+      jfh_frame  source;
+      if (record.user.kind == REC_SES) note($sformatf("sessions: %s", record.describe()));
+      if (record.user.kind != REC_END) continue;
+      source = env.board.find(record.user.timestamp, 0, record.user.seq, 1'b1);
+      if (source != null)
+        note($sformatf(
+             "sessions: END at %0d of %s session %h, ingress %0d to %0d",
+             record.last_cycle,
+             source.describe(),
+             source.session,
+             source.first_cycle,
+             source.last_cycle
+             ));
+    end
+  endtask
+
+  task automatic run_hazard(string name, output bit handled);
+    handled = 1'b1;
+    case (name)
+      "hazard_latency": test_hazard_latency();
+      "hazard_tail": test_hazard_tail();
+      "hazard_quota": test_hazard_quota(name, 1'b0);
+      "hazard_quotabad": test_hazard_quota(name, 1'b1);
+      "hazard_epoch": test_hazard_epoch(name, 1'b0);
+      "hazard_epochfill": test_hazard_epoch(name, 1'b1);
+      "hazard_sessions": test_hazard_sessions();
+      default: handled = 1'b0;
+    endcase
+  endtask
