@@ -21,7 +21,8 @@ package jfh_model_pkg;
     DECIDE_HEARTBEAT_HOLE,
     DECIDE_HEARTBEAT_DROP,
     DECIDE_SESSION,
-    DECIDE_RECOVERY_DUPLICATE
+    DECIDE_RECOVERY_DUPLICATE,
+    DECIDE_OVERFLOW
   } decision_e;
 
   function automatic int get16(const ref bytes_t data, input int offset);
@@ -61,6 +62,7 @@ package jfh_model_pkg;
     bit           refused;
     bit           flush;
     bit           detached;
+    bit           overflow;
     bit           enabled_at_start[];
     longint       first_cycle;
     longint       word7_cycle;
@@ -120,8 +122,8 @@ package jfh_model_pkg;
     bit started;
     bit epoch;
     u64_t session;
-    bit previous_valid;
-    u64_t previous_session;
+    bit epoch_draining;
+    longint epoch_drained_cycle;
     u64_t expected;
     u64_t frontier;
     u64_t hole_start[$];
@@ -309,7 +311,9 @@ package jfh_model_pkg;
         void'(st.hole_start.pop_front());
         void'(st.hole_end.pop_front());
         if (by_fill) feed_recovered[f]++;
-        st.frontier = (st.hole_start.size() > 0) ? st.hole_start[0] : st.expected;
+        // a fill can reach past the start of the next hole, so F only moves forward
+        if (st.hole_start.size() == 0) st.frontier = st.expected;
+        else if (earlier(st.frontier, st.hole_start[0])) st.frontier = st.hole_start[0];
       end
       if (st.hole_start.size() == 0) st.hole_open_valid = 1'b0;
       if (st.hole_start.size() > 0 && earlier(st.frontier, st.hole_start[0]))
@@ -329,6 +333,18 @@ package jfh_model_pkg;
       feed_gaps[f]++;
     endfunction
 
+    // A further session change is refused until the old epoch has drained. The drain's end is
+    // seen at the output as the SES record, so a frame decided before that record is stale.
+    function bit epoch_draining(jfh_feed_state st, jfh_frame frame);
+      if (st.epoch_draining) return 1'b1;
+      return frame.word7_cycle > 0 && frame.word7_cycle < st.epoch_drained_cycle;
+    endfunction
+
+    function void session_drained(int f, longint at_cycle);
+      state[f].epoch_draining = 1'b0;
+      state[f].epoch_drained_cycle = at_cycle;
+    endfunction
+
     // the decision of a frame, with its effect applied as if it ends good
     function decision_e decide(jfh_frame frame);
       jfh_feed_state st = state[frame.feed];
@@ -345,9 +361,10 @@ package jfh_model_pkg;
         st.frontier = s;
       end
       if (!st.started) return DECIDE_RECOVERY_DUPLICATE;
-      if (st.previous_valid && frame.session == st.previous_session) return DECIDE_STALE;
       if (frame.session != st.session) begin
         if (recovery) return DECIDE_RECOVERY_DUPLICATE;
+        if (frame.session < st.session) return DECIDE_STALE;
+        if (epoch_draining(st, frame)) return DECIDE_STALE;
         return DECIDE_SESSION;
       end
       if (recovery) begin
@@ -390,6 +407,13 @@ package jfh_model_pkg;
       st = state[frame.feed];
       s = frame.seq;
       e = wrap(frame.end_seq());
+
+      // dropped at its header for lack of space, as the line's overflow counter showed
+      if (frame.overflow) begin
+        frame.decision = DECIDE_OVERFLOW;
+        line_overflows[frame.line]++;
+        return;
+      end
       frame.decision = decide(frame);
       if (!frame.good()) begin
         frame.decision = DECIDE_NONE;
@@ -423,8 +447,8 @@ package jfh_model_pkg;
           end
           st.hole_start.delete();
           st.hole_end.delete();
-          st.previous_valid = 1'b1;
-          st.previous_session = st.session;
+          st.hole_open_valid = 1'b0;
+          st.epoch_draining = 1'b1;
           st.session = frame.session;
           st.epoch = !st.epoch;
           st.expected = 1;
