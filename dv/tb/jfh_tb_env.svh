@@ -238,6 +238,7 @@ class jfh_scoreboard;
           fail($sformatf("%s: the feed's session is %h", record.describe(), model.state[f].session
                ));
         ses_records[f]++;
+        model.session_drained(f, record.first_cycle);
         next[f] = 1;
         started[f] = 1'b1;
       end
@@ -291,6 +292,15 @@ class jfh_scoreboard;
   endfunction
 endclass
 
+// the request that the model's head gap calls for, from cycle since on
+class jfh_request_view;
+  longint since;
+  bit     valid;
+  u64_t   first;
+  int     count;
+  u64_t   session;
+endclass
+
 class jfh_env;
   virtual jfh_tb_if        vif;
   jfh_mac                  macs                    [];
@@ -303,6 +313,9 @@ class jfh_env;
   jfh_global_cfg_t         global_cfg;
   jfh_frame                ingress_log             [$ ];
   jfh_frame                in_progress             [$ ];
+  jfh_frame                cut_log                 [$ ];
+  jfh_frame                delayed                 [$ ];
+  longint                  commit_delay;
   jfh_frame                deferred                [$ ];
   longint                  reset_release_cycle;
   string                   case_name;
@@ -312,6 +325,10 @@ class jfh_env;
   bit                      measure_request_latency;
   longint                  request_latency_max;
   longint                  request_latency_count;
+  jfh_request_view         request_views           [int][$];
+  bytes_t                  request_checks          [$];
+  longint                  request_check_cycles    [$];
+  longint                  request_check_offers    [$];
 
   function new(virtual jfh_tb_if vif);
     this.vif = vif;
@@ -376,14 +393,24 @@ class jfh_env;
         ingress_end(frame);
       end
     end
+    release_delayed();
     foreach (outs[p]) begin
       while (outs[p].inbox.size() > 0) board.record_in(outs[p].inbox.pop_front());
     end
+    track_requests();
     while (req.frames.size() > 0) begin
       bytes_t frame = req.frames.pop_front();
       longint at = req.frame_cycles.pop_front();
-      check_request(frame, at);
+      longint offered = req.offer_cycles.pop_front();
+      request_checks.push_back(frame);
+      request_check_cycles.push_back(at);
+      request_check_offers.push_back(offered);
       server.request(frame, at);
+    end
+    // with a commit delay the model's view of a request's issue comes that much later
+    while (request_checks.size() > 0 && request_check_offers[0] + commit_delay < cycle) begin
+      bytes_t frame = request_checks.pop_front();
+      check_request(frame, request_check_cycles.pop_front(), request_check_offers.pop_front());
     end
     server.tick();
   endfunction
@@ -404,7 +431,10 @@ class jfh_env;
         break;
       end
     end
-    if (frame.cut_by_reset) return;
+    if (frame.cut_by_reset) begin
+      cut_log.push_back(frame);
+      return;
+    end
     if (!frame.classified) begin
       model.classify(frame);
       board.ingress(frame);
@@ -412,21 +442,57 @@ class jfh_env;
     model.count_ingress(frame);
     ingress_log.push_back(frame);
     if (frame.kind != FRAME_COUNTED) return;
+    if (commit_delay > 0) begin
+      delayed.push_back(frame);
+      return;
+    end
     deferred.push_back(frame);
     release_deferred();
+  endfunction
+
+  // A test that learns of overflows from the counters commits every frame commit_delay cycles
+  // after its end, so that an overflow is known before the frame is decided.
+  function void release_delayed();
+    while (delayed.size() > 0 && delayed[0].last_cycle + commit_delay <= cycle) begin
+      deferred.push_back(delayed.pop_front());
+      release_deferred();
+    end
+  endfunction
+
+  // an increase of a line's overflow counter belongs to the line's latest frame before the read
+  function void overflow_seen(int line, longint increase, longint read_cycle);
+    jfh_frame candidates[$];
+    for (int i = in_progress.size() - 1; i >= 0; i--) candidates.push_back(in_progress[i]);
+    for (int i = delayed.size() - 1; i >= 0; i--) candidates.push_back(delayed[i]);
+    foreach (candidates[i]) begin
+      jfh_frame frame = candidates[i];
+      if (increase == 0) break;
+      if (frame.line != line || frame.overflow || frame.word7_cycle >= read_cycle) continue;
+      frame.overflow = 1'b1;
+      note($sformatf("%s dropped at its header, from the overflow counter", frame.describe()));
+      increase--;
+    end
+    if (increase > 0)
+      fail($sformatf(
+           "line %0d: %0d overflows at cycle %0d match no frame still to be decided",
+           line,
+           increase,
+           read_cycle
+           ));
   endfunction
 
   // a frame decided while another line's frame of the feed was arriving waits for its end
   function bit blocked(jfh_frame frame);
     if (frame.line == REC_LINE) return 1'b0;
-    foreach (in_progress[i]) begin
-      jfh_frame other = in_progress[i];
-      if (other.feed != frame.feed || other.line == frame.line) continue;
-      if (other.word7_cycle < frame.word7_cycle ||
-          (other.word7_cycle == frame.word7_cycle && other.line < frame.line))
-        return 1'b1;
-    end
+    foreach (in_progress[i]) if (blocks(in_progress[i], frame)) return 1'b1;
+    foreach (delayed[i]) if (blocks(delayed[i], frame)) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function bit blocks(jfh_frame other, jfh_frame frame);
+    if (other.feed != frame.feed || other.line == frame.line || other.line == REC_LINE) return 1'b0;
+    return other.word7_cycle < frame.word7_cycle ||
+        (other.word7_cycle == frame.word7_cycle && other.line < frame.line);
   endfunction
 
   function void release_deferred();
@@ -435,7 +501,7 @@ class jfh_env;
       progress = 1'b0;
       foreach (deferred[i]) begin
         if (!blocked(deferred[i])) begin
-          model.now = cycle;
+          model.now = cycle - commit_delay;
           model.commit(deferred[i]);
           deferred.delete(i);
           progress = 1'b1;
@@ -455,7 +521,7 @@ class jfh_env;
   endfunction
 
   // rst_n falls between clock edges, as an asynchronous reset does
-  task automatic reset(int cycles = 8);
+  task automatic reset(int cycles = 8, bit flush = 1'b1);
     #0.3ns;
     vif.rst_n = 1'b0;
     foreach (macs[i]) macs[i].reset_window = 1'b1;
@@ -467,7 +533,7 @@ class jfh_env;
     repeat (2) @(negedge vif.clk);
     foreach (macs[i]) macs[i].reset_window = 1'b0;
     repeat (3) @(negedge vif.clk);
-    send_flush();
+    if (flush) send_flush();
   endtask
 
   // an ARP frame on every line, so the first frame of a test never depends on how an ingress
@@ -695,8 +761,63 @@ class jfh_env;
     fail($sformatf("traffic still active after %0d cycles", limit));
   endtask
 
+  // A request's range is fixed when it is issued, at most 6 cycles before it is offered, and a
+  // request held by tready goes out unchanged. The model decides a frame at its ingress end, a
+  // few cycles ahead of the block, so the views of 12 cycles before the offer are accepted.
+  localparam longint REQUEST_ISSUE_WINDOW = 12;
+
+  function void track_requests();
+    longint keep_from = (req.offered ? req.offer_cycle : cycle) - 4 * REQUEST_ISSUE_WINDOW;
+    if (request_check_offers.size() > 0 && request_check_offers[0] < keep_from)
+      keep_from = request_check_offers[0] - 4 * REQUEST_ISSUE_WINDOW;
+    for (int f = 0; f < NFEEDS; f++) begin
+      jfh_feed_state st = model.state[f];
+      jfh_request_view view;
+      bit valid;
+      u64_t first = 0;
+      int count = 0;
+      if (!model.feed_setup[f].enable && !request_views.exists(f)) continue;
+      valid = model.has_hole(f);
+      if (valid) begin
+        u64_t span = model.wrap(st.hole_end[$] - st.frontier);
+        first = st.frontier;
+        count = span > 65535 ? 65535 : int'(span);
+      end
+      if (request_views.exists(f) && request_views[f].size() > 0) begin
+        view = request_views[f][$];
+        if (view.valid == valid && view.first == first && view.count == count &&
+            view.session == st.session)
+          continue;
+      end
+      view = new();
+      view.since = cycle;
+      view.valid = valid;
+      view.first = first;
+      view.count = count;
+      view.session = st.session;
+      request_views[f].push_back(view);
+      while (request_views[f].size() > 1 && request_views[f][1].since < keep_from)
+        void'(request_views[f].pop_front());
+    end
+  endfunction
+
+  // the model's view in force at some cycle of [from, to] that matches the request, if any
+  function jfh_request_view matching_view(int f, longint from, longint to, u64_t first, int count,
+                                          u64_t session);
+    if (!request_views.exists(f)) return null;
+    foreach (request_views[f][i]) begin
+      jfh_request_view view = request_views[f][i];
+      longint upto = (i + 1 < request_views[f].size()) ? request_views[f][i+1].since - 1 : cycle;
+      if (upto < from || view.since > to) continue;
+      if (view.valid && view.first == first && view.count == count && view.session == session)
+        return view;
+    end
+    return null;
+  endfunction
+
   // request frames against the specification and the model
-  function void check_request(const ref bytes_t frame, input longint at_cycle);
+  function void check_request(const ref bytes_t frame, input longint at_cycle,
+                              input longint offer_cycle);
     int   offset = 14;
     int   feed;
     u64_t first;
@@ -741,32 +862,39 @@ class jfh_env;
       fail("request UDP length or checksum wrong");
     first = get64(frame, offset + 36);
     count = get16(frame, offset + 44);
-    if (get64(frame, offset + 28) != model.state[feed].session)
-      fail($sformatf(
-           "request of feed %0d carries session %h, the feed's is %h",
-           feed,
-           get64(
-               frame, offset + 28
-           ),
-           model.state[feed].session
-           ));
     if (count == 0) fail($sformatf("request of feed %0d with count zero", feed));
-    if (!model.has_hole(feed)) begin
-      fail($sformatf(
-           "request of feed %0d first %0d count %0d while the model has no gap", feed, first, count
-           ));
-    end else begin
+    if (matching_view(
+            feed,
+            offer_cycle - REQUEST_ISSUE_WINDOW,
+            offer_cycle + commit_delay,
+            first,
+            count,
+            get64(
+            frame, offset + 28
+        )) == null) begin
       jfh_feed_state st = model.state[feed];
-      u64_t span = model.wrap(st.hole_end[$] - st.frontier);
-      int expected_count = span > 65535 ? 65535 : int'(span);
-      if (first != st.frontier || count != expected_count)
+      if (!model.has_hole(feed))
         fail($sformatf(
-             "request of feed %0d first %0d count %0d, the model's gaps span [%0d, %0d)",
+             "request of feed %0d first %0d count %0d session %h offered at cycle %0d: the model had no such gap in the %0d cycles before",
              feed,
              first,
              count,
+             get64(
+                 frame, offset + 28
+             ),
+             offer_cycle,
+             REQUEST_ISSUE_WINDOW
+             ));
+      else
+        fail($sformatf(
+             "request of feed %0d first %0d count %0d offered at cycle %0d, the model's gaps span [%0d, %0d) of session %h",
+             feed,
+             first,
+             count,
+             offer_cycle,
              st.frontier,
-             st.hole_end[$]
+             st.hole_end[$],
+             st.session
              ));
     end
     note($sformatf("request feed %0d first %0d count %0d", feed, first, count));

@@ -199,6 +199,7 @@ package jfh_tb_pkg;
     int                      op_waits;
     bit                      pending;
     longint                  accesses;
+    longint                  setup_cycle;
 
     function new(virtual jfh_tb_if vif);
       this.vif = vif;
@@ -211,6 +212,7 @@ package jfh_tb_pkg;
           vif.apb_fh_penable = 1'b0;
           if (pending) begin
             pending = 1'b0;
+            setup_cycle = cycle;
             vif.apb_fh_psel = 1'b1;
             vif.apb_fh_pwrite = op_write;
             vif.apb_fh_paddr = op_addr;
@@ -355,8 +357,11 @@ package jfh_tb_pkg;
     longint           stall_left;
     bytes_t           current;
     longint           first_cycle;
+    bit               offered;
+    longint           offer_cycle;
     bytes_t           frames        [$];
     longint           frame_cycles  [$];
+    longint           offer_cycles  [$];
     int               pcap;
 
     function new(virtual jfh_tb_if vif);
@@ -415,7 +420,15 @@ package jfh_tb_pkg;
     endfunction
 
     function void sample ();
-      if (vif.rst_n !== 1'b1) current.delete();
+      if (vif.rst_n !== 1'b1) begin
+        current.delete();
+        offered = 1'b0;
+      end
+      // the cycle a request is first offered, however long tready holds it
+      if (vif.fh_req_tvalid === 1'b1 && !offered) begin
+        offered = 1'b1;
+        offer_cycle = cycle;
+      end
       if (!(vif.fh_req_tvalid === 1'b1 && vif.req_fh_tready)) return;
       if (current.size() == 0) first_cycle = cycle;
       for (int i = 0; i < KEEP_W; i++)
@@ -424,6 +437,8 @@ package jfh_tb_pkg;
         capture(current, cycle);
         frames.push_back(current);
         frame_cycles.push_back(first_cycle);
+        offer_cycles.push_back(offer_cycle);
+        offered = 1'b0;
         current.delete();
       end
     endfunction

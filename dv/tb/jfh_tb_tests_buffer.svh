@@ -71,6 +71,29 @@ task automatic sample_buffer();
   join_none
 endtask
 
+// the overflow counters of some lines, read throughout a test, tell the model which frames
+// were dropped at their header
+bit overflow_polling;
+
+task automatic poll_overflows(int lines[$]);
+  overflow_polling = 1'b1;
+  fork
+    begin
+      longint seen[int];
+      foreach (lines[i]) seen[lines[i]] = 0;
+      while (overflow_polling) begin
+        foreach (lines[i]) begin
+          logic [31:0] low;
+          env.apb.read(env.line_reg(lines[i], LINE_OVERFLOWS), low);
+          if (longint'(low) > seen[lines[i]])
+            env.overflow_seen(lines[i], longint'(low) - seen[lines[i]], cycle - 1);
+          seen[lines[i]] = longint'(low);
+        end
+      end
+    end
+  join_none
+endtask
+
 task automatic stop_sampling();
   sampling_on = 1'b0;
   repeat (300) @(negedge env.vif.clk);
@@ -93,6 +116,14 @@ task automatic test_buffer_quota();
        NPAGES,
        env.model.feed_setup[0].quota_kib * 4
        ));
+  foreach (env.outs[0].records[i]) begin
+    jfh_record record = env.outs[0].records[i];
+    jfh_frame frame;
+    if (record.user.kind != REC_END || !record.user.good) continue;
+    frame = env.board.find(record.user.timestamp, 0, record.user.seq, 1'b1);
+    if (frame != null && frame.line == 1)
+      note($sformatf("quota: %s delivered from line B's %s", record.describe(), frame.describe()));
+  end
   if (env.server.requests != 1)
     fail($sformatf("%0d requests for one gap, expected 1", env.server.requests));
   if (env.model.feed_recovered[0] != 1)
@@ -330,15 +361,19 @@ task automatic test_buffer_full();
   env.apb.read(env.feed_reg(3, FEED_STATUS), value);
   if (value[STATUS_ENABLED_BIT]) fail("feed 3 enabled although its floor does not fit");
 
-  // the model does not follow overflow drops, so GAP records are checked here instead
-  env.board.check_model_gaps = 1'b0;
+  // the model learns of frames dropped for lack of pages from the overflow counters
+  env.commit_delay = 24;
   env.server.answer = 1'b0;
   monitor_recovery();
+  poll_overflows('{0, 1, 2, 3});
   start_traffic();
   env.drain(20000, 2000000);
-  monitor_on  = 1'b0;
+  monitor_on = 1'b0;
+  overflow_polling = 1'b0;
+  repeat (40) @(negedge env.vif.clk);
   final_phase = 1'b1;
   env.board.final_check(1'b1);
+  check_counters();
 
   for (int p = 0; p < 2; p++) begin
     longint line_value;
