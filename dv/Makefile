@@ -16,7 +16,9 @@ REVIEW_TESTS := review_sr1 review_sr2 review_sr2lost review_sr3 review_sr4 revie
 BUFFER_TESTS := buffer_quota buffer_retry buffer_holdtimer buffer_pages buffer_rate \
                 buffer_txstall buffer_partial buffer_full buffer_alldrain buffer_disable \
                 buffer_counters
-SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS)
+RULE_TESTS := review_sr6_96 review_sr6_512 review_sr6_stall session_afirst session_bfirst \
+              session_heartbeat buffer_reenable reset_first
+SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv

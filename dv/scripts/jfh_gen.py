@@ -711,21 +711,22 @@ def case_review_sr5():
     return case
 
 
-def case_review_sr6():
-    case = Case("review_sr6", 46, "1,514-byte frames a cycle apart, A's copies with FCS errors")
+def abort_every_a(name, seed, size, frames, low, high):
+    """Frames of one size back to back, B one cycle behind A, every A copy with an FCS error."""
+    case = Case(name, seed, "{:,}-byte frames a cycle apart, A's copies with FCS errors".format(size))
     feed = review_feed(case)
     time = 0
     a_free = 0
     b_free = 0
-    for _ in range(16):
-        lengths = fill_area(case.rng, 1514 - 62, 100, 400)
+    for _ in range(frames):
+        lengths = fill_area(case.rng, size - 62, low, high)
         messages = []
         for length in lengths:
             body = bytes(case.rng.randrange(256) for _ in range(length))
             feed.store[(feed.session, feed.next + len(messages))] = body
             messages.append(body)
         data = frame(feed, feed.next, messages)
-        assert len(data) == 1514
+        assert len(data) == size
         feed.next += len(messages)
         case.add(0, time - a_free, data, 1)
         case.add(1, time + 1 - b_free, data)
@@ -733,6 +734,10 @@ def case_review_sr6():
         b_free = a_free + 1
         time += beats(data) + 2
     return case
+
+
+def case_review_sr6():
+    return abort_every_a("review_sr6", 46, 1514, 16, 100, 400)
 
 
 def case_review_model_1():
@@ -1107,6 +1112,122 @@ def buffer_cases():
     return cases
 
 
+# sessions, aborts, disable and reset after the amended feed rules
+
+
+def straddle_session(case, feed, old_session, new_session, old_line, new_line, old_first):
+    """The feed starts while one line still carries the older session and the other the newer."""
+    feed.session = old_session
+    feed.next = 1000
+    old = []
+    for count in (2, 3, 1):
+        seq, m = numbered(case, feed, count)
+        old.append(frame(feed, seq, m))
+    feed.session = new_session
+    feed.next = 1
+    new = []
+    for count in (1, 3, 2, 2):
+        seq, m = numbered(case, feed, count)
+        new.append(frame(feed, seq, m))
+    lines = Lines(case)
+    base = 2 * feed.pair
+    if old_first:
+        lines.put(base + old_line, 0, old[0])
+        lines.put(base + new_line, 40, new[0])
+        lines.put(base + old_line, 80, old[1])
+    else:
+        lines.put(base + new_line, 0, new[0])
+        lines.put(base + old_line, 40, old[0])
+        lines.put(base + old_line, 80, old[1])
+    lines.put(base + old_line, 140, old[2])
+    for index, data in enumerate(new[1:]):
+        lines.put(base + new_line, 300 + 100 * index, data)
+        lines.put(base + old_line, 330 + 100 * index, data)
+
+
+def case_session_straddle(name, seed, first_line):
+    case = Case(name, seed, "feeds enabled while their lines straddle a session change, line %s "
+                "first" % "AB"[first_line])
+    # the newer session is the greater only when the 8 bytes are read big-endian and unsigned
+    older = case.feed(0, 0)
+    straddle_session(case, older, 0x01000000000000FF, 0x0200000000000000, first_line,
+                     1 - first_line, True)
+    newer = case.feed(1, 1)
+    straddle_session(case, newer, 0x7FFFFFFFFFFFFFF0, 0x8000000000000001, 1 - first_line,
+                     first_line, False)
+    return case
+
+
+def case_session_heartbeat():
+    case = Case("session_heartbeat", 62, "heartbeats that carry a newer session, with and "
+                "without a hole")
+    for index, first in ((0, 4), (1, 1)):
+        feed = case.feed(index, index, hold=2000, retries=2)
+        lines = Lines(case)
+        base = 2 * feed.pair
+        time = 0
+        for _ in range(4):
+            seq, m = numbered(case, feed, 3)
+            data = frame(feed, seq, m)
+            lines.put(base, time, data)
+            lines.put(base + 1, time + 30, data)
+            time += 80
+        feed.session += 0x10000
+        feed.next = 1
+        numbered(case, feed, first - 1)
+        beat = frame(feed, first, [], flags=HEARTBEAT)
+        lines.put(base, time, beat)
+        lines.put(base + 1, time + 30, beat)
+        time += 80
+        for _ in range(5):
+            seq, m = numbered(case, feed, 2)
+            data = frame(feed, seq, m)
+            lines.put(base, time, data)
+            lines.put(base + 1, time + 30, data)
+            time += 80
+    return case
+
+
+def case_buffer_reenable():
+    case = Case("buffer_reenable", 63, "a feed disabled with records still queued, then enabled "
+                "on another port")
+    feed = case.feed(0, 0)
+    lines = Lines(case)
+    time = 0
+    for _ in range(40):
+        seq, m = numbered(case, feed, case.rng.randint(1, 4))
+        data = frame(feed, seq, m)
+        lines.put(0, time, data)
+        lines.put(1, time + 12, data)
+        time += 60
+    # traffic of the new configuration, long after the old one has drained
+    feed.session += 0x100
+    feed.next = 1
+    time = 40000
+    for _ in range(10):
+        seq, m = numbered(case, feed, 2)
+        data = frame(feed, seq, m, port=feed.port + 100)
+        lines.put(0, time, data)
+        lines.put(1, time + 12, data)
+        time += 60
+    return case
+
+
+def case_reset_first():
+    case = Case("reset_first", 64, "lines idle at reset, so the first frame of each is dropped")
+    feed = case.feed(0, 0)
+    in_order(case, [feed], 10, (20, 20), (40, 60))
+    return case
+
+
+def correctness_cases():
+    return [abort_every_a("review_sr6_96", 65, 96, 96, 1, 30),
+            abort_every_a("review_sr6_512", 66, 512, 40, 20, 120),
+            case_session_straddle("session_afirst", 60, 0),
+            case_session_straddle("session_bfirst", 61, 1),
+            case_session_heartbeat(), case_buffer_reenable(), case_reset_first()]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -1129,6 +1250,8 @@ def main():
     for case in review_cases():
         case.write(args.folder)
     for case in buffer_cases():
+        case.write(args.folder)
+    for case in correctness_cases():
         case.write(args.folder)
 
 

@@ -538,6 +538,7 @@ class jfh_tests;
 
   `include "jfh_tb_tests_review.svh"
   `include "jfh_tb_tests_buffer.svh"
+  `include "jfh_tb_tests_rules.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -573,6 +574,7 @@ class jfh_tests;
         bit handled;
         run_review(name, handled);
         if (!handled) run_buffer(name, handled);
+        if (!handled) run_rules(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase

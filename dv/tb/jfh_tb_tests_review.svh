@@ -45,6 +45,26 @@
     return -1;
   endfunction
 
+  // line of the ingress frame that each committed sequence of a feed came from
+  function automatic void review_committed_lines(int f, ref int lines[longint]);
+    jfh_record frame_records[$];
+    int p = env.model.feed_setup[f].pair;
+    foreach (env.outs[p].records[i]) begin
+      jfh_record record = env.outs[p].records[i];
+      if (int'(record.user.feed) != f) continue;
+      if (record.user.kind == REC_MSG) frame_records.push_back(record);
+      if (record.user.kind != REC_END) continue;
+      if (record.user.good) begin
+        foreach (frame_records[j]) begin
+          jfh_frame frame = env.board.find(
+              frame_records[j].user.timestamp, f, frame_records[j].user.seq, 1'b0);
+          lines[longint'(frame_records[j].user.seq)] = (frame == null) ? -1 : frame.line;
+        end
+      end
+      frame_records.delete();
+    end
+  endfunction
+
   task automatic review_expect_register(logic [ADDR_W-1:0] addr, longint expected, string name);
     longint value;
     env.read_counter(addr, value);
@@ -143,19 +163,36 @@
     review_expect_stream(0, {review_range(1, 10), " G10+2 ", review_range(12, 24)});
   endtask
 
-  task automatic test_review_sr6();
-    review_start("review_sr6", 1'b0);
+  // every A frame aborts, so every range must land from B's copy, cut through or buffered
+  task automatic test_review_sr6(string name, string case_name, longint stall_cycles = 0);
+    int frames = 0;
+    int lines[longint];
+    review_start(case_name, 1'b0);
+    if (stall_cycles > 0) begin
+      loose_pair[0] = 1'b1;
+      repeat (60) @(negedge env.vif.clk);
+      env.outs[0].stall_left = stall_cycles;
+    end
     env.drain(3000, 400000);
     finish_checks();
     review_expect_stream(0, review_range(1, env.model.state[0].expected));
-    for (int line = 0; line < 2; line++)
-      review_expect_register(env.line_reg(line, LINE_OVERFLOWS), 0, $sformatf(
-                             "line %0d overflows", line));
-    review_expect_register(env.line_reg(0, LINE_FCS_ABORTS), 16, "line 0 fcs aborts");
-    foreach (env.outs[0].records[i])
-      if (env.outs[0].records[i].user.kind == REC_END && !env.outs[0].records[i].user.good)
-        fail($sformatf("sr6: %s was delivered", env.outs[0].records[i].describe()));
-    if (review_source_line(0, 1) != 1) fail("sr6: the first frame was not B's copy");
+    foreach (env.ingress_log[i]) if (env.ingress_log[i].line == 1) frames++;
+    review_expect_register(env.line_reg(1, LINE_OVERFLOWS), 0, "line 1 overflows");
+    if (stall_cycles == 0) begin
+      review_expect_register(env.line_reg(0, LINE_OVERFLOWS), 0, "line 0 overflows");
+      review_expect_register(env.line_reg(0, LINE_FCS_ABORTS), frames, "line 0 fcs aborts");
+    end
+    review_expect_register(env.feed_reg(0, FEED_GAPS), 0, "feed 0 gaps");
+    review_expect_register(env.feed_reg(0, FEED_LOST), 0, "feed 0 lost");
+    if (env.server.requests != 0)
+      fail($sformatf("%s: %0d requests sent", name, env.server.requests));
+    review_committed_lines(0, lines);
+    for (longint seq = 1; seq < env.model.state[0].expected; seq++)
+      if (!lines.exists(seq) || lines[seq] != 1) begin
+        fail($sformatf("%s: sequence %0d was not committed from B's copy", name, seq));
+        break;
+      end
+    note($sformatf("%s: %0d frames of line B delivered", name, frames));
   endtask
 
   task automatic test_review_model_1();
@@ -225,7 +262,10 @@
       "review_sr3": test_review_sr3();
       "review_sr4": test_review_sr4();
       "review_sr5": test_review_sr5();
-      "review_sr6": test_review_sr6();
+      "review_sr6": test_review_sr6(name, "review_sr6");
+      "review_sr6_96": test_review_sr6(name, "review_sr6_96");
+      "review_sr6_512": test_review_sr6(name, "review_sr6_512");
+      "review_sr6_stall": test_review_sr6(name, "review_sr6", 3000);
       "review_model_1": test_review_model_1();
       "review_model_2": test_review_model_2();
       "review_model_3": test_review_model_3();
