@@ -41,9 +41,9 @@ retransmit server    answers each request on the recovery line after a
 
 The testbench raises ``rst_n`` at time zero and drops it between two clock
 edges, before the first rising edge, so the reset is asserted asynchronously
-from random initial state. Before each test it then sends one ARP frame on
-every line. The frame matches no feed, so a test never depends on whether an
-ingress discards its first frame after reset.
+from random initial state. Before each test except ``reset_first`` it then
+sends one ARP frame on every line. The frame matches no feed and is the one
+that each ingress discards as its first frame after reset.
 
 Reference model and scoreboard
 ------------------------------
@@ -56,6 +56,33 @@ while a frame of the same feed from the other line is still arriving waits
 for that frame's end, and line A goes first in a tie. The model gives the
 expected sequence N, the holes, the duplicate and trimmed counts, and the
 gap, recovered and lost counts.
+
+The model follows these rules where the specification leaves a time or a
+count to the design, each from the observation point named.
+
+* Sessions are compared as 8-byte big-endian unsigned numbers. A frame of an
+  older session is stale, and one of a newer session changes the session.
+  Until the SES record of a change has left the output, the old epoch is
+  taken as still draining, and a frame of a further session whose word 7
+  came before that record is stale. The SES record leaves a few cycles after
+  the drain has ended, so a frame decided in that window is one that tests
+  avoid.
+* A request carries the range that the head gap had when it was issued, at
+  most 6 cycles before its first beat is valid. The model decides a frame at
+  its ingress end, a few cycles ahead of the block, so the testbench keeps the
+  model's head gap of the last cycles, and a request must match it at some
+  cycle within the 12 cycles before its first beat was valid, however long
+  ``req_fh_tready`` then holds it.
+* A frame dropped at its header for lack of pages or line-buffer space is
+  known to the model only in ``buffer_full``, which reads the overflow
+  counters of its lines throughout the test. An increase belongs to the
+  line's latest frame whose word 7 came before the read, and every frame is
+  committed 24 cycles after its end so that the read comes first. Elsewhere
+  a pair whose lines can overflow has its duplicates and overflows checked as
+  one sum.
+* A GAP record applies the loss of the model's head gap when it is seen, so a
+  declaration that was dropped because a fill closed the hole or the epoch
+  changed leaves no trace.
 
 The scoreboard reads the record streams. A MSG record must come from an
 ingress frame of its feed with the same timestamp and cover that frame's
@@ -163,8 +190,8 @@ review_sr4      B fills [10,12) while a long frame of another feed of the       
 review_sr5      output stalled, 5 to 9 buffered, [10,12) declared lost, 12      review SR-5
                 onward buffered; GAP first=10 count=2 between them
 review_sr6      1,514-byte frames back to back, B one cycle behind A, every A   review SR-6
-                copy with an FCS error; all delivered from B, no overflow, no
-                GAP
+                copy with an FCS error; every sequence delivered from B, no
+                overflow, GAP or request
 review_model_1  a fill into the hole of a frame that then aborts; no request    model case 1
 review_model_2  a response [3,5) runs past N; 4 comes only from a live line     model case 2
 review_model_3  the feed starts while B carries the second session and A the    model case 3
@@ -178,6 +205,32 @@ review_model_6  B's one-byte frames end next to A's decision; each sequence     
 review_model_7  an aborted fill while a third hole overflows the hole FIFO;     model case 7
                 the overflowed hole is reported by GAP later
 ==============  ==============================================================  =================
+
+The rule tests cover the amended feed rules, the early close of aborted
+frames, the busy window after a disable and the first frame after reset.
+
+=================  ==============================================================  =================
+test               what it checks                                                  covers
+=================  ==============================================================  =================
+review_sr6_96      ``review_sr6`` with 96-byte frames                              review SR-6
+review_sr6_512     ``review_sr6`` with 512-byte frames                             review SR-6
+review_sr6_stall   ``review_sr6`` with the output stalled for 3,000 cycles, so     review SR-6
+                   B's copies are buffered; line B has no overflow
+session_afirst     two feeds enabled while their lines straddle a session          session order
+                   change, line A first: the feed that saw the older session
+                   first ends on the newer one with one SES, the other with
+                   none; sessions ordered only as big-endian unsigned numbers
+session_bfirst     the same with line B first                                      session order
+session_heartbeat  a heartbeat of a newer session changes the session, opening     corner case 4,
+                   [1, s) that the server fills, or no hole when s is 1            session order
+buffer_reenable    feed disabled while its records wait behind a stalled output;   DR-7
+                   every ``FEED_PORT`` write is refused until the last record
+                   has left, then the feed is enabled on another port and
+                   carries only the new traffic
+reset_first        no ARP frame after reset, so each line drops its first frame;   reset rules
+                   the feed starts at the second frame and no record comes from
+                   the dropped one
+=================  ==============================================================  =================
 
 The buffer tests load the gap buffer, the recovery path and the registers at
 their limits. Times are converted from nanoseconds at 25/64 cycles per ns, and
