@@ -44,6 +44,9 @@ elab-%:
 test:
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/run_suites.sh
 
+coverage:
+	@JOBS=$(JOBS) dv/coverage.sh $(BUILD)/coverage
+
 model:
 	model/run.sh $(BUILD)/model
 

@@ -28,6 +28,13 @@ EXTRA := $(wildcard $(RTL_ROOT)/dv/models/*.sv) $(wildcard $(RTL_ROOT)/dv/sva/*.
 VERILATOR_FLAGS := --binary --timing --assert -O2 -j $(JOBS) --top-module jfh_tb_top \
                    --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
                    -I$(ROOT)/dv/tb -CFLAGS -O2 --build-jobs $(JOBS) -Wno-TIMESCALEMOD
+# a coverage build adds line, toggle and user coverage and writes a database per test
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VERILATOR_FLAGS += --coverage-line --coverage-toggle --coverage-user
+LARGE_TESTS :=
+COV_RUN = +verilator+coverage+file+$(TB_BUILD)/cov/$(1).dat
+endif
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000 \
              +seed=$(SEED) +cases=$(ROOT)/dv/tests/cases
 
@@ -53,8 +60,8 @@ build: $(TB_BUILD)/small/Vjfh_tb_top $(TB_BUILD)/large/Vjfh_tb_top
 # a test passes when it says so, no assertion fired and its capture passes tshark
 define run_test
 run-$(1): $(TB_BUILD)/$(2)/Vjfh_tb_top
-	mkdir -p $(TB_BUILD)/logs
-	-cd $(TB_BUILD)/logs && timeout 900 $(TB_BUILD)/$(2)/Vjfh_tb_top $(RUN_FLAGS) +test=$(1) \
+	mkdir -p $(TB_BUILD)/logs $(TB_BUILD)/cov
+	-cd $(TB_BUILD)/logs && timeout 900 $(TB_BUILD)/$(2)/Vjfh_tb_top $(RUN_FLAGS) $(COV_RUN) +test=$(1) \
 	  +capture=$(TB_BUILD)/logs > $(1).log 2>&1
 	-python3 $(ROOT)/dv/scripts/jfh_pcap_check.py $(TB_BUILD)/logs/$(1).pcap >> $(TB_BUILD)/logs/$(1).log 2>&1
 	@if grep -q "^TEST $(1) PASSED" $(TB_BUILD)/logs/$(1).log && \

@@ -11,6 +11,11 @@ DV_UNIT := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/jfh_gapbuf*.sv)
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
   --x-assign unique -O2 --top-module jfh_gapbuf_tb -I$(CURDIR)
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line --coverage-toggle --coverage-user
+RUN_FLAGS += +verilator+coverage+file+$(OUT)/cov/$$name.dat
+endif
 
 .PHONY: test build clean
 
@@ -30,7 +35,7 @@ $(OUT)/%/Vjfh_gapbuf_tb: $(TB) jfh_gapbuf_tests.svh $(wildcard $(ROOT)/rtl/*.sv)
 	    >$(OUT)/$*.unit.build.log 2>&1 || { tail -30 $(OUT)/$*.unit.build.log; exit 1; }; }
 
 $(OUT):
-	mkdir -p $(OUT)
+	mkdir -p $(OUT) $(OUT)/cov
 
 test: | $(OUT)
 	@$(MAKE) --no-print-directory build || true
