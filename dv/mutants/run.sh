@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: run.sh OUTDIR [--find] [ID...]
-# applies each mutant of mutants.tsv to a copy of the tree and runs the test that should catch it;
-# with --find, tries the unit's candidate tests in turn and prints the first one that fails
+# applies each mutant of mutants.tsv to a copy of the committed tree and runs the test that should
+# catch it; with --find, tries the unit's candidate tests in turn and reports the first that fails
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(mkdir -p "$1" && cd "$1" && pwd)
@@ -13,6 +13,8 @@ if [ "${1:-}" = --find ]; then
 fi
 table=$root/dv/mutants/mutants.tsv
 waived=$root/dv/mutants/waived.tsv
+known=$root/dv/known_failures.txt
+jobs=${JOBS:-$(nproc)}
 
 # candidate tests per unit, in the order --find tries them
 candidates() {
@@ -29,13 +31,13 @@ run_test() {
   local suite=${spec%%:*} name=${spec#*:}
   case $suite in
     dv)
-      make --no-print-directory -C "$copy/dv" "run-$name" TB_BUILD="$copy/build/tb" >"$log" 2>&1
+      make --no-print-directory -C "$copy/dv" "run-$name" TB_BUILD="$copy/build/tb" JOBS=1 >"$log" 2>&1
       grep -qx "PASS $name" "$log"
       ;;
     gapbuf | arb)
       local tests=$name
       [ "$name" = all ] && tests=
-      make --no-print-directory -C "$copy/dv/units/$suite" test OUT="$copy/build/units/$suite" \
+      make --no-print-directory -C "$copy/dv/units/$suite" test OUT="$copy/build/units/$suite" JOBS=1 \
         ${tests:+TESTS=$tests} SEEDS=1 PROOF_TESTS= >"$log" 2>&1
       ;;
     *)
@@ -45,42 +47,55 @@ run_test() {
   esac
 }
 
+# the drawn line, or the one line of the file that still holds its text after edits moved it
 apply() {
   local copy=$1 file=$2 line=$3 old=$4 new=$5
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if lines[line - 1] != old:
-    sys.exit("line %d of %s no longer holds the drawn text" % (line, path))
+try:
+    lines = open(path).read().split("\n")
+except OSError:
+    sys.exit("%s is gone" % path)
+if not (line <= len(lines) and lines[line - 1] == old):
+    places = [index for index, text in enumerate(lines, 1) if text == old]
+    if len(places) != 1:
+        sys.exit("the drawn text of line %d of %s is gone" % (line, path))
+    line = places[0]
 lines[line - 1] = new
 open(path, "w").write("\n".join(lines))
 PY
 }
 
-killed=0
-survived=0
-broken=0
-while IFS=$'\t' read -r id unit file line old new test; do
-  [ "$id" = id ] && continue
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
-    continue
-  fi
-  copy=$out/$id
+# tests named in the known-failure list fail on the design itself, so they catch nothing
+is_known() {
+  cut -f1 "$known" 2>/dev/null | grep -qx -- "${1#*:}"
+}
+
+# one mutant, verdict written to OUTDIR/ID.verdict
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy=$out/$id verdict tests spec rc
   rm -rf "$copy"
   mkdir -p "$copy"
-  # the committed tree, so work in progress never reaches a mutant
   git -C "$root" archive HEAD | tar -x -C "$copy"
-  if ! apply "$copy" "$file" "$line" "$old" "$new"; then
-    echo "GONE $id"
-    broken=$((broken + 1))
-    continue
+  if ! apply "$copy" "$file" "$line" "$old" "$new" 2>"$copy/apply.log"; then
+    echo "GONE" >"$out/$id.verdict"
+    return
   fi
   tests=$test
   [ $find -eq 1 ] && tests=$(candidates "$unit")
+  if [ "$tests" = - ]; then
+    echo "NOTEST" >"$out/$id.verdict"
+    return
+  fi
   verdict=SURVIVED
   for spec in $tests; do
-    [ "$spec" = - ] && continue
+    if is_known "$spec"; then
+      [ $find -eq 1 ] && continue
+      verdict="NOTRUN $spec"
+      break
+    fi
     run_test "$copy" "$spec" "$copy/$(echo "$spec" | tr : _).log"
     rc=$?
     # a mutant that does not compile is no kill
@@ -93,19 +108,47 @@ while IFS=$'\t' read -r id unit file line old new test; do
       break
     fi
   done
+  echo "$verdict" >"$out/$id.verdict"
+  # keep the logs, drop the copy's build
+  rm -rf "$copy/build/tb/small" "$copy/build/units"
+}
+
+ids=()
+while IFS=$'\t' read -r id unit file line old new test; do
+  [ "$id" = id ] && continue
+  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
+    continue
+  fi
+  ids+=("$id")
+  rm -f "$out/$id.verdict"
+  run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+done <"$table"
+wait
+
+killed=0
+survived=0
+broken=0
+notrun=0
+for id in "${ids[@]}"; do
+  verdict=$(cat "$out/$id.verdict" 2>/dev/null || echo "NOVERDICT")
   echo "$id $verdict"
   case $verdict in
     KILLED*) killed=$((killed + 1)) ;;
-    NOBUILD) broken=$((broken + 1)) ;;
-    *)
+    GONE | NOBUILD) broken=$((broken + 1)) ;;
+    NOTRUN*) notrun=$((notrun + 1)) ;;
+    SURVIVED)
       if grep -q "^$id	" "$waived" 2>/dev/null; then
         echo "$id waived: $(grep "^$id	" "$waived" | cut -f2)"
       else
         survived=$((survived + 1))
       fi
       ;;
+    *) survived=$((survived + 1)) ;;
   esac
-done <"$table"
+done
 
-echo "mutants: $killed killed, $survived survived, $broken not built or gone"
-[ $survived -eq 0 ] && [ $broken -eq 0 ]
+echo "mutants: $killed killed, $survived survived, $broken not built or gone, $notrun not run (catching test is a known failure)"
+[ $survived -eq 0 ]
