@@ -16,10 +16,12 @@ REVIEW_TESTS := review_sr1 review_sr2 review_sr2lost review_sr3 review_sr4 revie
 BUFFER_TESTS := buffer_quota buffer_retry buffer_holdtimer buffer_pages buffer_rate \
                 buffer_txstall buffer_partial buffer_full buffer_alldrain buffer_disable \
                 buffer_counters
+RULE_TESTS := review_sr6_96 review_sr6_512 review_sr6_stall session_afirst session_bfirst \
+              session_heartbeat buffer_reenable reset_first
 DRAIN_TESTS := drain_alternate drain_trim drain_backlog drain_lists
 HAZARD_TESTS := hazard_latency hazard_tail hazard_quota hazard_quotabad hazard_epoch \
                 hazard_epochfill hazard_sessions
-SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS)
+SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv
@@ -31,6 +33,13 @@ EXTRA := $(wildcard $(RTL_ROOT)/dv/models/*.sv) $(wildcard $(RTL_ROOT)/dv/sva/*.
 VERILATOR_FLAGS := --binary --timing --assert -O2 -j $(JOBS) --top-module jfh_tb_top \
                    --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
                    -I$(ROOT)/dv/tb -CFLAGS -O2 --build-jobs $(JOBS) -Wno-TIMESCALEMOD
+# a coverage build adds line, toggle and user coverage and writes a database per test
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VERILATOR_FLAGS += --coverage-line --coverage-toggle --coverage-user
+LARGE_TESTS :=
+COV_RUN = +verilator+coverage+file+$(TB_BUILD)/cov/$(1).dat
+endif
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000 \
              +seed=$(SEED) +cases=$(ROOT)/dv/tests/cases
 
@@ -56,8 +65,8 @@ build: $(TB_BUILD)/small/Vjfh_tb_top $(TB_BUILD)/large/Vjfh_tb_top
 # a test passes when it says so, no assertion fired and its capture passes tshark
 define run_test
 run-$(1): $(TB_BUILD)/$(2)/Vjfh_tb_top
-	mkdir -p $(TB_BUILD)/logs
-	-cd $(TB_BUILD)/logs && timeout 900 $(TB_BUILD)/$(2)/Vjfh_tb_top $(RUN_FLAGS) +test=$(1) \
+	mkdir -p $(TB_BUILD)/logs $(TB_BUILD)/cov
+	-cd $(TB_BUILD)/logs && timeout 900 $(TB_BUILD)/$(2)/Vjfh_tb_top $(RUN_FLAGS) $(COV_RUN) +test=$(1) \
 	  +capture=$(TB_BUILD)/logs > $(1).log 2>&1
 	-python3 $(ROOT)/dv/scripts/jfh_pcap_check.py $(TB_BUILD)/logs/$(1).pcap >> $(TB_BUILD)/logs/$(1).log 2>&1
 	@if grep -q "^TEST $(1) PASSED" $(TB_BUILD)/logs/$(1).log && \
