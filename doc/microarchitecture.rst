@@ -209,7 +209,11 @@ same head hole with the head lock free, and it may move to another feed or
 drop without being taken. ``rec_tx_valid`` may also drop before
 ``tx_rec_ready`` takes it, when the feed's gap has moved on, which is how a
 session change cancels a queued request. The request fields stay fixed while
-it is offered. ``jfh_arb`` takes it (``arb_rec_loss_ready``) only when the feed's
+it is offered. ``tx_rec_ready`` is high only while ``jfh_req_tx`` holds no
+frame, not even a last beat waiting for ``req_fh_tready``, and ``jfh_recover``
+picks a feed only in such a cycle. The range read from the view one cycle
+after the pick is therefore the one that goes out, and a tready stall never
+ages a queued range. ``jfh_arb`` takes it (``arb_rec_loss_ready``) only when the feed's
 head lock is free and no loss is pending in ``jfh_gapbuf``. It then takes the
 range [F, H) of the head gap, pops the hole, moves F_fill to the next hole's
 start, or to the tail lock's saved N or N when none remains, and sends
@@ -251,6 +255,14 @@ Configuration
 ``jfh_csr`` drives ``csr_cfg``, ``csr_feed_cfg`` and ``csr_line_enable`` from
 its registers. ``csr_feed_clear[f]`` pulses for one cycle when feed ``f`` is
 enabled, and every unit then clears all of its state for the feed. A feed is
-busy while ``arb_feed_view[f].busy`` or ``gb_csr_feed_busy[f]`` is high.
+busy while ``arb_feed_view[f].busy``, ``gb_csr_feed_busy[f]`` or
+``out_csr_feed_busy[f]`` of any pair is high. ``jfh_out`` keeps a feed busy
+from the cycle it takes a segment header of the feed until the END, GAP or
+SES beat of that segment transfers, and registers the result.
+
+Times that depend only on configuration are converted to cycles once, one
+cycle after the register write: ``hold_cycles`` in ``csr_feed_cfg`` by one
+converter shared by all feeds, and ``recov_timeout_cycles`` in ``csr_cfg``.
+``jfh_recover`` reads only these fields.
 ``gb_csr_free_pages`` is the number of pages on the free list and
 ``gb_csr_pool_pages`` the number of free pages not backing a floor.

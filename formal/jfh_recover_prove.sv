@@ -66,12 +66,14 @@ module jfh_recover_prove
   always_comb begin
     csr_cfg = '0;
     csr_cfg.recov_timeout_ns = TIMEOUT_NS;
+    csr_cfg.recov_timeout_cycles = TIMER_W'(TIMEOUT_CYCLES);
     csr_cfg.req_interval = REQ_INTERVAL;
     csr_cfg.req_burst = REQ_BURST;
     for (int f = 0; f < NFEEDS; f++) begin
       csr_feed_cfg[f] = '0;
       csr_feed_cfg[f].enable = 1'b1;
       csr_feed_cfg[f].hold_ns = HOLD_NS;
+      csr_feed_cfg[f].hold_cycles = $bits(csr_feed_cfg[f].hold_cycles)'(HOLD_CYCLES);
       csr_feed_cfg[f].retries = RETRIES;
     end
     csr_feed_clear = '0;
@@ -105,8 +107,8 @@ module jfh_recover_prove
   );
 
   // the age stops while jfh_req_tx or jfh_arb holds a channel, and while the head is locked
-  assign channel_stall = (rec_tx_valid && !env_rec_tx_ready) ||
-      (rec_arb_loss_valid && !env_rec_loss_ready);
+  // jfh_recover picks a request only while tx_rec_ready is high, so a low ready holds recovery off
+  assign channel_stall = !env_rec_tx_ready || (rec_arb_loss_valid && !env_rec_loss_ready);
 
   // age of each head gap, restarted by a new gap or a taken loss
   always_comb begin

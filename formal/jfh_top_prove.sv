@@ -295,6 +295,7 @@ module jfh_top_prove
   always_comb begin
     cfg = '0;
     cfg.recov_timeout_ns = TIMEOUT_NS;
+    cfg.recov_timeout_cycles = ns_cycles(TIMEOUT_NS);
     cfg.req_burst = 8'd1;
     cfg.floor_pages = (PAGE_W + 1)'(1);
     for (int f = 0; f < NFEEDS; f++) begin
@@ -302,6 +303,7 @@ module jfh_top_prove
       feed_cfg[f].enable = 1'b1;
       feed_cfg[f].quota_kib = QUOTA_KIB_W'(1);
       feed_cfg[f].hold_ns = HOLD_NS;
+      feed_cfg[f].hold_cycles = $bits(feed_cfg[f].hold_cycles)'(ns_cycles(TIMEOUT_NS_W'(HOLD_NS)));
       feed_cfg[f].retries = RETRIES;
     end
   end

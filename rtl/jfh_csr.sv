@@ -22,13 +22,14 @@ module jfh_csr
     output logic            [NFEEDS-1:0] csr_feed_clear,
     output logic            [   NRX-1:0] csr_line_enable,
 
-    input jfh_rx_evt_t    [   NRX-1:0] rx_csr_evt,
-    input jfh_arb_evt_t   [   NRX-1:0] arb_csr_evt,
-    input jfh_rec_evt_t   [NFEEDS-1:0] rec_csr_evt,
-    input jfh_feed_view_t [NFEEDS-1:0] arb_feed_view,
-    input logic           [NFEEDS-1:0] gb_csr_feed_busy,
-    input logic           [  PAGE_W:0] gb_csr_free_pages,
-    input logic           [  PAGE_W:0] gb_csr_pool_pages
+    input jfh_rx_evt_t    [   NRX-1:0]             rx_csr_evt,
+    input jfh_arb_evt_t   [   NRX-1:0]             arb_csr_evt,
+    input jfh_rec_evt_t   [NFEEDS-1:0]             rec_csr_evt,
+    input jfh_feed_view_t [NFEEDS-1:0]             arb_feed_view,
+    input logic           [NFEEDS-1:0]             gb_csr_feed_busy,
+    input logic           [NPAIRS-1:0][NFEEDS-1:0] out_csr_feed_busy,
+    input logic           [  PAGE_W:0]             gb_csr_free_pages,
+    input logic           [  PAGE_W:0]             gb_csr_pool_pages
 );
 
   localparam int LINE_INDEX_W = ADDR_W - LINE_SHIFT;
@@ -58,11 +59,17 @@ module jfh_csr
 
   // register slices
   jfh_global_cfg_t cfg_q;
+  logic timeout_update_q;
+  logic hold_update_q;
+  feed_t hold_update_feed_q;
+  logic [HOLD_NS_W-1:0] hold_update_ns;
+  logic [HOLD_NS_W-2:0] hold_update_cycles;
   jfh_csr_rsp_t global_rsp;
   jfh_csr_rsp_t rsp;
   jfh_csr_rsp_t [NRX-1:0] line_rsp;
   jfh_csr_rsp_t [NFEEDS-1:0] feed_rsp;
   logic [NFEEDS-1:0] feed_held;
+  logic [NFEEDS-1:0] out_feed_busy;
   logic any_held;
   logic [DATA_W-1:0] global_word;
   logic [DATA_W-1:0] global_merged;
@@ -186,28 +193,43 @@ module jfh_csr
     if (!rst_n) begin
       cfg_q <= '0;
       cfg_q.recov_timeout_ns <= RECOV_TIMEOUT_RESET;
+      cfg_q.recov_timeout_cycles <= ns_cycles(RECOV_TIMEOUT_RESET);
       cfg_q.req_burst <= REQ_BURST_W'(REQ_BURST_RESET);
       cfg_q.floor_pages <= FLOOR_W'(FLOOR_RESET);
-    end else if (write_commit && global_sel) begin
-      case (word_addr)
-        REG_LOCAL_MAC_LO: cfg_q.local_mac[31:0] <= global_merged;
-        REG_LOCAL_MAC_HI: cfg_q.local_mac[47:32] <= global_merged[15:0];
-        REG_LOCAL_IP: cfg_q.local_ip <= global_merged;
-        REG_SERVER_MAC_LO: cfg_q.server_mac[31:0] <= global_merged;
-        REG_SERVER_MAC_HI: cfg_q.server_mac[47:32] <= global_merged[15:0];
-        REG_SERVER_IP: cfg_q.server_ip <= global_merged;
-        REG_SERVER_PORT: cfg_q.server_port <= global_merged[PORT_W-1:0];
-        REG_RECOV_PORT_BASE: cfg_q.recov_port_base <= global_merged[PORT_W-1:0];
-        REG_REQ_VLAN: begin
-          cfg_q.req_vlan_enable <= global_merged[VLAN_ENABLE_BIT];
-          cfg_q.req_vlan_tci <= global_merged[VLAN_TCI_W-1:0];
-        end
-        REG_RECOV_TIMEOUT: cfg_q.recov_timeout_ns <= global_merged;
-        REG_REQ_RATE: cfg_q.req_interval <= global_merged[REQ_INTERVAL_W-1:0];
-        REG_REQ_BURST: cfg_q.req_burst <= global_merged[REQ_BURST_W-1:0];
-        REG_FLOOR: cfg_q.floor_pages <= global_merged[FLOOR_W-1:0];
-        default: ;
-      endcase
+    end else begin
+      if (timeout_update_q) begin
+        cfg_q.recov_timeout_cycles <= ns_cycles(cfg_q.recov_timeout_ns);
+      end
+      if (write_commit && global_sel) begin
+        case (word_addr)
+          REG_LOCAL_MAC_LO: cfg_q.local_mac[31:0] <= global_merged;
+          REG_LOCAL_MAC_HI: cfg_q.local_mac[47:32] <= global_merged[15:0];
+          REG_LOCAL_IP: cfg_q.local_ip <= global_merged;
+          REG_SERVER_MAC_LO: cfg_q.server_mac[31:0] <= global_merged;
+          REG_SERVER_MAC_HI: cfg_q.server_mac[47:32] <= global_merged[15:0];
+          REG_SERVER_IP: cfg_q.server_ip <= global_merged;
+          REG_SERVER_PORT: cfg_q.server_port <= global_merged[PORT_W-1:0];
+          REG_RECOV_PORT_BASE: cfg_q.recov_port_base <= global_merged[PORT_W-1:0];
+          REG_REQ_VLAN: begin
+            cfg_q.req_vlan_enable <= global_merged[VLAN_ENABLE_BIT];
+            cfg_q.req_vlan_tci <= global_merged[VLAN_TCI_W-1:0];
+          end
+          REG_RECOV_TIMEOUT: cfg_q.recov_timeout_ns <= global_merged;
+          REG_REQ_RATE: cfg_q.req_interval <= global_merged[REQ_INTERVAL_W-1:0];
+          REG_REQ_BURST: cfg_q.req_burst <= global_merged[REQ_BURST_W-1:0];
+          REG_FLOOR: cfg_q.floor_pages <= global_merged[FLOOR_W-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // recovery timeout in cycles, converted once per write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_update_q <= 1'b0;
+    end else begin
+      timeout_update_q <= write_commit && global_sel && (word_addr == REG_RECOV_TIMEOUT);
     end
   end
 
@@ -230,6 +252,30 @@ module jfh_csr
   end
 
   // feed slices
+  always_comb begin
+    out_feed_busy = '0;
+    for (int p = 0; p < NPAIRS; p++) begin
+      out_feed_busy = out_feed_busy | out_csr_feed_busy[p];
+    end
+  end
+
+  // hold times in cycles, one converter shared by all feeds because writes come one at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_update_q <= 1'b0;
+      hold_update_feed_q <= '0;
+    end else begin
+      hold_update_q <= write_commit && feed_region &&
+          (word_addr[FEED_SHIFT-1:0] == FEED_SHIFT'(FEED_CTRL));
+      if (write_commit) begin
+        hold_update_feed_q <= feed_t'(feed_index);
+      end
+    end
+  end
+
+  assign hold_update_ns = csr_feed_cfg[hold_update_feed_q].hold_ns;
+  assign hold_update_cycles = $bits(hold_update_cycles)'(ns_cycles(TIMEOUT_NS_W'(hold_update_ns)));
+
   for (genvar f = 0; f < NFEEDS; f++) begin : g_feed
     jfh_csr_feed u_feed (
         .clk(clk),
@@ -239,12 +285,15 @@ module jfh_csr
         .csr_feed_wstrb(apb_csr_pstrb),
         .csr_feed_write(write_commit && feed_sel[f]),
         .csr_feed_floor_fits(floor_fits),
+        .csr_feed_hold_load(hold_update_q && (hold_update_feed_q == feed_t'(f))),
+        .csr_feed_hold_cycles(hold_update_cycles),
         .feed_csr_rsp(feed_rsp[f]),
         .feed_csr_cfg(csr_feed_cfg[f]),
         .feed_csr_clear(csr_feed_clear[f]),
         .feed_csr_held(feed_held[f]),
         .arb_feed_view(arb_feed_view[f]),
         .gb_csr_feed_busy(gb_csr_feed_busy[f]),
+        .out_csr_feed_busy(out_feed_busy[f]),
         .rec_csr_evt(rec_csr_evt[f])
     );
   end

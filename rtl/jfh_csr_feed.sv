@@ -11,6 +11,8 @@ module jfh_csr_feed
     input  logic         [    STRB_W-1:0] csr_feed_wstrb,
     input  logic                          csr_feed_write,
     input  logic                          csr_feed_floor_fits,
+    input  logic                          csr_feed_hold_load,
+    input  logic         [ HOLD_NS_W-2:0] csr_feed_hold_cycles,
     output jfh_csr_rsp_t                  feed_csr_rsp,
 
     output jfh_feed_cfg_t feed_csr_cfg,
@@ -22,6 +24,7 @@ module jfh_csr_feed
     input jfh_feed_view_t arb_feed_view,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           gb_csr_feed_busy,
+    input logic           out_csr_feed_busy,
     input jfh_rec_evt_t   rec_csr_evt
 );
 
@@ -73,7 +76,7 @@ module jfh_csr_feed
   logic [COUNTER_W-1:0] count[NCOUNTERS];
 
   // busy and held
-  assign busy = arb_feed_view.busy || gb_csr_feed_busy || (settle_q != '0);
+  assign busy = arb_feed_view.busy || gb_csr_feed_busy || out_csr_feed_busy || (settle_q != '0);
   assign held = cfg_q.enable || busy;
   assign feed_csr_held = held;
 
@@ -159,6 +162,15 @@ module jfh_csr_feed
       cfg_q.retries <= ctrl_merged[CTRL_RETRIES_LSB+:CTRL_RETRIES_W];
       cfg_q.quota_kib <= ctrl_merged[CTRL_QUOTA_LSB+:CTRL_QUOTA_W];
       cfg_q.hold_ns <= ctrl_merged[CTRL_HOLD_LSB+:CTRL_HOLD_W];
+    end
+  end
+
+  // hold time in cycles, converted by the register block after each control write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q.hold_cycles <= '0;
+    end else if (csr_feed_hold_load) begin
+      cfg_q.hold_cycles <= csr_feed_hold_cycles;
     end
   end
 

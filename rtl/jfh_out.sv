@@ -24,8 +24,13 @@ module jfh_out
     output logic                       out_app_tlast,
     output jfh_out_user_t              out_app_tuser,
     output logic                       out_app_tvalid,
-    input  logic                       app_out_tready
+    input  logic                       app_out_tready,
+
+    output logic [NFEEDS-1:0] out_csr_feed_busy
 );
+
+  localparam int TRACK_DEPTH = 2 ** $clog2(SEG_DEPTH + 2);
+  localparam int TRACK_PTR_W = $clog2(TRACK_DEPTH);
 
   jfh_word_t [BUF_DEPTH-1:0] walk_beat_word;
   slot_t walk_beat_write_slot;
@@ -45,6 +50,16 @@ module jfh_out
   logic fifo_beat_seg_valid;
   jfh_out_seg_t fifo_beat_seg;
   logic beat_fifo_seg_pop;
+
+  logic track_push;
+  feed_t track_push_feed;
+  logic track_pop;
+  logic [TRACK_DEPTH-1:0] track_valid_q;
+  feed_t [TRACK_DEPTH-1:0] track_feed_q;
+  logic [TRACK_PTR_W-1:0] track_head_q;
+  logic [TRACK_PTR_W-1:0] track_tail_q;
+  logic [NFEEDS-1:0] track_busy;
+  logic [NFEEDS-1:0] track_busy_q;
 
   // split the area into records
   jfh_out_walk u_walk (
@@ -130,5 +145,58 @@ module jfh_out
       .out_app_tvalid(out_app_tvalid),
       .app_out_tready(app_out_tready)
   );
+
+  // feeds with a segment inside the lane
+  // a segment counts from its accepted header until its END, GAP or SES beat transfers, so a
+  // disabled feed stays busy until its last record has left the output register
+  assign track_push = (arb_out_ct_start && out_arb_idle) || (gb_out_hdr_valid && out_gb_hdr_ready);
+  assign track_push_feed = (arb_out_ct_start && out_arb_idle) ? arb_out_ct_hdr.feed
+                                                               : gb_out_hdr.feed;
+  assign track_pop = out_app_tvalid && app_out_tready && (out_app_tuser.kind != REC_MSG);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_valid_q <= '0;
+      track_head_q  <= '0;
+      track_tail_q  <= '0;
+    end else begin
+      if (track_push) begin
+        track_valid_q[track_tail_q] <= 1'b1;
+        track_tail_q <= track_tail_q + 1'b1;
+      end
+      if (track_pop) begin
+        track_valid_q[track_head_q] <= 1'b0;
+        track_head_q <= track_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_push) begin
+      track_feed_q[track_tail_q] <= track_push_feed;
+    end
+  end
+
+  always_comb begin
+    track_busy = '0;
+    for (int e = 0; e < TRACK_DEPTH; e++) begin
+      if (track_valid_q[e]) begin
+        track_busy[track_feed_q[e]] = 1'b1;
+      end
+    end
+    if (track_push) begin
+      track_busy[track_push_feed] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_busy_q <= '0;
+    end else begin
+      track_busy_q <= track_busy;
+    end
+  end
+
+  assign out_csr_feed_busy = track_busy_q;
 
 endmodule

@@ -255,13 +255,27 @@ package jfh_pkg;
   } jfh_rec_evt_t;
 
   // configuration
+  localparam int HOLD_NS_W = 14;
+  localparam int TIMEOUT_NS_W = 32;
+  localparam int TIMER_W = TIMEOUT_NS_W - 1;
+
+  // nanoseconds to cycles at 25/64 cycles per ns, rounded up, so no timer runs short
+  function automatic logic [TIMER_W-1:0] ns_cycles(input logic [TIMEOUT_NS_W-1:0] ns);
+    logic [TIMEOUT_NS_W+5:0] scaled;
+    scaled = ((TIMEOUT_NS_W + 6)'(ns) << 4) + ((TIMEOUT_NS_W + 6)'(ns) << 3) +
+        (TIMEOUT_NS_W + 6)'(ns) + (TIMEOUT_NS_W + 6)'(63);
+    return TIMER_W'(scaled >> 6);
+  endfunction
+
+  // hold_cycles and recov_timeout_cycles follow their nanosecond fields one cycle after a write
   typedef struct packed {
     logic enable;
     logic [31:0] group;
     logic [15:0] port;
     pair_t pair;
     logic [QUOTA_KIB_W-1:0] quota_kib;
-    logic [13:0] hold_ns;
+    logic [HOLD_NS_W-1:0] hold_ns;
+    logic [HOLD_NS_W-2:0] hold_cycles;
     logic [3:0] retries;
   } jfh_feed_cfg_t;
 
@@ -274,7 +288,8 @@ package jfh_pkg;
     logic [15:0] recov_port_base;
     logic req_vlan_enable;
     logic [15:0] req_vlan_tci;
-    logic [31:0] recov_timeout_ns;
+    logic [TIMEOUT_NS_W-1:0] recov_timeout_ns;
+    logic [TIMER_W-1:0] recov_timeout_cycles;
     logic [15:0] req_interval;
     logic [7:0] req_burst;
     logic [PAGE_W:0] floor_pages;

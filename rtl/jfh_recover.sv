@@ -26,13 +26,9 @@ module jfh_recover
     output jfh_rec_evt_t [NFEEDS-1:0] rec_csr_evt
 );
 
-  localparam int TIMEOUT_NS_W = 32;
-  localparam int TIMER_W = TIMEOUT_NS_W - 1;
   localparam int TOKEN_W = 8;
   localparam int INTERVAL_W = 16;
 
-  logic [TIMEOUT_NS_W+5:0] timeout_scaled;
-  logic [TIMER_W-1:0] timeout_cycles_q;
   logic [NFEEDS-1:0][1:0] feed_line_enable;
   logic [NFEEDS-1:0] feed_pick_request;
   logic [NFEEDS-1:0] pick_feed_grant;
@@ -87,20 +83,6 @@ module jfh_recover
   feed_t loss_offer_feed_q;
   logic loss_take;
 
-  // recovery timeout in cycles, ceil(25 * recov_timeout_ns / 64)
-  assign timeout_scaled = ((TIMEOUT_NS_W + 6)'(csr_cfg.recov_timeout_ns) << 4) +
-                          ((TIMEOUT_NS_W + 6)'(csr_cfg.recov_timeout_ns) << 3) +
-                          (TIMEOUT_NS_W + 6)'(csr_cfg.recov_timeout_ns) +
-                          (TIMEOUT_NS_W + 6)'(63);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timeout_cycles_q <= '0;
-    end else begin
-      timeout_cycles_q <= TIMER_W'(timeout_scaled >> 6);
-    end
-  end
-
   // lines of each feed's pair
   always_comb begin
     for (int f = 0; f < NFEEDS; f++) begin
@@ -115,15 +97,13 @@ module jfh_recover
 
   // per-feed life cycles
   for (genvar f = 0; f < NFEEDS; f++) begin : g_feed
-    jfh_recover_feed #(
-        .TIMER_W(TIMER_W)
-    ) u_feed (
+    jfh_recover_feed u_feed (
         .clk(clk),
         .rst_n(rst_n),
         .csr_feed_cfg(csr_feed_cfg[f]),
         .csr_feed_clear(csr_feed_clear[f]),
         .csr_pair_line_enable(feed_line_enable[f]),
-        .csr_timeout_cycles(timeout_cycles_q),
+        .csr_timeout_cycles(csr_cfg.recov_timeout_cycles),
         .arb_feed_view(arb_feed_view[f]),
         .arb_rec_hole_evt(arb_rec_hole_evt[f]),
         .gb_rec_pressure(gb_rec_pressure[f]),
@@ -179,8 +159,10 @@ module jfh_recover
       .pick_index(request_pick_feed)
   );
 
+  // a request is picked only when jfh_req_tx can take it at once, so the range sampled at the
+  // pick is the one that goes out, whatever tready does afterwards
   assign send_busy = send_s1_valid_q || send_s2_valid_q || send_s3_valid_q || rec_tx_valid_q;
-  assign request_fire = request_pick_valid && !send_busy && token_available;
+  assign request_fire = request_pick_valid && !send_busy && token_available && tx_rec_ready;
 
   always_comb begin
     for (int f = 0; f < NFEEDS; f++) begin

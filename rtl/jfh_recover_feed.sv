@@ -1,8 +1,6 @@
 module jfh_recover_feed
   import jfh_pkg::*;
-#(
-    parameter int TIMER_W = 31
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -31,7 +29,6 @@ module jfh_recover_feed
     output jfh_rec_evt_t feed_csr_evt
 );
 
-  localparam int HOLD_NS_W = 14;
   localparam int RETRY_W = 4;
   localparam int LOST_PENDING_W = HOLE_CNT_W + 2;
 
@@ -56,8 +53,6 @@ module jfh_recover_feed
   logic timer_load;
   logic timer_run;
   logic timer_expired;
-  logic [TIMER_W-1:0] hold_cycles_q;
-  logic [HOLD_NS_W+5:0] hold_scaled;
   logic lines_passed_s0;
   logic lines_passed_s1_q;
   logic [1:0] line_passed;
@@ -69,19 +64,6 @@ module jfh_recover_feed
   logic [LOST_PENDING_W-1:0] lost_pending_q;
   logic [LOST_PENDING_W-1:0] lost_sum;
   logic lost_emit;
-
-  // hold limit in cycles, ceil(25 * hold_ns / 64)
-  assign hold_scaled = ((HOLD_NS_W + 6)'(csr_feed_cfg.hold_ns) << 4) +
-                       ((HOLD_NS_W + 6)'(csr_feed_cfg.hold_ns) << 3) +
-                       (HOLD_NS_W + 6)'(csr_feed_cfg.hold_ns) + (HOLD_NS_W + 6)'(63);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_cycles_q <= '0;
-    end else begin
-      hold_cycles_q <= TIMER_W'(hold_scaled >> 6);
-    end
-  end
 
   // head gap of the view
   assign feed_active = csr_feed_cfg.enable && arb_feed_view.enabled;
@@ -119,7 +101,7 @@ module jfh_recover_feed
     phase_d = phase_q;
     retries_left_d = retries_left_q;
     timer_load = 1'b0;
-    timer_load_value = hold_cycles_q;
+    timer_load_value = TIMER_W'(csr_feed_cfg.hold_cycles);
     if (!head_valid) begin
       phase_d = PHASE_IDLE;
     end else if (head_new) begin

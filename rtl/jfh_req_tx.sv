@@ -50,7 +50,7 @@ module jfh_req_tx
     logic [COUNT_W-1:0] count;
   } frame_fields_t;
 
-  logic tx_rec_ready_q;
+  logic run_q;
   logic accept;
   logic busy_q;
   logic [BEAT_W-1:0] beat_q;
@@ -72,26 +72,26 @@ module jfh_req_tx
   logic tx_mac_tlast_q;
 
   // request handshake, closed in reset
-  assign accept = rec_tx_valid && tx_rec_ready_q;
+  // a request is taken only once the last frame has left, so that a range waiting on tready is
+  // never one picked before the stall
+  assign tx_rec_ready = run_q && !busy_q && !tx_mac_tvalid_q;
+  assign accept = rec_tx_valid && tx_rec_ready;
   assign beat_last = (beat_q == BEAT_W'(FRAME_BEATS - 1));
   assign beat_load = busy_q && (!tx_mac_tvalid_q || mac_tx_tready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_rec_ready_q <= 1'b0;
-      busy_q <= 1'b0;
-      beat_q <= '0;
+      run_q   <= 1'b0;
+      busy_q  <= 1'b0;
+      beat_q  <= '0;
       ident_q <= '0;
     end else begin
+      run_q <= 1'b1;
       if (accept) begin
-        busy_q <= 1'b1;
-        tx_rec_ready_q <= 1'b0;
+        busy_q  <= 1'b1;
         ident_q <= ident_q + 1'b1;
       end else if (beat_load && beat_last) begin
         busy_q <= 1'b0;
-        tx_rec_ready_q <= 1'b1;
-      end else if (!busy_q) begin
-        tx_rec_ready_q <= 1'b1;
       end
       if (accept) begin
         beat_q <= '0;
@@ -100,8 +100,6 @@ module jfh_req_tx
       end
     end
   end
-
-  assign tx_rec_ready = tx_rec_ready_q;
 
   // request and configuration, held for the whole frame
   always_ff @(posedge clk) begin

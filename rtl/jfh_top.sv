@@ -114,6 +114,7 @@ module jfh_top
   jfh_arb_evt_t [NRX-1:0] arb_csr_evt;
   jfh_rec_evt_t [NFEEDS-1:0] rec_csr_evt;
   logic [NFEEDS-1:0] gb_csr_feed_busy;
+  logic [NPAIRS-1:0][NFEEDS-1:0] out_csr_feed_busy;
   logic [PAGE_W:0] gb_csr_free_pages;
   logic [PAGE_W:0] gb_csr_pool_pages;
 
@@ -261,7 +262,8 @@ module jfh_top
         .out_app_tlast(fh_app_tlast[pair]),
         .out_app_tuser(fh_app_tuser[pair]),
         .out_app_tvalid(fh_app_tvalid[pair]),
-        .app_out_tready(app_fh_tready[pair])
+        .app_out_tready(app_fh_tready[pair]),
+        .out_csr_feed_busy(out_csr_feed_busy[pair])
     );
   end
 
@@ -320,6 +322,7 @@ module jfh_top
       .rec_csr_evt(rec_csr_evt),
       .arb_feed_view(arb_feed_view),
       .gb_csr_feed_busy(gb_csr_feed_busy),
+      .out_csr_feed_busy(out_csr_feed_busy),
       .gb_csr_free_pages(gb_csr_free_pages),
       .gb_csr_pool_pages(gb_csr_pool_pages)
   );

@@ -17,11 +17,14 @@ module jfh_csr_chk
     input logic              csr_apb_pslverr,
 
     input logic          [  PAGE_W:0] csr_floor_pages,
+    input logic          [      31:0] csr_timeout_ns,
+    input logic          [      30:0] csr_timeout_cycles,
     input jfh_feed_cfg_t [NFEEDS-1:0] csr_feed_cfg,
     input logic          [NFEEDS-1:0] csr_feed_clear,
 
     input jfh_feed_view_t [NFEEDS-1:0] arb_feed_view,
     input logic           [NFEEDS-1:0] gb_csr_feed_busy,
+    input logic           [NFEEDS-1:0] out_feed_busy,
     input logic           [  PAGE_W:0] gb_csr_pool_pages
 );
 
@@ -43,7 +46,7 @@ module jfh_csr_chk
   assign access_done = apb_csr_psel && apb_csr_penable && csr_apb_pready;
 
   for (genvar f = 0; f < NFEEDS; f++) begin : g_busy
-    assign busy[f] = arb_feed_view[f].busy || gb_csr_feed_busy[f];
+    assign busy[f] = arb_feed_view[f].busy || gb_csr_feed_busy[f] || out_feed_busy[f];
   end
 
   always_comb begin
@@ -131,8 +134,27 @@ module jfh_csr_chk
       any_held, 2
   ));
 
+  function automatic longint unsigned expected_cycles(input longint unsigned ns);
+    return (ns * 25 + 63) / 64;
+  endfunction
+
+  // times in cycles follow their nanosecond fields one cycle late
+  a_timeout_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      csr_timeout_ns
+  ) |-> longint'(csr_timeout_cycles) == expected_cycles(
+      longint'(csr_timeout_ns)
+  ));
+
   // feed configuration
   for (genvar f = 0; f < NFEEDS; f++) begin : g_feed
+    a_hold_cycles :
+    assert property (@(posedge clk) disable iff (!rst_n) $stable(
+        csr_feed_cfg[f].hold_ns
+    ) |-> longint'(csr_feed_cfg[f].hold_cycles) == expected_cycles(
+        longint'(csr_feed_cfg[f].hold_ns)
+    ));
+
     a_clear_on_enable :
     assert property (@(posedge clk) disable iff (!rst_n)
         csr_feed_clear[f] == (csr_feed_cfg[f].enable && !$past(
@@ -164,6 +186,8 @@ module jfh_csr_chk
     ) && $stable(
         csr_feed_cfg[f].hold_ns
     ) && $stable(
+        csr_feed_cfg[f].hold_cycles
+    ) && $stable(
         csr_feed_cfg[f].retries
     ) && !$rose(
         csr_feed_cfg[f].enable
@@ -188,9 +212,12 @@ bind jfh_csr jfh_csr_chk u_csr_chk (
     .csr_apb_pready(csr_apb_pready),
     .csr_apb_pslverr(csr_apb_pslverr),
     .csr_floor_pages(csr_cfg.floor_pages),
+    .csr_timeout_ns(csr_cfg.recov_timeout_ns),
+    .csr_timeout_cycles(csr_cfg.recov_timeout_cycles),
     .csr_feed_cfg(csr_feed_cfg),
     .csr_feed_clear(csr_feed_clear),
     .arb_feed_view(arb_feed_view),
     .gb_csr_feed_busy(gb_csr_feed_busy),
+    .out_feed_busy(out_feed_busy),
     .gb_csr_pool_pages(gb_csr_pool_pages)
 );

@@ -207,8 +207,8 @@ module jfh_formal_chk
   longint unsigned timeout_cycles;
   longint unsigned round_cycles;
 
-  assign channel_stall = (rec_tx_valid && !tx_rec_ready) ||
-      (rec_arb_loss_valid && !arb_rec_loss_ready);
+  // jfh_recover picks a request only while tx_rec_ready is high, so a low ready holds recovery off
+  assign channel_stall = !tx_rec_ready || (rec_arb_loss_valid && !arb_rec_loss_ready);
   assign timeout_cycles = (longint'(csr_cfg.recov_timeout_ns) * 25 + 63) / 64;
   assign round_cycles = timeout_cycles + 1 +
       longint'(NFEEDS) * (longint'(csr_cfg.req_interval) + SERVICE_CYCLES);

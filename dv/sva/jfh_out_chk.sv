@@ -2,7 +2,10 @@
 /* verilator lint_off SYNCASYNCNET */
 module jfh_out_chk
   import jfh_pkg::*;
-(
+#(
+    parameter int TRACK_DEPTH = 2 ** $clog2(jfh_out_pkg::SEG_DEPTH + 2),
+    parameter int TRACK_PTR_W = $clog2(TRACK_DEPTH)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -28,7 +31,16 @@ module jfh_out_chk
     input logic                       out_app_tlast,
     input jfh_out_user_t              out_app_tuser,
     input logic                       out_app_tvalid,
-    input logic                       app_out_tready
+    input logic                       app_out_tready,
+
+    input logic [NFEEDS-1:0] out_csr_feed_busy,
+
+    input logic track_push,
+    input logic track_pop,
+    input logic [TRACK_DEPTH-1:0] track_valid_q,
+    input feed_t [TRACK_DEPTH-1:0] track_feed_q,
+    input logic [TRACK_PTR_W-1:0] track_head_q,
+    input logic [TRACK_PTR_W-1:0] track_tail_q
 );
 
   // properties on reset values start one edge into simulation, because a reset net that
@@ -170,6 +182,19 @@ module jfh_out_chk
 
   a_one_word_source :
   assert property (!(out_arb_ct_ready && out_gb_word_ready));
+
+  // feed busy tracking
+  a_track_room :
+  assert property (track_push |-> !track_valid_q[track_tail_q]);
+
+  a_track_pop_known :
+  assert property (track_pop |-> track_valid_q[track_head_q]);
+
+  a_track_pop_feed :
+  assert property (track_pop |-> track_feed_q[track_head_q] == out_app_tuser.feed);
+
+  a_track_busy_shown :
+  assert property (out_app_tvalid |-> out_csr_feed_busy[out_app_tuser.feed]);
 
 endmodule
 

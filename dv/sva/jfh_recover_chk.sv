@@ -24,6 +24,8 @@ module jfh_recover_chk
     input logic     rec_tx_valid,
     input jfh_req_t rec_tx_req,
     input logic     tx_rec_ready,
+    input logic     request_pick_valid,
+    input logic     request_fire,
 
     input jfh_rec_evt_t [NFEEDS-1:0] rec_csr_evt
 );
@@ -49,7 +51,8 @@ module jfh_recover_chk
 
   assign tx_accept = rec_tx_valid && tx_rec_ready;
   assign loss_take = rec_arb_loss_valid && arb_rec_loss_ready;
-  assign channel_stall = (rec_tx_valid && !tx_rec_ready) ||
+  // a pick waits while jfh_req_tx still holds a frame, so that wait counts as a stall as well
+  assign channel_stall = ((rec_tx_valid || request_pick_valid) && !tx_rec_ready) ||
                          (rec_arb_loss_valid && !arb_rec_loss_ready);
 
   function automatic longint unsigned ns_cycles(input longint unsigned ns);
@@ -63,6 +66,15 @@ module jfh_recover_chk
     rec_tx_valid && !tx_rec_ready |=> !rec_tx_valid || $stable(
       rec_tx_req
   ));
+
+  // a pick reaches jfh_req_tx four cycles later unless its feed's gap has moved on, and is taken
+  // at once, so its range never waits behind a frame held by tready
+  a_tx_pick_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    request_fire |-> ##4 (tx_accept || !rec_tx_valid));
+
+  a_tx_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_tx_valid |-> tx_rec_ready);
 
   a_tx_count :
   assert property (@(posedge clk) disable iff (!rst_n) rec_tx_valid |-> rec_tx_req.count != '0);
@@ -343,5 +355,7 @@ bind jfh_recover jfh_recover_chk u_recover_chk (
     .rec_tx_valid(rec_tx_valid),
     .rec_tx_req(rec_tx_req),
     .tx_rec_ready(tx_rec_ready),
+    .request_pick_valid(request_pick_valid),
+    .request_fire(request_fire),
     .rec_csr_evt(rec_csr_evt)
 );

@@ -146,9 +146,15 @@ module jfh_req_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     beat_done |-> (tx_mac_tlast == (beat_count_q == FRAME_BEATS - 1)));
 
-  // the next request can be taken while the last beat of a frame waits in the output register
+  // the next request is taken only after the last beat of a frame has left
   a_frame_per_request :
-  assert property (@(posedge clk) disable iff (!rst_n) (frames_open_q >= 0) && (frames_open_q <= 2));
+  assert property (@(posedge clk) disable iff (!rst_n) (frames_open_q >= 0) && (frames_open_q <= 1));
+
+  a_take_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) request_taken |-> !tx_mac_tvalid);
+
+  a_first_beat_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) request_taken |-> ##2 tx_mac_tvalid);
 
   a_no_frame_without_request :
   assert property (@(posedge clk) disable iff (!rst_n) tx_mac_tvalid |-> frames_open_q >= 1);
