@@ -5,8 +5,6 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 set reports $::env(REPORTS_DIR)
 report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1 > $reports/jfh_setup_wc.rpt
 report_checks -path_delay min -corner BC -fields {fanout cap slew} -digits 1 > $reports/jfh_hold_bc.rpt
-report_design_area > $reports/jfh_area.rpt
-report_cell_usage > $reports/jfh_cells.rpt
 
 # signal nets left without a wire
 set unrouted 0

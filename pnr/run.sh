@@ -17,7 +17,7 @@ start=$(date +%s)
 echo "layout of $unit took $(($(date +%s) - start)) s"
 
 status=0
-"$root/pnr/report.sh" "$out" "$unit" || status=1
+python3 "$root/pnr/report.py" "$out" "$unit" || status=1
 
 # synthesized netlist from X
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell

@@ -1,0 +1,65 @@
+#!/usr/bin/env python3
+"""Prints the sign-off figures of one finished layout and fails on a missing report or section.
+
+report.py <output folder> <unit>
+"""
+import json
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+root = Path(__file__).resolve().parent.parent
+out, unit = Path(sys.argv[1]).resolve(), sys.argv[2]
+reports = out / "reports/asap7" / unit / "base"
+logs = out / "logs/asap7" / unit / "base"
+
+subprocess.run(
+    ["make", "--no-print-directory", "-C", os.environ["FLOW_HOME"],
+     f"DESIGN_CONFIG={root}/pnr/{unit}/config.mk", f"WORK_HOME={out}",
+     f"RUN_SCRIPT={root}/pnr/report.tcl", "RUN_LOG_NAME_STEM=jfh_report", "run"],
+    check=True, stdout=subprocess.DEVNULL)
+
+
+def worst_slack(name):
+    values = re.findall(r"(-?[0-9.]+)\s+slack \((?:MET|VIOLATED)\)", (reports / name).read_text())
+    if not values:
+        sys.exit(f"no slack in {name}")
+    return min(float(v) for v in values)
+
+
+def metric(metrics, key):
+    if key not in metrics:
+        sys.exit(f"no {key} in the flow metrics")
+    return metrics[key]
+
+
+finish = json.loads((logs / "6_report.json").read_text())
+route = json.loads((logs / "5_2_route.json").read_text())
+iterations = {int(k.rsplit(":", 1)[1]): v for k, v in route.items()
+              if k.startswith("detailedroute__route__drc_errors__iter:")}
+if not iterations:
+    sys.exit("no router violation count in the flow metrics")
+unrouted = re.search(r"unrouted nets (\d+)", (reports / "jfh_nets.rpt").read_text())
+if not unrouted:
+    sys.exit("no unrouted net count")
+
+figures = {
+    "cells": metric(finish, "finish__design__instance__count__stdcell"),
+    "macros": metric(finish, "finish__design__instance__count__macros"),
+    "area (um2)": round(metric(finish, "finish__design__instance__area"), 1),
+    "utilisation (%)": round(100 * metric(finish, "finish__design__instance__utilization"), 1),
+    "worst setup slack, WC (ps)": worst_slack("jfh_setup_wc.rpt"),
+    "worst hold slack, BC (ps)": worst_slack("jfh_hold_bc.rpt"),
+    "router DRC violations": iterations[max(iterations)],
+    "unrouted nets": int(unrouted.group(1)),
+}
+print(f"layout of {unit}")
+for name, value in figures.items():
+    print(f"  {name:<28} {value}")
+
+passed = (figures["worst setup slack, WC (ps)"] >= 0 and figures["worst hold slack, BC (ps)"] >= 0
+          and figures["router DRC violations"] == 0 and figures["unrouted nets"] == 0)
+print(f"  sign-off {'passed' if passed else 'failed'}")
+sys.exit(0 if passed else 1)
