@@ -219,7 +219,10 @@ read as a big-endian unsigned number, are greater (in the proof build, its
 low 8 bits). Step 4 and step 5 compare against the current session only, so
 no previous session is kept.
 
-Trimmed messages are counted per line. A recovery-line frame is accepted only
+Duplicates and trimmed messages are counted per line, by the outcome that
+these rules give the frame, whatever its own status. A copy that ends bad is
+therefore counted as a duplicate when the rules make it one, whether its END
+came before or after its decision. A recovery-line frame is accepted only
 when it carries the current session and lies at the head gap: s at or before
 F, F before N, e after F, and e at or before N. A response that reaches past
 N would be a head fill that moves F past N. Every other recovery frame of an enabled feed
@@ -256,6 +259,18 @@ feed starting after F, or when ``hold_ns`` has passed since the head gap
 appeared, whichever is first. The request covers first = F and
 count = min(G - F, 65535), where G is the end of the highest open hole, so
 one request covers every known hole of the feed.
+
+The block keeps the two oldest open holes of a feed in order. When a fill
+closes the head hole, F moves to the start of the next kept hole, or to N
+when no hole is left. A hole revealed while two are already kept is not kept,
+and from then on F moves only as far as the data before it has been handed
+to the output. That is, F is the larger of the end of the last kept hole to
+close and D, where D is one past the last sequence of the last END good or
+GAP record of the feed at the pair's output. The hole becomes the head gap
+when D reaches its start. Recovery frames are accepted against this F, so a
+response that arrives while buffered data before such a hole is still
+draining is accepted with the part below F trimmed. Once no hole is open and
+the feed has nothing buffered, F and N agree again.
 
 A request is issued when the round robin picks its feed, and its range is
 taken from the feed's state at that moment. No request is issued while the
@@ -421,6 +436,9 @@ events in the same cycle or window          outcome
 A and B headers of one feed, same cycle     A is decided first
 A and B headers one to three cycles apart   the earlier is decided first, the later sees its
                                             effect
+a frame deferred behind a lock and a fresh  the order is free: either may be decided first
+frame of the other line for the same feed   when the lock is released, and the one decided
+                                            first wins
 live frame and a drained frame for a pair   the live frame is cut through only if its feed has
                                             nothing buffered and the output is idle; otherwise
                                             it is buffered. Either way the feed's order holds
