@@ -67,12 +67,19 @@ count to the design, each from the observation point named.
   came before that record is stale. The SES record leaves a few cycles after
   the drain has ended, so a frame decided in that window is one that tests
   avoid.
+* Past the depth of the hole FIFO (``HOLE_DEPTH`` holes) F follows the
+  drain point D, and a hole opened while the FIFO was full becomes the head
+  gap only when D reaches its start. The model takes D from the record
+  stream, as the sequence after the feed's last END good or GAP, so it sees D
+  a few cycles after the block does.
 * A request carries the range that the head gap had when it was issued, at
-  most 6 cycles before its first beat is valid. The model decides a frame at
-  its ingress end, a few cycles ahead of the block, so the testbench keeps the
-  model's head gap of the last cycles, and a request must match it at some
-  cycle within the 12 cycles before its first beat was valid, however long
-  ``req_fh_tready`` then holds it.
+  most 6 cycles before its first beat is valid, however long
+  ``req_fh_tready`` then holds it. The model decides a frame at its ingress
+  end, a few cycles ahead of the block, but sees a declared loss only at its
+  GAP record and the drain point only in the record stream, both after the
+  data before them has left. A request must therefore match the model's head
+  gap at some cycle from 12 cycles before its first beat was valid to 400
+  cycles after, and the log notes how late the model came to it.
 * A frame dropped at its header for lack of pages or line-buffer space is
   known to the model only in ``buffer_full``, which reads the overflow
   counters of its lines throughout the test. An increase belongs to the

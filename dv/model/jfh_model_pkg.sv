@@ -128,6 +128,10 @@ package jfh_model_pkg;
     u64_t frontier;
     u64_t hole_start[$];
     u64_t hole_end[$];
+    bit hole_in_fifo[$];
+    bit hole_overflow;
+    longint drain_cycle[$];
+    u64_t drain_point[$];
     u64_t lost_first[$];
     u64_t lost_end[$];
     bit hole_open_valid;
@@ -310,14 +314,73 @@ package jfh_model_pkg;
       )) begin
         void'(st.hole_start.pop_front());
         void'(st.hole_end.pop_front());
+        void'(st.hole_in_fifo.pop_front());
         if (by_fill) feed_recovered[f]++;
         // a fill can reach past the start of the next hole, so F only moves forward
-        if (st.hole_start.size() == 0) st.frontier = st.expected;
-        else if (earlier(st.frontier, st.hole_start[0])) st.frontier = st.hole_start[0];
+        if (st.hole_start.size() == 0) begin
+          if (!st.hole_overflow) st.frontier = st.expected;
+        end else if (st.hole_in_fifo[0] && earlier(st.frontier, st.hole_start[0])) begin
+          st.frontier = st.hole_start[0];
+        end
       end
       if (st.hole_start.size() == 0) st.hole_open_valid = 1'b0;
-      if (st.hole_start.size() > 0 && earlier(st.frontier, st.hole_start[0]))
+      if (st.hole_start.size() > 0 && st.hole_in_fifo[0] && earlier(
+              st.frontier, st.hole_start[0]
+          ))
         st.frontier = st.hole_start[0];
+      follow_drain(f);
+    endfunction
+
+    // Past the hole FIFO's depth F follows the drain point D, and a hole waiting outside the
+    // FIFO becomes the head gap when D reaches it. D is taken from the record stream, and the
+    // frontier field then holds F_fill.
+    function u64_t frontier_at(int f, longint at);
+      jfh_feed_state st = state[f];
+      u64_t target;
+      if (!st.hole_overflow || st.epoch_draining) return st.frontier;
+      for (int i = st.drain_cycle.size() - 1; i >= 0; i--) begin
+        if (st.drain_cycle[i] > at) continue;
+        target = (st.hole_start.size() > 0) ? st.hole_start[0] : st.expected;
+        if (!earlier(st.frontier, st.drain_point[i])) return st.frontier;
+        return not_later(st.drain_point[i], target) ? st.drain_point[i] : target;
+      end
+      return st.frontier;
+    endfunction
+
+    function void follow_drain(int f);
+      jfh_feed_state st = state[f];
+      u64_t reached;
+      if (!st.hole_overflow || st.epoch_draining || st.drain_point.size() == 0) return;
+      reached = frontier_at(f, st.drain_cycle[$]);
+      if (st.hole_start.size() > 0 && !st.hole_in_fifo[0] && reached == st.hole_start[0]) begin
+        st.hole_in_fifo[0] = 1'b1;
+        st.frontier = reached;
+        if (!st.hole_open_valid) begin
+          st.hole_open_valid = 1'b1;
+          st.hole_open_cycle = now;
+        end
+      end
+      if (st.hole_start.size() == 0 && reached == st.expected) begin
+        st.frontier = reached;
+        st.hole_overflow = 1'b0;
+      end
+    endfunction
+
+    function void drain_seen(int f, u64_t point, longint at_cycle);
+      jfh_feed_state st = state[f];
+      st.drain_cycle.push_back(at_cycle);
+      st.drain_point.push_back(point);
+      while (st.drain_cycle.size() > 64) begin
+        void'(st.drain_cycle.pop_front());
+        void'(st.drain_point.pop_front());
+      end
+      follow_drain(f);
+    endfunction
+
+    function int holes_in_fifo(int f);
+      int count = 0;
+      foreach (state[f].hole_in_fifo[i]) count += state[f].hole_in_fifo[i];
+      return count;
     endfunction
 
     longint now;
@@ -330,6 +393,8 @@ package jfh_model_pkg;
       end
       st.hole_start.push_back(first);
       st.hole_end.push_back(last_end);
+      st.hole_in_fifo.push_back(!st.hole_overflow && holes_in_fifo(f) < HOLE_DEPTH);
+      if (!st.hole_in_fifo[$]) st.hole_overflow = 1'b1;
       feed_gaps[f]++;
     endfunction
 
@@ -351,6 +416,7 @@ package jfh_model_pkg;
       u64_t s = frame.seq;
       u64_t e = wrap(frame.end_seq());
       bit recovery = frame.line == nlines;
+      u64_t fr;
 
       frame.trim = 0;
       if (!enabled(frame, frame.feed)) return DECIDE_DISABLED;
@@ -361,6 +427,7 @@ package jfh_model_pkg;
         st.frontier = s;
       end
       if (!st.started) return DECIDE_RECOVERY_DUPLICATE;
+      fr = frontier_at(frame.feed, frame.word7_cycle > 0 ? frame.word7_cycle : now);
       if (frame.session != st.session) begin
         if (recovery) return DECIDE_RECOVERY_DUPLICATE;
         if (frame.session < st.session) return DECIDE_STALE;
@@ -369,11 +436,11 @@ package jfh_model_pkg;
       end
       if (recovery) begin
         if (!(not_later(
-                s, st.frontier
+                s, fr
             ) && earlier(
-                st.frontier, st.expected
+                fr, st.expected
             ) && earlier(
-                st.frontier, e
+                fr, e
             ) && not_later(
                 e, st.expected
             )))
@@ -383,10 +450,10 @@ package jfh_model_pkg;
         if (earlier(st.expected, s)) return DECIDE_HEARTBEAT_HOLE;
         return DECIDE_HEARTBEAT_DROP;
       end
-      if (not_later(e, st.frontier)) return DECIDE_DUPLICATE;
-      if (not_later(s, st.frontier)) begin
-        frame.trim = int'(wrap(st.frontier - s));
-        if (st.frontier == st.expected) return DECIDE_IN_ORDER;
+      if (not_later(e, fr)) return DECIDE_DUPLICATE;
+      if (not_later(s, fr)) begin
+        frame.trim = int'(wrap(fr - s));
+        if (fr == st.expected) return DECIDE_IN_ORDER;
         return DECIDE_FILL;
       end
       if (not_later(st.expected, s)) return DECIDE_NEW;
@@ -436,17 +503,21 @@ package jfh_model_pkg;
         DECIDE_NEW: begin
           if (earlier(st.expected, s)) open_hole(frame.feed, st.expected, s);
           st.expected = e;
-          if (st.frontier == s) st.frontier = e;
+          if (frontier_at(frame.feed, frame.word7_cycle) == s) st.frontier = e;
           advance_frontier(frame.feed, 1'b0);
         end
         DECIDE_SESSION: begin
           foreach (st.hole_start[i]) begin
             feed_lost[frame.feed]++;
-            st.lost_first.push_back(i == 0 ? st.frontier : st.hole_start[i]);
+            st.lost_first.push_back(i == 0 ? frontier_at(frame.feed, now) : st.hole_start[i]);
             st.lost_end.push_back(st.hole_end[i]);
           end
           st.hole_start.delete();
           st.hole_end.delete();
+          st.hole_in_fifo.delete();
+          st.hole_overflow = 1'b0;
+          st.drain_cycle.delete();
+          st.drain_point.delete();
           st.hole_open_valid = 1'b0;
           st.epoch_draining = 1'b1;
           st.session = frame.session;
@@ -470,8 +541,8 @@ package jfh_model_pkg;
     // a head gap declared lost
     function void declare_loss(int f, output u64_t first, output u64_t last_end);
       jfh_feed_state st = state[f];
-      first = st.frontier;
-      last_end = st.frontier;
+      first = frontier_at(f, now);
+      last_end = first;
       if (st.hole_start.size() == 0) return;
       last_end = st.hole_end[0];
       st.frontier = last_end;

@@ -209,6 +209,7 @@ class jfh_scoreboard;
           fail($sformatf("%s: a drained frame ended bad", record.describe()));
         if (record.user.good) begin
           foreach (pending[p][i]) commit(pending[p][i]);
+          if (started[f]) model.drain_seen(f, next[f], cycle);
         end else begin
           end_bad[f]++;
         end
@@ -230,6 +231,7 @@ class jfh_scoreboard;
         gap_sequences[f] += count;
         next[f] = model.wrap(record.user.seq + count);
         started[f] = 1'b1;
+        model.drain_seen(f, next[f], cycle);
       end
 
       default: begin
@@ -241,6 +243,7 @@ class jfh_scoreboard;
         model.session_drained(f, record.first_cycle);
         next[f] = 1;
         started[f] = 1'b1;
+        model.drain_seen(f, 1, cycle);
       end
     endcase
   endfunction
@@ -260,9 +263,10 @@ class jfh_scoreboard;
              ));
       return;
     end
-    if (!model.has_hole(f) || st.frontier != record.user.seq) begin
-      fail($sformatf("%s: the model has no open gap there (F %0d)", record.describe(), st.frontier
-           ));
+    if (!model.has_hole(f) || model.frontier_at(f, cycle) != record.user.seq) begin
+      fail($sformatf(
+           "%s: the model has no open gap there (F %0d)", record.describe(), model.frontier_at(
+           f, cycle)));
       return;
     end
     model.declare_loss(f, first, last_end);
@@ -299,6 +303,7 @@ class jfh_request_view;
   u64_t   first;
   int     count;
   u64_t   session;
+  int     feed;
 endclass
 
 class jfh_env;
@@ -327,6 +332,7 @@ class jfh_env;
   longint                  request_latency_count;
   jfh_request_view         request_views           [int][$];
   bytes_t                  request_checks          [$];
+  jfh_request_view         range_checks            [$];
   longint                  request_check_cycles    [$];
   longint                  request_check_offers    [$];
 
@@ -394,6 +400,7 @@ class jfh_env;
       end
     end
     release_delayed();
+    model.now = cycle;
     foreach (outs[p]) begin
       while (outs[p].inbox.size() > 0) board.record_in(outs[p].inbox.pop_front());
     end
@@ -412,6 +419,8 @@ class jfh_env;
       bytes_t frame = request_checks.pop_front();
       check_request(frame, request_check_cycles.pop_front(), request_check_offers.pop_front());
     end
+    while (range_checks.size() > 0 && range_checks[0].since + REQUEST_LATE + commit_delay < cycle)
+      check_range(range_checks.pop_front());
     server.tick();
   endfunction
 
@@ -503,6 +512,14 @@ class jfh_env;
         if (!blocked(deferred[i])) begin
           model.now = cycle - commit_delay;
           model.commit(deferred[i]);
+          if (deferred[i].line == REC_LINE)
+            note($sformatf(
+                 "model: %s is %s, trim %0d, F %0d",
+                 deferred[i].describe(),
+                 deferred[i].decision.name(),
+                 deferred[i].trim,
+                 model.frontier_at(deferred[i].feed, cycle)
+                 ));
           deferred.delete(i);
           progress = 1'b1;
           break;
@@ -770,17 +787,20 @@ class jfh_env;
     longint keep_from = (req.offered ? req.offer_cycle : cycle) - 4 * REQUEST_ISSUE_WINDOW;
     if (request_check_offers.size() > 0 && request_check_offers[0] < keep_from)
       keep_from = request_check_offers[0] - 4 * REQUEST_ISSUE_WINDOW;
+    if (range_checks.size() > 0 && range_checks[0].since < keep_from)
+      keep_from = range_checks[0].since - 4 * REQUEST_ISSUE_WINDOW;
     for (int f = 0; f < NFEEDS; f++) begin
       jfh_feed_state st = model.state[f];
       jfh_request_view view;
       bit valid;
       u64_t first = 0;
       int count = 0;
+      u64_t span;
       if (!model.feed_setup[f].enable && !request_views.exists(f)) continue;
       valid = model.has_hole(f);
       if (valid) begin
-        u64_t span = model.wrap(st.hole_end[$] - st.frontier);
-        first = st.frontier;
+        first = model.frontier_at(f, cycle);
+        span = model.wrap(st.hole_end[$] - first);
         count = span > 65535 ? 65535 : int'(span);
       end
       if (request_views.exists(f) && request_views[f].size() > 0) begin
@@ -799,6 +819,40 @@ class jfh_env;
       while (request_views[f].size() > 1 && request_views[f][1].since < keep_from)
         void'(request_views[f].pop_front());
     end
+  endfunction
+
+  // A GAP record, and the drain point in the record stream, show the model a loss or a move of
+  // F only when the data before them has left the output, so the model's head gap can follow
+  // the block's by up to REQUEST_LATE cycles.
+  localparam longint REQUEST_LATE = 400;
+
+  function void check_range(jfh_request_view check);
+    jfh_request_view view = matching_view(
+        check.feed, check.since - REQUEST_ISSUE_WINDOW, check.since + REQUEST_LATE + commit_delay,
+        check.first, check.count, check.session);
+    if (view == null)
+      fail($sformatf(
+           "request of feed %0d first %0d count %0d session %h offered at cycle %0d: the model's head gap was never that from %0d cycles before to %0d after",
+           check.feed,
+           check.first,
+           check.count,
+           check.session,
+           check.since,
+           REQUEST_ISSUE_WINDOW,
+           REQUEST_LATE
+           ));
+    else if (view.since > check.since)
+      note($sformatf(
+           "request of feed %0d first %0d offered at cycle %0d: the model's head gap matched it %0d cycles later",
+           check.feed,
+           check.first,
+           check.since,
+           view.since - check.since
+           ));
+  endfunction
+
+  function void flush_range_checks();
+    while (range_checks.size() > 0) check_range(range_checks.pop_front());
   endfunction
 
   // the model's view in force at some cycle of [from, to] that matches the request, if any
@@ -863,39 +917,15 @@ class jfh_env;
     first = get64(frame, offset + 36);
     count = get16(frame, offset + 44);
     if (count == 0) fail($sformatf("request of feed %0d with count zero", feed));
-    if (matching_view(
-            feed,
-            offer_cycle - REQUEST_ISSUE_WINDOW,
-            offer_cycle + commit_delay,
-            first,
-            count,
-            get64(
-            frame, offset + 28
-        )) == null) begin
-      jfh_feed_state st = model.state[feed];
-      if (!model.has_hole(feed))
-        fail($sformatf(
-             "request of feed %0d first %0d count %0d session %h offered at cycle %0d: the model had no such gap in the %0d cycles before",
-             feed,
-             first,
-             count,
-             get64(
-                 frame, offset + 28
-             ),
-             offer_cycle,
-             REQUEST_ISSUE_WINDOW
-             ));
-      else
-        fail($sformatf(
-             "request of feed %0d first %0d count %0d offered at cycle %0d, the model's gaps span [%0d, %0d) of session %h",
-             feed,
-             first,
-             count,
-             offer_cycle,
-             st.frontier,
-             st.hole_end[$],
-             st.session
-             ));
+    begin
+      jfh_request_view check = new();
+      check.since = offer_cycle;
+      check.valid = 1'b1;
+      check.first = first;
+      check.count = count;
+      check.session = get64(frame, offset + 28);
+      check.feed = feed;
+      range_checks.push_back(check);
     end
     note($sformatf("request feed %0d first %0d count %0d", feed, first, count));
     if (measure_request_latency && model.state[feed].hole_open_valid) begin

@@ -134,6 +134,7 @@ class jfh_tests;
   endtask
 
   task automatic finish_checks(bit expect_no_gap = 1'b1);
+    env.flush_range_checks();
     final_phase = 1'b1;
     env.board.final_check(1'b1);
     check_feeds(expect_no_gap);
@@ -578,6 +579,7 @@ class jfh_tests;
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
+    env.flush_range_checks();
     env.req.close();
   endtask
 endclass
