@@ -12,15 +12,29 @@ module jfh_top_prove
     input logic  [   NRX-1:0]      env_rx_bad,
     input logic  [   NRX-1:0]      env_rx_word_valid,
     input logic  [   NRX-1:0][7:0] env_rx_byte,
-    input logic  [NPAIRS-1:0]      env_app_ready
+    input logic  [NPAIRS-1:0]      env_app_ready,
+    input logic  [NFEEDS-1:0]      env_feed_disable
 );
 
   // headers of one line are at least one heartbeat frame apart, as on the wire
   localparam int FRAME_SPACING = 8;
   localparam int SPACE_W = $clog2(FRAME_SPACING + 1);
+  // proof registers: hold 1 cycle, timeout 1 cycle, one retry, no rate limit
   localparam logic [13:0] HOLD_NS = 14'd2;
   localparam logic [3:0] RETRIES = 4'd1;
-  localparam logic [31:0] TIMEOUT_NS = 32'd8;
+  localparam logic [31:0] TIMEOUT_NS = 32'd2;
+  localparam logic [15:0] REQ_INTERVAL = 16'd0;
+  localparam logic [7:0] REQ_BURST = 8'd1;
+
+  localparam int HOLD_CYCLES = (int'(HOLD_NS) * 25 + 63) / 64;
+  localparam int TIMEOUT_CYCLES = (int'(TIMEOUT_NS) * 25 + 63) / 64;
+  localparam int SERVICE_CYCLES = 5;
+  localparam int ROUND_CYCLES = TIMEOUT_CYCLES + 1 + NFEEDS * (int'(REQ_INTERVAL) + SERVICE_CYCLES);
+  localparam int GAP_BOUND = HOLD_CYCLES + 2 + (int'(RETRIES) + 1) * ROUND_CYCLES + 3;
+  localparam int RECORD_IDLE = 8;
+  localparam int AGE_W = $clog2(GAP_BOUND + 2);
+  localparam int NARROW_SEQS = 16;
+  localparam int NARROW_FRAMES = 4;
 
   typedef enum logic [1:0] {
     GEN_IDLE = 2'd0,
@@ -119,7 +133,10 @@ module jfh_top_prove
   jfh_global_cfg_t cfg;
   jfh_feed_cfg_t [NFEEDS-1:0] feed_cfg;
 
+  logic [NFEEDS-1:0] enable_q;
+
   gen_state_e [NRX-1:0] gen_state_q;
+  logic [NRX-1:0] gen_idle_q;
   logic [NRX-1:0][SPACE_W-1:0] gen_space_q;
   jfh_frame_hdr_t [NRX-1:0] gen_hdr_q;
   logic [NRX-1:0] gen_bad_q;
@@ -295,14 +312,24 @@ module jfh_top_prove
   always_comb begin
     cfg = '0;
     cfg.recov_timeout_ns = TIMEOUT_NS;
-    cfg.req_burst = 8'd1;
+    cfg.req_interval = REQ_INTERVAL;
+    cfg.req_burst = REQ_BURST;
     cfg.floor_pages = (PAGE_W + 1)'(1);
     for (int f = 0; f < NFEEDS; f++) begin
       feed_cfg[f] = '0;
-      feed_cfg[f].enable = 1'b1;
+      feed_cfg[f].enable = enable_q[f];
       feed_cfg[f].quota_kib = QUOTA_KIB_W'(1);
       feed_cfg[f].hold_ns = HOLD_NS;
       feed_cfg[f].retries = RETRIES;
+    end
+  end
+
+  // a feed may be disabled once and stays disabled, so no clear is needed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_q <= '1;
+    end else begin
+      enable_q <= enable_q & ~env_feed_disable;
     end
   end
 
@@ -349,7 +376,9 @@ module jfh_top_prove
       if (!rst_n) begin
         gen_state_q[line] <= GEN_IDLE;
         gen_space_q[line] <= SPACE_W'(FRAME_SPACING);
+        gen_idle_q[line]  <= 1'b0;
       end else begin
+        gen_idle_q[line] <= (gen_state_q[line] == GEN_LAST) && !env_rx_word_valid[line];
         if (gen_early_valid[line]) begin
           gen_space_q[line] <= '0;
         end else if (int'(gen_space_q[line]) < FRAME_SPACING) begin
@@ -393,8 +422,43 @@ module jfh_top_prove
         m_count : assume (env_rx_count[line] <= 2'd2);
         m_feed : assume (int'(env_rx_feed[line]) < NFEEDS);
       end
+      if ((gen_state_q[line] == GEN_LAST) && gen_idle_q[line]) begin
+        m_idle : assume (env_rx_word_valid[line]);
+      end
+`ifdef JFH_NARROW
+      // narrow traffic for the deep runs: low sequences and a fixed payload
+      if (gen_early_valid[line]) begin
+        m_narrow_seq : assume (int'(env_rx_seq[line]) < NARROW_SEQS);
+        m_narrow_byte : assume (env_rx_byte[line] == '0);
+      end
+`endif
     end
   end
+
+`ifdef JFH_NARROW
+  // and a few frames in all
+  logic [2:0] frames_q;
+  logic [2:0] frames_started;
+
+  always_comb begin
+    frames_started = '0;
+    for (int line = 0; line < NRX; line++) begin
+      frames_started = frames_started + 3'(gen_early_valid[line]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frames_q <= '0;
+    end else begin
+      frames_q <= frames_q + frames_started;
+    end
+  end
+
+  always_comb begin
+    m_narrow_frames : assume (int'(frames_q) + int'(frames_started) <= NARROW_FRAMES);
+  end
+`endif
 
   // order monitor on the record stream of every pair
   for (genvar pair = 0; pair < NPAIRS; pair++) begin : g_order
@@ -479,11 +543,6 @@ module jfh_top_prove
       end
     end
 
-    always_comb begin
-      if (rst_n) begin
-        c_commit : cover (commit_check);
-      end
-    end
   end
 
   // page owners in the gap buffer, as in the unit proof
@@ -532,6 +591,97 @@ module jfh_top_prove
       a_alloc_free : assert (!alloc_valid || page_free_q[alloc_page]);
       a_release_held : assert (!release_valid || !page_free_q[release_page]);
       a_free_count : assert (gb_csr_free_pages == free_pages_q);
+      a_free_parts :
+      assert (int'(u_gapbuf.u_free.free_count_q) ==
+              NPAGES - int'(u_gapbuf.u_free.fresh_q) + int'(u_gapbuf.u_free.ring_count_q) +
+              int'(u_gapbuf.u_free.read_inflight_q) + int'(u_gapbuf.u_free.out_count));
+    end
+  end
+
+  // gap life cycle per feed, as the bound checker states it
+  logic channel_stall;
+  logic output_idle;
+
+  assign channel_stall = (rec_tx_valid && !tx_rec_ready) ||
+      (rec_arb_loss_valid && !arb_rec_loss_ready);
+  assign output_idle = !fh_app_tvalid[0];
+
+  for (genvar f = 0; f < NFEEDS; f++) begin : g_life
+    typedef enum logic [1:0] {
+      LIFE_IDLE   = 2'd0,
+      LIFE_OPEN   = 2'd1,
+      LIFE_RECORD = 2'd2
+    } life_e;
+
+    life_e life_q;
+    seq_t life_end_q;
+    logic life_epoch_q;
+    logic [AGE_W-1:0] age_q;
+    logic [AGE_W-1:0] idle_q;
+    logic head_open;
+    logic head_same;
+    logic loss_take;
+    logic gap_record;
+
+    assign head_open = enable_q[f] && arb_feed_view[f].enabled && arb_feed_view[f].hole_valid;
+    assign head_same = head_open && (arb_feed_view[f].hole_end == life_end_q) &&
+        (arb_feed_view[f].epoch == life_epoch_q);
+    assign loss_take = rec_arb_loss_valid && arb_rec_loss_ready &&
+        (rec_arb_loss_feed == feed_t'(f));
+    assign gap_record = g_order[0].record_end && (fh_app_tuser[0].kind == REC_GAP) &&
+        (fh_app_tuser[0].feed == feed_t'(f)) &&
+        (fh_app_tuser[0].seq + seq_t'(fh_app_tdata[0]) == life_end_q);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !enable_q[f]) begin
+        life_q <= LIFE_IDLE;
+        life_end_q <= '0;
+        life_epoch_q <= 1'b0;
+        age_q <= '0;
+        idle_q <= '0;
+      end else begin
+        unique case (life_q)
+          LIFE_OPEN: begin
+            if ((loss_take && head_same) || (arb_feed_view[f].epoch != life_epoch_q)) begin
+              life_q <= LIFE_RECORD;
+              idle_q <= '0;
+            end else if (!head_same) begin
+              life_q <= head_open ? LIFE_OPEN : LIFE_IDLE;
+              life_end_q <= arb_feed_view[f].hole_end;
+              life_epoch_q <= arb_feed_view[f].epoch;
+              age_q <= AGE_W'(1);
+            end else if (!channel_stall && !arb_feed_view[f].head_locked &&
+                         (int'(age_q) <= GAP_BOUND)) begin
+              age_q <= age_q + 1'b1;
+            end
+          end
+          LIFE_RECORD: begin
+            if (gap_record) begin
+              life_q <= LIFE_IDLE;
+            end else if (!output_idle) begin
+              idle_q <= '0;
+            end else if (int'(idle_q) <= RECORD_IDLE) begin
+              idle_q <= idle_q + 1'b1;
+            end
+          end
+          default: begin
+            if (head_open) begin
+              life_q <= LIFE_OPEN;
+              life_end_q <= arb_feed_view[f].hole_end;
+              life_epoch_q <= arb_feed_view[f].epoch;
+              age_q <= AGE_W'(1);
+            end
+          end
+        endcase
+      end
+    end
+
+    // progress
+    always_comb begin
+      if (rst_n) begin
+        a_gap_progress : assert (int'(age_q) <= GAP_BOUND);
+        a_gap_record : assert (int'(idle_q) <= RECORD_IDLE);
+      end
     end
   end
 
@@ -539,29 +689,142 @@ module jfh_top_prove
   logic  abort_seen_q;
   seq_t  abort_seq_q;
   feed_t abort_feed_q;
+  logic [NFEEDS-1:0] fill_retired_q;
+  logic [NFEEDS-1:0] loss_taken_q;
+  logic [NFEEDS-1:0] data_seen_q;
+  logic [NFEEDS-1:0] disabled_busy_q;
+  logic [NFEEDS-1:0] drained_after_q;
+  logic [NFEEDS-1:0] feed_busy;
+  logic [NFEEDS-1:0] feed_data;
+
+  always_comb begin
+    for (int f = 0; f < NFEEDS; f++) begin
+      feed_busy[f] = arb_feed_view[f].busy || gb_csr_feed_busy[f];
+      feed_data[f] = 1'b0;
+      for (int line = 0; line < NRX; line++) begin
+        if (gen_early_valid[line] && (env_rx_feed[line] == feed_t'(f)) &&
+            (env_rx_count[line] != '0)) begin
+          feed_data[f] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       abort_seen_q <= 1'b0;
-      abort_seq_q  <= '0;
+      abort_seq_q <= '0;
       abort_feed_q <= '0;
-    end else if (g_order[0].record_end && (fh_app_tuser[0].kind == REC_END) &&
-                 !fh_app_tuser[0].good && (fh_app_tuser[0].length != '0)) begin
-      abort_seen_q <= 1'b1;
-      abort_seq_q  <= fh_app_tuser[0].seq;
-      abort_feed_q <= fh_app_tuser[0].feed;
+      fill_retired_q <= '0;
+      loss_taken_q <= '0;
+      data_seen_q <= '0;
+      disabled_busy_q <= '0;
+      drained_after_q <= '0;
+    end else begin
+      if (g_order[0].record_end && (fh_app_tuser[0].kind == REC_END) &&
+          !fh_app_tuser[0].good && (fh_app_tuser[0].length != '0)) begin
+        abort_seen_q <= 1'b1;
+        abort_seq_q  <= fh_app_tuser[0].seq;
+        abort_feed_q <= fh_app_tuser[0].feed;
+      end
+      if (gb_arb_retire_valid[REC_LANE] && gb_arb_retire[REC_LANE].good &&
+          (gb_arb_retire[REC_LANE].list == LIST_FILL)) begin
+        fill_retired_q[gb_arb_retire[REC_LANE].feed] <= 1'b1;
+      end
+      if (rec_arb_loss_valid && arb_rec_loss_ready) begin
+        loss_taken_q[rec_arb_loss_feed] <= 1'b1;
+      end
+      data_seen_q <= data_seen_q | feed_data;
+      disabled_busy_q <= disabled_busy_q | (enable_q & env_feed_disable & feed_busy);
+      if (g_order[0].record_end && (fh_app_tuser[0].kind == REC_END) &&
+          !enable_q[fh_app_tuser[0].feed]) begin
+        drained_after_q[fh_app_tuser[0].feed] <= 1'b1;
+      end
+    end
+  end
+
+  logic replay_hit;
+  logic fill_hit;
+  logic loss_gap_hit;
+  logic session_hit;
+
+  assign replay_hit = g_order[0].end_good && abort_seen_q &&
+      (fh_app_tuser[0].feed == abort_feed_q) && seq_at_or_before(fh_app_tuser[0].seq, abort_seq_q);
+  assign fill_hit = g_order[0].end_good && fh_app_tuser[0].buffered &&
+      fill_retired_q[fh_app_tuser[0].feed];
+  assign loss_gap_hit = g_order[0].record_end && (fh_app_tuser[0].kind == REC_GAP) &&
+      loss_taken_q[fh_app_tuser[0].feed];
+  assign session_hit = g_order[0].record_end && (fh_app_tuser[0].kind == REC_SES);
+
+  logic [NFEEDS-1:0] heartbeat_gap;
+  logic [NFEEDS-1:0] disable_drain;
+
+  always_comb begin
+    for (int f = 0; f < NFEEDS; f++) begin
+      heartbeat_gap[f] = arb_rec_hole_evt[f].opened && !data_seen_q[f];
+      disable_drain[f] = disabled_busy_q[f] && drained_after_q[f] && !feed_busy[f];
+    end
+  end
+
+  // scenario flags are sticky, so a cover checked at the last step alone finds each of them
+  typedef enum int {
+    SCENE_COMMIT    = 0,
+    SCENE_REPLAY    = 1,
+    SCENE_FILL      = 2,
+    SCENE_LOSS_GAP  = 3,
+    SCENE_HEARTBEAT = 4,
+    SCENE_SESSION   = 5,
+    SCENE_DISABLE   = 6,
+    SCENES          = 7
+  } scene_e;
+
+  logic [SCENES-1:0] scene_hit;
+  logic [SCENES-1:0] scene_seen_q;
+
+  always_comb begin
+    scene_hit = '0;
+    scene_hit[SCENE_COMMIT] = g_order[0].commit_check;
+    scene_hit[SCENE_REPLAY] = replay_hit;
+    scene_hit[SCENE_FILL] = fill_hit;
+    scene_hit[SCENE_LOSS_GAP] = loss_gap_hit;
+    scene_hit[SCENE_HEARTBEAT] = |heartbeat_gap;
+    scene_hit[SCENE_SESSION] = session_hit;
+    scene_hit[SCENE_DISABLE] = |disable_drain;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scene_seen_q <= '0;
+    end else begin
+      scene_seen_q <= scene_seen_q | scene_hit;
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      c_replay :
-      cover (g_order[0].end_good && abort_seen_q &&
-                        (fh_app_tuser[0].feed == abort_feed_q) &&
-                        seq_at_or_before(
-          fh_app_tuser[0].seq, abort_seq_q
-      ));
+      c_commit : cover (scene_seen_q[SCENE_COMMIT]);
+      c_replay : cover (scene_seen_q[SCENE_REPLAY]);
+      c_fill : cover (scene_seen_q[SCENE_FILL]);
+      c_loss_gap : cover (scene_seen_q[SCENE_LOSS_GAP]);
+      c_heartbeat_gap : cover (scene_seen_q[SCENE_HEARTBEAT]);
+      c_session : cover (scene_seen_q[SCENE_SESSION]);
+      c_disable_drain : cover (scene_seen_q[SCENE_DISABLE]);
     end
   end
+
+`ifdef JFH_SCENE_ASSERT
+  // the same scenarios as failing assertions, for engines that only take assertions
+  always_comb begin
+    if (rst_n) begin
+      r_commit : assert (!scene_seen_q[SCENE_COMMIT]);
+      r_replay : assert (!scene_seen_q[SCENE_REPLAY]);
+      r_fill : assert (!scene_seen_q[SCENE_FILL]);
+      r_loss_gap : assert (!scene_seen_q[SCENE_LOSS_GAP]);
+      r_heartbeat_gap : assert (!scene_seen_q[SCENE_HEARTBEAT]);
+      r_session : assert (!scene_seen_q[SCENE_SESSION]);
+      r_disable_drain : assert (!scene_seen_q[SCENE_DISABLE]);
+    end
+  end
+`endif
 
 endmodule

@@ -1,66 +1,97 @@
 #!/bin/sh
-# usage: formal/run.sh <build folder>
+# usage: formal/run.sh <build folder> [file:task ...]
 set -u
-out=${1:?usage: formal/run.sh <build folder>}
+out=${1:?usage: formal/run.sh <build folder> [file:task ...]}
+shift
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
+jobs=${FORMAL_JOBS:-3}
+scene_depth=${SCENE_DEPTH:-16}
 
-tasks="jfh_top:order_bmc jfh_top:order_cover jfh_gapbuf:owner_bmc jfh_gapbuf:owner_cover
-jfh_recover:progress_bmc jfh_recover:progress_cover"
+tasks=${*:-"jfh_top:scenes jfh_top:order_bmc jfh_gapbuf:owner_bmc jfh_gapbuf:owner_cover
+jfh_recover:progress_bmc jfh_recover:progress_cover"}
 
-# every task runs in parallel
+# the scenarios are failing assertions on one model of the top harness, and abc reports the
+# frame at which it reaches each of them
+scenes=0
+others=""
 for entry in $tasks; do
-  file=${entry%%:*}
-  task=${entry#*:}
-  (cd "$here" && sby -f -d "$out/${file}_$task" "$file.sby" "$task" \
-    > "$out/${file}_$task.log" 2>&1) &
+  if [ "$entry" = jfh_top:scenes ]; then
+    scenes=1
+  else
+    others="$others $entry"
+  fi
 done
+
+if [ $scenes = 1 ]; then
+  (
+    cd "$here" && sby -f -d "$out/jfh_top_scenes" jfh_top.sby scenes \
+      > "$out/jfh_top_scenes.log" 2>&1
+    cd "$out/jfh_top_scenes" && timeout 1200 yosys-abc -c "read_aiger model/design_aiger.aig;
+      fold; strash; bmc3 -a -F $scene_depth -v" > scenes_abc.log 2>&1
+    echo $? > scenes_abc.rc
+  ) &
+  [ "$jobs" -gt 1 ] && jobs=$((jobs - 1))
+fi
+
+# the other tasks, at most $jobs solvers at once
+for entry in $others; do
+  echo "$entry"
+done | xargs -P "$jobs" -I {} sh -c '
+  file=${1%%:*}
+  task=${1#*:}
+  cd "$2" && sby -f -d "$3/${file}_$task" "$file.sby" "$task" > "$3/${file}_$task.log" 2>&1
+' sh {} "$here" "$out"
 wait
 
-# one line per property, and a failure for any task that did not pass
+# one line per task and a failure for any task that did not pass
 rc=0
-for entry in $tasks; do
+printf '%-12s %-18s %-6s %-6s %-18s %-12s %s\n' file task mode depth engine result seconds
+for entry in $others; do
   file=${entry%%:*}
   task=${entry#*:}
   dir="$out/${file}_$task"
   status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null || echo ERROR)
   [ "$status" = PASS ] || rc=1
-  python3 - "$dir" "$here/$file.sby" "$task" "$status" <<'PY'
-import glob, re, sys
-import xml.etree.ElementTree as et
-run, config, task, status = sys.argv[1:]
-mode, depth, engine = "", "", ""
-for line in open(config):
-    line = line.strip()
-    key = re.match(r"(?:(\w+):\s*)?(mode|depth)\s+(\S+)", line)
-    if key and key.group(1) in (None, task):
-        if key.group(2) == "mode":
-            mode = key.group(3)
-        else:
-            depth = key.group(3)
-    eng = re.match(r"(?:(\w+):\s*)?(smtbmc|abc)\s+(.*)", line)
-    if eng and eng.group(1) in (None, task):
-        engine = eng.group(2) + " " + eng.group(3)
-reach = "unbounded" if mode == "prove" else "depth " + (depth or "20")
-reports = glob.glob(run + "/*.xml")
-if not reports:
-    print(f"{task:16} {'(task)':40} {status:8} {mode} {reach} {engine}")
-    sys.exit(0)
-for case in et.parse(reports[0]).getroot().iter("testcase"):
-    name = case.get("id")
-    kind = "COVER" if mode == "cover" else "ASSERT"
-    if not name or case.get("type") != kind:
-        continue
-    failure = case.find("failure")
-    if failure is not None:
-        result = "FAIL"
-        note = failure.get("message", "").split("Trace file: ")[-1] if "Trace" in failure.get(
-            "message", "") else ""
-    else:
-        result = "PASS" if status == "PASS" else "UNKNOWN"
-        note = ""
-    print(f"{task:16} {name:40} {result:8} {mode} {reach} {engine} {note}".rstrip())
-PY
+  mode=$(sed -n 's/^mode //p' "$dir/config.sby" 2>/dev/null)
+  depth=$(sed -n 's/^depth //p' "$dir/config.sby" 2>/dev/null)
+  engine=$(grep -A1 '^\[engines\]' "$dir/config.sby" 2>/dev/null | tail -1)
+  seconds=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" 2>/dev/null)
+  printf '%-12s %-18s %-6s %-6s %-18s %-12s %s\n' "$file" "$task" "$mode" "${depth:--}" \
+    "$engine" "$status" "${seconds:-?}"
 done
+
+# one line per scenario, which passes when it is reached, and a failure for any other
+# assertion that abc found
+if [ $scenes = 1 ]; then
+  python3 - "$out/jfh_top_scenes" "$scene_depth" <<'PY' || rc=1
+import json, re, sys
+run, depth = sys.argv[1:]
+try:
+    names = [n[0].lstrip("\\") for n in json.load(open(run + "/model/design_aiger.ywa"))["asserts"]]
+    log = open(run + "/scenes_abc.log").read()
+    done = open(run + "/scenes_abc.rc").read().strip() == "0"
+except OSError:
+    print(f"{'jfh_top':12} {'scenes':18} {'bmc':6} {depth:6} {'abc bmc3 -a':18} ERROR")
+    sys.exit(1)
+hits = re.findall(r"Output (\d+) was asserted in frame (\d+)", log)
+frames = {names[int(output)]: int(frame) for output, frame in hits}
+seconds = re.findall(r"([0-9.]+) sec", log)
+failed = False
+for name in names:
+    if name in frames:
+        result = ("REACHED@" if name.startswith("r_") else "FAIL@") + str(frames[name])
+        failed |= not name.startswith("r_")
+    elif not done:
+        result = "UNKNOWN"
+        failed = True
+    else:
+        result = "NOT_REACHED" if name.startswith("r_") else "PASS"
+        failed |= name.startswith("r_")
+    print(f"{'jfh_top':12} {name:18} {'bmc':6} {depth:6} {'abc bmc3 -a':18} {result:12} "
+          f"{seconds[-1] if seconds else '?'}")
+sys.exit(1 if failed else 0)
+PY
+fi
 exit $rc

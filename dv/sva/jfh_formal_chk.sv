@@ -23,6 +23,11 @@ module jfh_formal_chk
     input logic [NLANES+3*NPAIRS:0][PAGE_W-1:0] release_free_page,
     input logic [NLANES+3*NPAIRS:0] free_release_ready,
     input logic [PAGE_W:0] gb_csr_free_pages,
+    input logic [PAGE_W:0] free_count_q,
+    input logic [PAGE_W:0] fresh_q,
+    input logic [PAGE_W:0] ring_count_q,
+    input logic read_inflight_q,
+    input logic [1:0] out_count,
     input logic [NFEEDS-1:0] gb_csr_feed_busy,
     input logic [NLANES-1:0] write_list_active,
     input logic [NLANES-1:0] write_list_held,
@@ -38,6 +43,7 @@ module jfh_formal_chk
   localparam int NSOURCES = NLANES + 3 * NPAIRS + 1;
   localparam int AGE_W = 40;
   localparam longint SERVICE_CYCLES = 5;
+  localparam int RECORD_IDLE = 8;
 
   /* verilator lint_off SYNCASYNCNET */
 
@@ -183,6 +189,12 @@ module jfh_formal_chk
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) gb_csr_free_pages == free_pages_q);
 
+  // free pages are the unused ones, the ring, the ring read in flight and the prefetch
+  a_free_parts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(free_count_q) == NPAGES - int'(fresh_q) + int'(ring_count_q) + int'(read_inflight_q) +
+      int'(out_count));
+
   // no leak once the buffer has been idle for two cycles
   logic idle;
   logic idle_q;
@@ -202,7 +214,9 @@ module jfh_formal_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     idle && idle_q |-> gb_csr_free_pages == (PAGE_W + 1)'(NPAGES));
 
-  // head gap age, stopped while a channel to jfh_req_tx or jfh_arb is held
+  // gap life cycle per feed
+  // a gap is open while it heads the hole FIFO, and after a declared loss it waits for its GAP
+  // record; the age stops while a channel to jfh_req_tx or jfh_arb is held or the head is locked
   logic channel_stall;
   longint unsigned timeout_cycles;
   longint unsigned round_cycles;
@@ -214,49 +228,94 @@ module jfh_formal_chk
       longint'(NFEEDS) * (longint'(csr_cfg.req_interval) + SERVICE_CYCLES);
 
   for (genvar f = 0; f < NFEEDS; f++) begin : g_feed
+    typedef enum logic [1:0] {
+      LIFE_IDLE   = 2'd0,
+      LIFE_OPEN   = 2'd1,
+      LIFE_RECORD = 2'd2
+    } life_e;
+
+    life_e life_q;
+    seq_t life_end_q;
+    logic life_epoch_q;
+    logic [AGE_W-1:0] age_q;
+    logic [AGE_W-1:0] idle_q;
     logic head_open;
     logic head_same;
-    logic head_seen_q;
-    seq_t head_end_q;
-    logic head_epoch_q;
-    logic [AGE_W-1:0] head_age_q;
+    logic loss_take;
+    logic gap_record;
+    logic output_idle;
+    pair_t pair;
     longint unsigned gap_bound;
 
+    assign pair = csr_feed_cfg[f].pair;
     assign head_open = csr_feed_cfg[f].enable && arb_feed_view[f].enabled &&
         arb_feed_view[f].hole_valid;
-    assign head_same = head_seen_q && (arb_feed_view[f].hole_end == head_end_q) &&
-        (arb_feed_view[f].epoch == head_epoch_q);
+    assign head_same = head_open && (arb_feed_view[f].hole_end == life_end_q) &&
+        (arb_feed_view[f].epoch == life_epoch_q);
+    assign loss_take = rec_arb_loss_valid && arb_rec_loss_ready &&
+        (rec_arb_loss_feed == feed_t'(f));
+    assign gap_record = fh_app_tvalid[pair] && app_fh_tready[pair] && fh_app_tlast[pair] &&
+        (fh_app_tuser[pair].kind == REC_GAP) && (fh_app_tuser[pair].feed == feed_t'(f)) &&
+        (fh_app_tuser[pair].seq + seq_t'(fh_app_tdata[pair]) == life_end_q);
+    assign output_idle = !fh_app_tvalid[pair];
     assign gap_bound = (longint'(csr_feed_cfg[f].hold_ns) * 25 + 63) / 64 + 2 +
         (longint'(csr_feed_cfg[f].retries) + 1) * round_cycles + 3;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        head_seen_q  <= 1'b0;
-        head_end_q   <= '0;
-        head_epoch_q <= 1'b0;
-        head_age_q   <= '0;
+        life_q <= LIFE_IDLE;
+        life_end_q <= '0;
+        life_epoch_q <= 1'b0;
+        age_q <= '0;
+        idle_q <= '0;
+      end else if (!csr_feed_cfg[f].enable || csr_feed_clear[f]) begin
+        life_q <= LIFE_IDLE;
+        age_q  <= '0;
+        idle_q <= '0;
       end else begin
-        head_end_q   <= arb_feed_view[f].hole_end;
-        head_epoch_q <= arb_feed_view[f].epoch;
-        if (!head_open || csr_feed_clear[f]) begin
-          head_seen_q <= 1'b0;
-          head_age_q  <= '0;
-        end else if (!head_same) begin
-          head_seen_q <= 1'b1;
-          head_age_q  <= AGE_W'(1);
-        end else if (rec_arb_loss_valid && arb_rec_loss_ready && (rec_arb_loss_feed == feed_t'(f)))
-            begin
-          head_seen_q <= 1'b0;
-          head_age_q  <= '0;
-        end else if (!channel_stall && !arb_feed_view[f].head_locked &&
-                     (longint'(head_age_q) <= gap_bound)) begin
-          head_age_q <= head_age_q + 1'b1;
-        end
+        unique case (life_q)
+          LIFE_OPEN: begin
+            if ((loss_take && head_same) || (arb_feed_view[f].epoch != life_epoch_q)) begin
+              life_q <= LIFE_RECORD;
+              idle_q <= '0;
+            end else if (!head_same) begin
+              life_q <= head_open ? LIFE_OPEN : LIFE_IDLE;
+              life_end_q <= arb_feed_view[f].hole_end;
+              life_epoch_q <= arb_feed_view[f].epoch;
+              age_q <= AGE_W'(1);
+            end else if (!channel_stall && !arb_feed_view[f].head_locked &&
+                         (longint'(age_q) <= gap_bound)) begin
+              age_q <= age_q + 1'b1;
+            end
+          end
+          LIFE_RECORD: begin
+            if (gap_record) begin
+              life_q <= LIFE_IDLE;
+              age_q  <= '0;
+              idle_q <= '0;
+            end else if (!output_idle) begin
+              idle_q <= '0;
+            end else if (int'(idle_q) <= RECORD_IDLE) begin
+              idle_q <= idle_q + 1'b1;
+            end
+          end
+          default: begin
+            if (head_open) begin
+              life_q <= LIFE_OPEN;
+              life_end_q <= arb_feed_view[f].hole_end;
+              life_epoch_q <= arb_feed_view[f].epoch;
+              age_q <= AGE_W'(1);
+            end
+          end
+        endcase
       end
     end
 
     a_gap_progress :
-    assert property (@(posedge clk) disable iff (!rst_n) longint'(head_age_q) <= gap_bound);
+    assert property (@(posedge clk) disable iff (!rst_n) longint'(age_q) <= gap_bound);
+
+    a_gap_record :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(idle_q) <= RECORD_IDLE);
   end
 
   /* verilator lint_on SYNCASYNCNET */
@@ -280,6 +339,11 @@ bind jfh_top jfh_formal_chk u_formal_chk (
     .release_free_page(u_gapbuf.u_free.release_free_page),
     .free_release_ready(u_gapbuf.u_free.free_release_ready),
     .gb_csr_free_pages(gb_csr_free_pages),
+    .free_count_q(u_gapbuf.u_free.free_count_q),
+    .fresh_q(u_gapbuf.u_free.fresh_q),
+    .ring_count_q(u_gapbuf.u_free.ring_count_q),
+    .read_inflight_q(u_gapbuf.u_free.read_inflight_q),
+    .out_count(u_gapbuf.u_free.out_count),
     .gb_csr_feed_busy(gb_csr_feed_busy),
     .write_list_active(u_gapbuf.write_list_active),
     .write_list_held(u_gapbuf.write_list_held),
