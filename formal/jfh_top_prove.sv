@@ -129,6 +129,7 @@ module jfh_top_prove
   logic [NFEEDS-1:0] gb_csr_feed_busy;
   logic [PAGE_W:0] gb_csr_free_pages;
   logic [PAGE_W:0] gb_csr_pool_pages;
+  logic [NPAIRS-1:0][NFEEDS-1:0] out_csr_feed_busy;
 
   jfh_global_cfg_t cfg;
   jfh_feed_cfg_t [NFEEDS-1:0] feed_cfg;
@@ -268,7 +269,8 @@ module jfh_top_prove
         .out_app_tlast(fh_app_tlast[pair]),
         .out_app_tuser(fh_app_tuser[pair]),
         .out_app_tvalid(fh_app_tvalid[pair]),
-        .app_out_tready(app_fh_tready[pair])
+        .app_out_tready(app_fh_tready[pair]),
+        .out_csr_feed_busy(out_csr_feed_busy[pair])
     );
   end
 
@@ -312,6 +314,7 @@ module jfh_top_prove
   always_comb begin
     cfg = '0;
     cfg.recov_timeout_ns = TIMEOUT_NS;
+    cfg.recov_timeout_cycles = ns_cycles(TIMEOUT_NS);
     cfg.req_interval = REQ_INTERVAL;
     cfg.req_burst = REQ_BURST;
     cfg.floor_pages = (PAGE_W + 1)'(1);
@@ -320,6 +323,7 @@ module jfh_top_prove
       feed_cfg[f].enable = enable_q[f];
       feed_cfg[f].quota_kib = QUOTA_KIB_W'(1);
       feed_cfg[f].hold_ns = HOLD_NS;
+      feed_cfg[f].hold_cycles = $bits(feed_cfg[f].hold_cycles)'(ns_cycles(TIMEOUT_NS_W'(HOLD_NS)));
       feed_cfg[f].retries = RETRIES;
     end
   end
@@ -602,8 +606,8 @@ module jfh_top_prove
   logic channel_stall;
   logic output_idle;
 
-  assign channel_stall = (rec_tx_valid && !tx_rec_ready) ||
-      (rec_arb_loss_valid && !arb_rec_loss_ready);
+  // jfh_recover picks a request only while tx_rec_ready is high, so a low ready holds recovery off
+  assign channel_stall = !tx_rec_ready || (rec_arb_loss_valid && !arb_rec_loss_ready);
   assign output_idle = !fh_app_tvalid[0];
 
   for (genvar f = 0; f < NFEEDS; f++) begin : g_life
@@ -699,7 +703,7 @@ module jfh_top_prove
 
   always_comb begin
     for (int f = 0; f < NFEEDS; f++) begin
-      feed_busy[f] = arb_feed_view[f].busy || gb_csr_feed_busy[f];
+      feed_busy[f] = arb_feed_view[f].busy || gb_csr_feed_busy[f] || out_csr_feed_busy[0][f];
       feed_data[f] = 1'b0;
       for (int line = 0; line < NRX; line++) begin
         if (gen_early_valid[line] && (env_rx_feed[line] == feed_t'(f)) &&

@@ -1,9 +1,11 @@
 ROOT := $(abspath ../../..)
-OUT ?= $(ROOT)/build/units/arb
+BUILD ?= build
+# a relative build folder is taken from the repository root, as make test runs from there
+OUT ?= $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/units/arb
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
 TESTS := in_order straddle replay fill overflow heartbeat session enable loss dr3 tail_rule \
-  fill_owner line_buffer overflow_count reset
+  fill_owner line_buffer overflow_count reset abort_1514 abort_96 abort_512 abort_stalled
 PROOF_TESTS := in_order straddle dr3 fill heartbeat reset
 TB := $(CURDIR)/jfh_arb_tb_pkg.sv $(CURDIR)/jfh_arb_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)
@@ -11,6 +13,11 @@ DV_UNIT := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/jfh_arb*.sv)
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
   --x-assign unique -O2 --top-module jfh_arb_tb -I$(CURDIR)
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line --coverage-toggle --coverage-user
+RUN_FLAGS += +verilator+coverage+file+$(OUT)/cov/$$name.dat
+endif
 
 .PHONY: test build clean
 
@@ -30,7 +37,7 @@ $(OUT)/%/Vjfh_arb_tb: $(TB) jfh_arb_tests.svh $(wildcard $(ROOT)/rtl/*.sv) $(DV)
 	    >$(OUT)/$*.unit.build.log 2>&1 || { tail -30 $(OUT)/$*.unit.build.log; exit 1; }; }
 
 $(OUT):
-	mkdir -p $(OUT)
+	mkdir -p $(OUT) $(OUT)/cov
 
 test: | $(OUT)
 	@$(MAKE) --no-print-directory build || true
