@@ -252,7 +252,8 @@ buffer_quota      96-byte frames at full rate behind a gap filled after a 7,813 
 buffer_full       a 1 KiB quota on pair 0 and a ``FLOOR`` of 300 on pair 1 with   quota and floor
                   a silent server; an enable whose floor does not fit is
                   refused, overflows are counted, the first GAP comes before
-                  the hold and retry timers, and the feeds go on to the end
+                  the hold and retry timers, the feeds go on to the end, and
+                  every request, GAP and counter matches the model
 buffer_pages      large frames behind a slow fill use over 80 % of the pages;     page leak
                   ``FREE`` is back at ``NPAGES`` after the drain, and ``POOL``
                   too once the feed is idle
