@@ -481,11 +481,23 @@ package jfh_model_pkg;
         line_overflows[frame.line]++;
         return;
       end
-      frame.decision = decide(frame);
+      // a frame that ends bad is counted by its decision and leaves no other trace
       if (!frame.good()) begin
-        frame.decision = DECIDE_NONE;
+        bit started = st.started;
+        u64_t session = st.session;
+        u64_t expected = st.expected;
+        u64_t frontier = st.frontier;
+        frame.decision = decide(frame);
+        if (frame.decision inside {DECIDE_STALE, DECIDE_DUPLICATE, DECIDE_RECOVERY_DUPLICATE})
+          line_duplicates[frame.line]++;
+        if (frame.trim > 0) line_trimmed[frame.line] += frame.trim;
+        st.started = started;
+        st.session = session;
+        st.expected = expected;
+        st.frontier = frontier;
         return;
       end
+      frame.decision = decide(frame);
       case (frame.decision)
         DECIDE_STALE, DECIDE_DUPLICATE, DECIDE_RECOVERY_DUPLICATE: line_duplicates[frame.line]++;
         DECIDE_HEARTBEAT_HOLE: begin

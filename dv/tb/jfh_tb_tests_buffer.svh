@@ -102,6 +102,8 @@ endtask
 // a gap recovered after a 20 us round trip at quota_kib 64
 task automatic test_buffer_quota();
   setup("buffer_quota");
+  // A's and B's copies held behind the fill's lock may be decided in either order
+  loose_pair[0] = 1'b1;
   env.server.round_trip = 7813;
   monitor_recovery();
   sample_buffer();
