@@ -252,7 +252,8 @@ buffer_quota      96-byte frames at full rate behind a gap filled after a 7,813 
 buffer_full       a 1 KiB quota on pair 0 and a ``FLOOR`` of 300 on pair 1 with   quota and floor
                   a silent server; an enable whose floor does not fit is
                   refused, overflows are counted, the first GAP comes before
-                  the hold and retry timers, and the feeds go on to the end
+                  the hold and retry timers, the feeds go on to the end, and
+                  every request, GAP and counter matches the model
 buffer_pages      large frames behind a slow fill use over 80 % of the pages;     page leak
                   ``FREE`` is back at ``NPAGES`` after the drain, and ``POOL``
                   too once the feed is idle
@@ -290,7 +291,9 @@ to the first request beat, with ``hold_ns`` zero and ``req_fh_tready`` high.
 In the stall test the lines of the stalled pair may drop frames at the line
 buffer, at a time the specification does not fix, so there the duplicates and
 overflows of the two lines are checked as one sum against the model's
-duplicates.
+duplicates. The same sum is checked in ``buffer_quota``, because a frame held
+behind the fill's lock and a fresh copy from the other line may be decided in
+either order.
 
 Cover points
 ------------
