@@ -1,6 +1,9 @@
   // cut-through latency per A/B skew, both lines active
   task automatic test_hazard_latency();
     longint skew_of[u64_t];
+    longint b_word7[u64_t];
+    jfh_frame a_frames[$];
+    int behind = 0;
     longint worst[16];
     int measured[16];
     int buffered = 0;
@@ -18,10 +21,22 @@
         jfh_frame b = env.ingress_log[j];
         if (b.line == 1 && b.kind == FRAME_COUNTED && b.seq == a.seq) begin
           skew_of[a.seq] = b.first_cycle - a.first_cycle;
+          b_word7[a.seq] = b.word7_cycle;
           break;
         end
       end
+      a_frames.push_back(a);
     end
+
+    // A's next header one or two cycles after B's decision on the frame before
+    for (int i = 0; i + 1 < a_frames.size(); i++) begin
+      longint distance;
+      if (!b_word7.exists(a_frames[i].seq)) continue;
+      distance = a_frames[i+1].word7_cycle - b_word7[a_frames[i].seq];
+      if (distance == 1 || distance == 2) behind++;
+    end
+    note($sformatf("latency: %0d A headers one or two cycles after B's decision", behind));
+    if (behind == 0) fail("latency: no A header came one or two cycles after a B decision");
 
     foreach (env.outs[0].records[i]) begin
       jfh_record record = env.outs[0].records[i];
@@ -89,6 +104,28 @@
     env.drain(3000, 400000);
     finish_checks();
     review_expect_stream(0, review_range(90, 165));
+
+    // B's copy of the aborted frame is decided while A's append is still arriving
+    for (longint seq = 100; seq < 160; seq += 20) begin
+      jfh_frame append;
+      jfh_frame copy;
+      foreach (env.ingress_log[i]) begin
+        jfh_frame frame = env.ingress_log[i];
+        if (frame.kind != FRAME_COUNTED) continue;
+        if (frame.line == 0 && frame.seq == seq + 10 && append == null) append = frame;
+        if (frame.line == 1 && frame.seq == seq && copy == null) copy = frame;
+      end
+      if (append == null || copy == null) fail($sformatf("tail: round %0d not seen", seq));
+      else if (copy.word7_cycle <= append.word7_cycle || copy.word7_cycle >= append.last_cycle)
+        fail($sformatf(
+             "tail: B's [%0d, %0d) decided at %0d, outside A's append [%0d, %0d]",
+             seq,
+             seq + 10,
+             copy.word7_cycle,
+             append.word7_cycle,
+             append.last_cycle
+             ));
+    end
     for (longint seq = 100; seq < 160; seq += 20)
       if (hazard_committed_line(0, seq) != 1)
         fail($sformatf("tail: [%0d, %0d) was not delivered from B's copy", seq, seq + 10));
