@@ -37,7 +37,9 @@ module jfh_recover_prove
   jfh_feed_view_t [NFEEDS-1:0] arb_feed_view;
 
   logic rec_arb_loss_valid;
+  jfh_loss_t rec_arb_loss;
   feed_t rec_arb_loss_feed;
+  assign rec_arb_loss_feed = rec_arb_loss.feed;
   logic rec_tx_valid;
   jfh_req_t rec_tx_req;
   jfh_rec_evt_t [NFEEDS-1:0] rec_csr_evt;
@@ -97,7 +99,7 @@ module jfh_recover_prove
       .arb_feed_view(arb_feed_view),
       .arb_rec_hole_evt(env_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
-      .rec_arb_loss_feed(rec_arb_loss_feed),
+      .rec_arb_loss(rec_arb_loss),
       .arb_rec_loss_ready(env_rec_loss_ready),
       .gb_rec_pressure(env_rec_pressure),
       .rec_tx_valid(rec_tx_valid),

@@ -116,7 +116,7 @@ module jfh_top_prove
   jfh_feed_view_t [NFEEDS-1:0] arb_feed_view;
   jfh_hole_evt_t [NFEEDS-1:0] arb_rec_hole_evt;
   logic rec_arb_loss_valid;
-  feed_t rec_arb_loss_feed;
+  jfh_loss_t rec_arb_loss;
   logic arb_rec_loss_ready;
   logic [NFEEDS-1:0] gb_rec_pressure;
   logic rec_tx_valid;
@@ -201,7 +201,7 @@ module jfh_top_prove
       .arb_feed_view(arb_feed_view),
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
-      .rec_arb_loss_feed(rec_arb_loss_feed),
+      .rec_arb_loss(rec_arb_loss),
       .arb_rec_loss_ready(arb_rec_loss_ready),
       .arb_csr_evt(arb_csr_evt)
   );
@@ -284,7 +284,7 @@ module jfh_top_prove
       .arb_feed_view(arb_feed_view),
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
-      .rec_arb_loss_feed(rec_arb_loss_feed),
+      .rec_arb_loss(rec_arb_loss),
       .arb_rec_loss_ready(arb_rec_loss_ready),
       .gb_rec_pressure(gb_rec_pressure),
       .rec_tx_valid(rec_tx_valid),

@@ -47,7 +47,7 @@ module jfh_arb
     output jfh_feed_view_t [NFEEDS-1:0] arb_feed_view,
     output jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt,
     input  logic                        rec_arb_loss_valid,
-    input  feed_t                       rec_arb_loss_feed,
+    input  jfh_loss_t                   rec_arb_loss,
     output logic                        arb_rec_loss_ready,
 
     output jfh_arb_evt_t [NRX-1:0] arb_csr_evt
@@ -231,7 +231,7 @@ module jfh_arb
       .arb_feed_view(arb_feed_view),
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
-      .rec_arb_loss_feed(rec_arb_loss_feed),
+      .rec_arb_loss(rec_arb_loss),
       .arb_rec_loss_ready(arb_rec_loss_ready)
   );
 

@@ -59,7 +59,7 @@ module jfh_arb_decide
     logic enabled;
     logic started;
     logic session_current;
-    logic session_previous;
+    logic session_older;
     logic beat;
     logic end_le_frontier;
     logic start_le_frontier;
@@ -118,6 +118,7 @@ module jfh_arb_decide
   values_t val_s2_q;
 
   jfh_arb_class_e klass;
+  jfh_arb_class_e klass_counted;
   logic cut;
   logic [COUNT_W-1:0] trim;
   seq_t new_fill;
@@ -125,6 +126,7 @@ module jfh_arb_decide
   logic valid_s3_q;
   logic line_s3_q;
   jfh_arb_class_e klass_s3_q;
+  logic duplicate_s3_q;
   logic cut_s3_q;
   logic rsv_s3_q;
   logic [COUNT_W-1:0] trim_s3_q;
@@ -146,7 +148,7 @@ module jfh_arb_decide
         (RECOVERY || (lane_decide_pair_s1 == pair_t'(LANE)));
     cmp.started = st.started;
     cmp.session_current = lane_decide_hdr_s1.session == st.session;
-    cmp.session_previous = st.prev_valid && (lane_decide_hdr_s1.session == st.prev_session);
+    cmp.session_older = lane_decide_hdr_s1.session < st.session;
     cmp.beat = lane_decide_hdr_s1.count == '0;
     cmp.end_le_frontier = seq_at_or_before(last_end, frontier);
     cmp.start_le_frontier = seq_at_or_before(lane_decide_hdr_s1.seq, frontier);
@@ -221,7 +223,7 @@ module jfh_arb_decide
       klass = CLASS_DEFER;
     end else if (!cmp_s2_q.started) begin
       klass = cmp_s2_q.beat ? CLASS_ADOPT_BEAT : CLASS_IN_ORDER;
-    end else if (cmp_s2_q.session_previous) begin
+    end else if (cmp_s2_q.session_older) begin
       klass = CLASS_DUP;
     end else if (!cmp_s2_q.session_current) begin
       klass = CLASS_SESSION;
@@ -248,11 +250,13 @@ module jfh_arb_decide
           klass = CLASS_DROP;
         end
       end
+      // a third epoch would alias the one still draining, so its frames are refused as stale
       CLASS_SESSION: begin
         if (cmp_s2_q.head_held || cmp_s2_q.tail_held || (cmp_s2_q.fill_other) ||
-            !cmp_s2_q.drain_current || cmp_s2_q.close_pending ||
             (cmp_s2_q.beat && !lane_decide_ended_s2)) begin
           klass = CLASS_DEFER;
+        end else if (!cmp_s2_q.drain_current || cmp_s2_q.close_pending) begin
+          klass = CLASS_DUP;
         end
       end
       CLASS_IN_ORDER: begin
@@ -275,7 +279,8 @@ module jfh_arb_decide
       end
     endcase
 
-    // frames known bad are not decided further
+    // frames known bad are not decided further, but are counted by the rules
+    klass_counted = klass;
     if (lane_decide_ended_s2 && !lane_decide_good_s2 && (klass != CLASS_DEFER)) begin
       klass = CLASS_DROP;
     end
@@ -284,9 +289,9 @@ module jfh_arb_decide
   // trim, route and the fill's new frontier
   always_comb begin
     trim = '0;
-    if (klass == CLASS_IN_ORDER || klass == CLASS_FILL) begin
+    if (klass_counted == CLASS_IN_ORDER || klass_counted == CLASS_FILL) begin
       trim = cmp_s2_q.started ? val_s2_q.trim_frontier : '0;
-    end else if (klass == CLASS_APPEND && !cmp_s2_q.start_ge_expected) begin
+    end else if (klass_counted == CLASS_APPEND && !cmp_s2_q.start_ge_expected) begin
       trim = val_s2_q.trim_expected;
     end
     cut = !RECOVERY && (klass == CLASS_IN_ORDER) && cmp_s2_q.backlog_zero && out_arb_idle &&
@@ -351,6 +356,7 @@ module jfh_arb_decide
     if (valid_s2_q) begin
       line_s3_q <= line_s2_q;
       klass_s3_q <= klass;
+      duplicate_s3_q <= klass_counted == CLASS_DUP;
       cut_s3_q <= cut;
       rsv_s3_q <= buffer_decision;
       trim_s3_q <= trim;
@@ -451,7 +457,7 @@ module jfh_arb_decide
   always_comb begin
     decide_csr_evt_s3 = '0;
     if (valid_s3_q) begin
-      decide_csr_evt_s3.duplicate = klass_s3_q == CLASS_DUP;
+      decide_csr_evt_s3.duplicate = duplicate_s3_q;
       decide_csr_evt_s3.overflow  = refused;
       decide_csr_evt_s3.trimmed   = refused ? '0 : trim_s3_q;
     end

@@ -22,6 +22,8 @@ module jfh_arb_feed
     input jfh_arb_end_t [NRX-1:0] line_feed_done,
 
     input logic                 tab_feed_loss_take,
+    input logic                 tab_feed_loss_epoch,
+    input seq_t                 tab_feed_loss_first,
     input logic                 gb_arb_hole_valid,
     input jfh_hole_t            gb_arb_hole,
     input logic      [LANE_W:0] gb_feed_drained,
@@ -34,9 +36,9 @@ module jfh_arb_feed
     input logic tab_feed_disable_grant,
 
     output jfh_arb_feed_t               feed_tab_state,
+    output logic                        feed_tab_loss_match,
     output logic                        feed_tab_written,
     output seq_t                        feed_tab_frontier,
-    output logic                        feed_tab_hole_valid,
     output seq_t                        feed_tab_hole_end,
     output logic                        feed_tab_epoch_pending,
     output logic                        feed_tab_disable_pending,
@@ -74,9 +76,19 @@ module jfh_arb_feed
       cur_q.fill, gb_arb_drain_seq
   )) ? gb_arb_drain_seq : cur_q.fill;
   assign committed_count = cur_q.hole_count - HOLE_COUNT_W'(cur_q.tail.valid && cur_q.tail.pushed);
-  assign feed_tab_hole_valid = committed_count != '0;
   assign feed_tab_hole_end = cur_q.holes[cur_q.hole_head].last_end;
   assign hole_end = cur_q.holes[cur_q.hole_head].last_end;
+
+  // a declaration applies only to the committed head hole of its epoch; each feed compares its
+  // own entry so the serial compares do not sit behind the feed multiplexer
+  logic loss_from_start;
+  logic loss_before_end;
+  assign loss_from_start = seq_at_or_before(
+      cur_q.holes[cur_q.hole_head].first, tab_feed_loss_first
+  );
+  assign loss_before_end = seq_before(tab_feed_loss_first, hole_end);
+  assign feed_tab_loss_match = (committed_count != '0) && (tab_feed_loss_epoch == cur_q.epoch) &&
+      loss_from_start && loss_before_end;
 
   // lock holders reaching their end
   always_comb begin
@@ -144,16 +156,15 @@ module jfh_arb_feed
       if (tail_good) begin
         if (cur_q.tail.session_change) begin
           evt.dropped = HOLE_CNT_W'(nx.hole_count);
-          nx.prev_session = nx.session;
-          nx.prev_valid = 1'b1;
           nx.session = cur_q.tail.session;
           nx.epoch = !nx.epoch;
           nx.hole_count = '0;
           nx.overflow = 1'b0;
+          nx.unkept = '0;
           nx.expected = cur_q.tail.range.last_end;
           nx.fill = cur_q.tail.range.last_end;
           nx.gap_hi = cur_q.tail.range.last_end;
-          if (cur_q.tail.pushed) begin
+          if (cur_q.tail.unlisted) begin
             nx.holes[nx.hole_head] = {SEQ_ONE, cur_q.tail.range.first};
             nx.hole_count = HOLE_COUNT_W'(1);
             nx.fill = SEQ_ONE;
@@ -162,7 +173,10 @@ module jfh_arb_feed
           end
           epoch_set = 1'b1;
         end else begin
-          evt.opened = cur_q.tail.pushed;
+          evt.opened = cur_q.tail.pushed || cur_q.tail.unlisted;
+          if (cur_q.tail.unlisted && (nx.unkept != '1)) begin
+            nx.unkept = nx.unkept + 1'b1;
+          end
 
           // a fill that closed the last hole stopped at the saved N
           if (!cur_q.tail.pushed && !nx.overflow && (nx.fill == cur_q.tail.saved_expected) &&
@@ -238,7 +252,9 @@ module jfh_arb_feed
           nx.tail.saved_fill = nx.fill;
           nx.tail.saved_overflow = nx.overflow;
           nx.tail.moved_fill = upd.write_fill;
-          nx.tail.pushed = upd.push_hole;
+          // the new epoch's first hole stays out of the FIFO, and out of the view, until END good
+          nx.tail.pushed = upd.push_hole && !upd.session_change;
+          nx.tail.unlisted = upd.push_hole && upd.session_change;
           nx.tail.first_frame = upd.adopt;
           nx.tail.cut = upd.cut;
           nx.tail.session_change = upd.session_change;
@@ -248,12 +264,11 @@ module jfh_arb_feed
         if (upd.session_change) begin
           if (upd.ended) begin
             evt.dropped = HOLE_CNT_W'(nx.hole_count);
-            nx.prev_session = nx.session;
-            nx.prev_valid = 1'b1;
             nx.session = upd.session;
             nx.epoch = !nx.epoch;
             nx.hole_count = '0;
             nx.overflow = 1'b0;
+            nx.unkept = '0;
             nx.expected = upd.range.last_end;
             nx.fill = upd.range.last_end;
             nx.gap_hi = upd.range.last_end;
@@ -272,6 +287,11 @@ module jfh_arb_feed
             if ((nx.hole_count == HOLE_COUNT_W'(HOLE_DEPTH)) || nx.overflow) begin
               nx.overflow = 1'b1;
               nx.tail.pushed = 1'b0;
+              nx.tail.unlisted = !upd.ended;
+              evt.opened = upd.ended;
+              if (upd.ended && (nx.unkept != '1)) begin
+                nx.unkept = nx.unkept + 1'b1;
+              end
             end else begin
               slot = hole_slot(nx.hole_head, nx.hole_count);
               nx.holes[slot] = upd.hole;
@@ -312,7 +332,7 @@ module jfh_arb_feed
       end
     end
 
-    // hole found by the drain past the FIFO's depth
+    // hole found by the drain past the FIFO's depth, already counted when it was revealed
     // a fill still on its way to the buffer can make the report stale
     if (gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED)) &&
         (gb_arb_hole.epoch == nx.epoch) && (nx.hole_count == '0) &&
@@ -321,18 +341,28 @@ module jfh_arb_feed
         )) begin
       nx.holes[nx.hole_head] = {gb_arb_hole.first, gb_arb_hole.last_end};
       nx.hole_count = HOLE_COUNT_W'(1);
+      if (nx.unkept != '0) begin
+        nx.unkept = nx.unkept - 1'b1;
+      end
       if (seq_before(nx.gap_hi, gb_arb_hole.last_end)) begin
         nx.gap_hi = gb_arb_hole.last_end;
       end
-      evt.opened = 1'b1;
     end
 
     // backlog and fill ownership
     nx.backlog = nx.backlog - BACKLOG_W'(gb_feed_drained) - BACKLOG_W'(gb_feed_retire_bad);
     nx.fill_pending = nx.fill_pending - $bits(nx.fill_pending)'(gb_feed_retire_fill);
     nx.fill_owned = nx.fill_pending != '0;
+    // holes past the FIFO that the drain never reported were passed by fills, so they count as
+    // recovered once the backlog has drained, one event per cycle
     if (nx.overflow && (nx.backlog == '0) && (nx.hole_count == '0) && !nx.tail.valid) begin
       nx.overflow = 1'b0;
+      nx.recovered_pending = nx.recovered_pending + (UNKEPT_W + 1)'(nx.unkept);
+      nx.unkept = '0;
+    end
+    if (!evt.filled && (nx.recovered_pending != '0)) begin
+      evt.filled = 1'b1;
+      nx.recovered_pending = nx.recovered_pending - 1'b1;
     end
 
     // line progress
@@ -350,6 +380,7 @@ module jfh_arb_feed
       nx.closed = 1'b1;
       evt.dropped = HOLE_CNT_W'(nx.hole_count);
       nx.hole_count = '0;
+      nx.unkept = '0;
       disable_set = 1'b1;
     end
 

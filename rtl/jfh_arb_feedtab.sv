@@ -43,7 +43,7 @@ module jfh_arb_feedtab
     output jfh_feed_view_t [NFEEDS-1:0] arb_feed_view,
     output jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt,
     input  logic                        rec_arb_loss_valid,
-    input  feed_t                       rec_arb_loss_feed,
+    input  jfh_loss_t                   rec_arb_loss,
     output logic                        arb_rec_loss_ready
 );
 
@@ -51,13 +51,13 @@ module jfh_arb_feedtab
   logic [NFEEDS-1:0] written;
   logic [NFEEDS-1:0] dirty_q;
   seq_t [NFEEDS-1:0] frontier;
-  logic [NFEEDS-1:0] hole_valid;
   seq_t [NFEEDS-1:0] hole_end;
   logic [NFEEDS-1:0] epoch_pending;
   logic [NFEEDS-1:0] disable_pending;
   logic [NFEEDS-1:0] epoch_grant;
   logic [NFEEDS-1:0] disable_grant;
   logic [NFEEDS-1:0] loss_take;
+  logic [NFEEDS-1:0] loss_match;
   logic [NFEEDS-1:0] update_valid;
   jfh_arb_update_t [NFEEDS-1:0] update;
   logic [NFEEDS-1:0][LANE_W:0] drained;
@@ -95,20 +95,25 @@ module jfh_arb_feedtab
     end
   end
 
-  // a declared loss waits for the feed's decisions in flight
-  logic loss_busy;
+  // a declared loss is decided like a frame, after the feed's decisions in flight and its fill
+  logic  loss_busy;
+  logic  loss_apply;
+  feed_t loss_feed;
+  assign loss_feed = rec_arb_loss.feed;
   always_comb begin
-    loss_busy = state[rec_arb_loss_feed].head.valid || gb_arb_loss_pending[rec_arb_loss_feed] ||
-        epoch_pending[rec_arb_loss_feed] || update_valid[rec_arb_loss_feed];
+    loss_busy = state[loss_feed].head.valid || gb_arb_loss_pending[loss_feed] ||
+        epoch_pending[loss_feed] || update_valid[loss_feed] ||
+        (gb_arb_drain_epoch[loss_feed] != state[loss_feed].epoch);
     for (int l = 0; l < NLANES; l++) begin
-      if ((lane_tab_try_valid[l] && (lane_tab_try_feed[l] == rec_arb_loss_feed)) ||
-          (lane_tab_valid_s2[l] && (lane_tab_feed_s2[l] == rec_arb_loss_feed)) ||
-          (lane_tab_valid_s3[l] && (lane_tab_feed_s3[l] == rec_arb_loss_feed))) begin
+      if ((lane_tab_try_valid[l] && (lane_tab_try_feed[l] == loss_feed)) ||
+          (lane_tab_valid_s2[l] && (lane_tab_feed_s2[l] == loss_feed)) ||
+          (lane_tab_valid_s3[l] && (lane_tab_feed_s3[l] == loss_feed))) begin
         loss_busy = 1'b1;
       end
     end
   end
   assign arb_rec_loss_ready = !loss_busy;
+  assign loss_apply = rec_arb_loss_valid && !loss_busy && loss_match[loss_feed];
 
   // close events, a loss first, then session changes, then disables
   always_comb begin
@@ -117,16 +122,14 @@ module jfh_arb_feedtab
     disable_grant = '0;
     arb_gb_close_valid = 1'b0;
     arb_gb_close = '0;
-    if (rec_arb_loss_valid && !loss_busy) begin
-      loss_take[rec_arb_loss_feed] = 1'b1;
-    end
-    if (rec_arb_loss_valid && !loss_busy && hole_valid[rec_arb_loss_feed]) begin
+    if (loss_apply) begin
+      loss_take[loss_feed] = 1'b1;
       arb_gb_close_valid = 1'b1;
       arb_gb_close.kind = CLOSE_LOSS;
-      arb_gb_close.feed = rec_arb_loss_feed;
-      arb_gb_close.epoch = state[rec_arb_loss_feed].epoch;
-      arb_gb_close.first = frontier[rec_arb_loss_feed];
-      arb_gb_close.last_end = hole_end[rec_arb_loss_feed];
+      arb_gb_close.feed = loss_feed;
+      arb_gb_close.epoch = state[loss_feed].epoch;
+      arb_gb_close.first = frontier[loss_feed];
+      arb_gb_close.last_end = hole_end[loss_feed];
     end else begin
       for (int f = NFEEDS - 1; f >= 0; f--) begin
         if (disable_pending[f]) begin
@@ -176,6 +179,9 @@ module jfh_arb_feedtab
         .line_feed_done_valid(lane_tab_done_valid),
         .line_feed_done(lane_tab_done),
         .tab_feed_loss_take(loss_take[f]),
+        .tab_feed_loss_epoch(rec_arb_loss.epoch),
+        .tab_feed_loss_first(rec_arb_loss.first),
+        .feed_tab_loss_match(loss_match[f]),
         .gb_arb_hole_valid(gb_arb_hole_valid),
         .gb_arb_hole(gb_arb_hole),
         .gb_feed_drained(drained[f]),
@@ -188,7 +194,6 @@ module jfh_arb_feedtab
         .feed_tab_state(state[f]),
         .feed_tab_written(written[f]),
         .feed_tab_frontier(frontier[f]),
-        .feed_tab_hole_valid(hole_valid[f]),
         .feed_tab_hole_end(hole_end[f]),
         .feed_tab_epoch_pending(epoch_pending[f]),
         .feed_tab_disable_pending(disable_pending[f]),

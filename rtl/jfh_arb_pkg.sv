@@ -6,6 +6,7 @@ package jfh_arb_pkg;
   localparam int AREA_WORDS_W = $clog2(AREA_WORDS_MAX + 1);
   localparam int HOLE_PTR_W = (HOLE_DEPTH > 1) ? $clog2(HOLE_DEPTH) : 1;
   localparam int HOLE_COUNT_W = $clog2(HOLE_DEPTH + 1);
+  localparam int UNKEPT_W = 3;
   localparam int BACKLOG_W = $clog2(NPAGES * PAGE_ROWS + 2 * NRX * HDRQ_DEPTH + 1);
 
   typedef enum logic [1:0] {
@@ -38,6 +39,7 @@ package jfh_arb_pkg;
     logic saved_overflow;
     logic moved_fill;
     logic pushed;
+    logic unlisted;
     logic first_frame;
     logic cut;
     logic session_change;
@@ -48,8 +50,6 @@ package jfh_arb_pkg;
   typedef struct packed {
     logic started;
     session_t session;
-    session_t prev_session;
-    logic prev_valid;
     logic epoch;
     seq_t expected;
     seq_t fill;
@@ -58,6 +58,8 @@ package jfh_arb_pkg;
     logic [HOLE_PTR_W-1:0] hole_head;
     logic [HOLE_COUNT_W-1:0] hole_count;
     logic overflow;
+    logic [UNKEPT_W-1:0] unkept;
+    logic [UNKEPT_W:0] recovered_pending;
     jfh_arb_head_lock_t head;
     jfh_arb_tail_lock_t tail;
     logic fill_owned;

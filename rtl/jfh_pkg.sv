@@ -198,6 +198,13 @@ package jfh_pkg;
     seq_t  last_end;
   } jfh_hole_t;
 
+  // loss declaration, tagged with the head gap it was made for
+  typedef struct packed {
+    feed_t feed;
+    logic  epoch;
+    seq_t  first;
+  } jfh_loss_t;
+
   // committed feed state, as seen by the other units
   typedef struct packed {
     logic enabled;

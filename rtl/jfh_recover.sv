@@ -15,7 +15,7 @@ module jfh_recover
     input  jfh_feed_view_t [NFEEDS-1:0] arb_feed_view,
     input  jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt,
     output logic                        rec_arb_loss_valid,
-    output feed_t                       rec_arb_loss_feed,
+    output jfh_loss_t                   rec_arb_loss,
     input  logic                        arb_rec_loss_ready,
     input  logic           [NFEEDS-1:0] gb_rec_pressure,
 
@@ -281,7 +281,9 @@ module jfh_recover
   end
 
   assign rec_arb_loss_valid = loss_offer_valid_q && feed_loss_request[loss_offer_feed_q];
-  assign rec_arb_loss_feed = loss_offer_feed_q;
+  assign rec_arb_loss.feed = loss_offer_feed_q;
+  assign rec_arb_loss.epoch = arb_feed_view[loss_offer_feed_q].epoch;
+  assign rec_arb_loss.first = arb_feed_view[loss_offer_feed_q].frontier;
   assign loss_take = rec_arb_loss_valid && arb_rec_loss_ready;
 
   always_comb begin

@@ -23,15 +23,16 @@ module jfh_arb_chk
     input jfh_retire_t [NLANES-1:0] gb_arb_retire,
     input logic        [NPAIRS-1:0] gb_arb_drained_valid,
     input feed_t       [NPAIRS-1:0] gb_arb_drained_feed,
+    input logic        [NFEEDS-1:0] gb_arb_drain_epoch,
     input logic        [NLANES-1:0] arb_gb_dset_valid,
     input jfh_dset_t   [NLANES-1:0] arb_gb_dset,
     input logic                     arb_gb_close_valid,
     input jfh_close_t               arb_gb_close,
     input logic        [NFEEDS-1:0] gb_arb_loss_pending,
 
-    input logic  rec_arb_loss_valid,
-    input feed_t rec_arb_loss_feed,
-    input logic  arb_rec_loss_ready,
+    input logic rec_arb_loss_valid,
+    input jfh_loss_t rec_arb_loss,
+    input logic arb_rec_loss_ready,
 
     input jfh_arb_feed_t   [NFEEDS-1:0] state,
     input logic            [NLANES-1:0] update_valid_s3,
@@ -266,7 +267,29 @@ module jfh_arb_chk
 
   loss_taken_with_head_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_arb_loss_valid && arb_rec_loss_ready |-> !state[rec_arb_loss_feed].head.valid);
+      rec_arb_loss_valid && arb_rec_loss_ready |-> !state[rec_arb_loss.feed].head.valid);
+
+  loss_close_from_its_declaration :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_gb_close_valid && (arb_gb_close.kind == CLOSE_LOSS) |->
+      rec_arb_loss_valid && arb_rec_loss_ready && (rec_arb_loss.feed == arb_gb_close.feed) &&
+      (rec_arb_loss.epoch == arb_gb_close.epoch) &&
+      seq_before(
+      rec_arb_loss.first, arb_gb_close.last_end
+  ));
+
+  // at most two epochs are live
+  loss_not_while_old_epoch_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_arb_loss_valid && arb_rec_loss_ready |->
+      gb_arb_drain_epoch[rec_arb_loss.feed] == state[rec_arb_loss.feed].epoch);
+
+  for (genvar l = 0; l < NLANES; l++) begin : g_third_epoch
+    session_change_after_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        update_valid_s3[l] && update_s3[l].session_change |->
+        gb_arb_drain_epoch[update_feed_s3[l]] == state[update_feed_s3[l]].epoch);
+  end
 
   close_fields_known :
   assert property (@(posedge clk) disable iff (!rst_n) arb_gb_close_valid |-> !$isunknown(
@@ -327,13 +350,14 @@ bind jfh_arb jfh_arb_chk u_arb_chk (
     .gb_arb_retire(gb_arb_retire),
     .gb_arb_drained_valid(gb_arb_drained_valid),
     .gb_arb_drained_feed(gb_arb_drained_feed),
+    .gb_arb_drain_epoch(gb_arb_drain_epoch),
     .arb_gb_dset_valid(arb_gb_dset_valid),
     .arb_gb_dset(arb_gb_dset),
     .arb_gb_close_valid(arb_gb_close_valid),
     .arb_gb_close(arb_gb_close),
     .gb_arb_loss_pending(gb_arb_loss_pending),
     .rec_arb_loss_valid(rec_arb_loss_valid),
-    .rec_arb_loss_feed(rec_arb_loss_feed),
+    .rec_arb_loss(rec_arb_loss),
     .arb_rec_loss_ready(arb_rec_loss_ready),
     .state(state),
     .update_valid_s3(update_valid_s3),

@@ -349,7 +349,7 @@ bind jfh_top jfh_formal_chk u_formal_chk (
     .write_list_held(u_gapbuf.write_list_held),
     .arb_feed_view(arb_feed_view),
     .rec_arb_loss_valid(rec_arb_loss_valid),
-    .rec_arb_loss_feed(rec_arb_loss_feed),
+    .rec_arb_loss_feed(rec_arb_loss.feed),
     .arb_rec_loss_ready(arb_rec_loss_ready),
     .rec_tx_valid(rec_tx_valid),
     .tx_rec_ready(tx_rec_ready)

@@ -349,7 +349,7 @@ bind jfh_recover jfh_recover_chk u_recover_chk (
     .arb_feed_view(arb_feed_view),
     .arb_rec_hole_evt(arb_rec_hole_evt),
     .rec_arb_loss_valid(rec_arb_loss_valid),
-    .rec_arb_loss_feed(rec_arb_loss_feed),
+    .rec_arb_loss_feed(rec_arb_loss.feed),
     .arb_rec_loss_ready(arb_rec_loss_ready),
     .gb_rec_pressure(gb_rec_pressure),
     .rec_tx_valid(rec_tx_valid),

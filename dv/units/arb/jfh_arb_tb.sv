@@ -48,7 +48,7 @@ module jfh_arb_tb;
   jfh_feed_view_t [NFEEDS-1:0] arb_feed_view;
   jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt;
   logic                        rec_arb_loss_valid;
-  feed_t                       rec_arb_loss_feed;
+  jfh_loss_t                   rec_arb_loss;
   logic                        arb_rec_loss_ready;
   jfh_arb_evt_t   [   NRX-1:0] arb_csr_evt;
 
@@ -94,7 +94,7 @@ module jfh_arb_tb;
       .arb_feed_view       (arb_feed_view),
       .arb_rec_hole_evt    (arb_rec_hole_evt),
       .rec_arb_loss_valid  (rec_arb_loss_valid),
-      .rec_arb_loss_feed   (rec_arb_loss_feed),
+      .rec_arb_loss        (rec_arb_loss),
       .arb_rec_loss_ready  (arb_rec_loss_ready),
       .arb_csr_evt         (arb_csr_evt)
   );
@@ -194,11 +194,26 @@ module jfh_arb_tb;
 
   // recovery model
   int loss_queue[$];
+  bit loss_queue_fixed[$];
+  bit loss_queue_epoch[$];
+  seq_t loss_queue_first[$];
   bit loss_active;
   int loss_feed;
-  int expect_close_feed[$];
+  feed_t loss_offer_feed;
+  bit loss_tag_fixed;
+  bit loss_tag_epoch;
+  seq_t loss_tag_first;
+  int losses_dropped;
+
+  // the tag follows the view as jfh_recover forms it, unless a test fixes it
+  always_comb begin
+    rec_arb_loss.feed  = loss_offer_feed;
+    rec_arb_loss.epoch = loss_tag_fixed ? loss_tag_epoch : arb_feed_view[loss_offer_feed].epoch;
+    rec_arb_loss.first = loss_tag_fixed ? loss_tag_first : arb_feed_view[loss_offer_feed].frontier;
+  end
+  int   expect_close_feed [$];
   seq_t expect_close_first[$];
-  seq_t expect_close_end[$];
+  seq_t expect_close_end  [$];
 
   function automatic void fail(string message);
     errors++;
@@ -301,7 +316,7 @@ module jfh_arb_tb;
       gb_drain[frame.feed] = s;
       gb_drain_epoch[frame.feed] = m.epoch;
       expect_dset(frame.feed, s);
-    end else if (m.has_previous && frame.session == m.previous_session) begin
+    end else if (frame.session < m.session && frame.line != REC_LINE) begin
       frame.outcome = OUT_STALE;
       expect_duplicates[frame.line]++;
       return;
@@ -313,6 +328,12 @@ module jfh_arb_tb;
       end
       if (m.head_holder != null || m.tail_holder != null) begin
         frame.outcome = OUT_DEFER;
+        return;
+      end
+      // a third epoch is refused while the old one drains
+      if (gb_drain_epoch[frame.feed] != m.epoch || gb_close_mode[frame.feed] == 1) begin
+        frame.outcome = OUT_STALE;
+        expect_duplicates[frame.line]++;
         return;
       end
       m.save(frame);
@@ -488,10 +509,8 @@ module jfh_arb_tb;
       if (frame.outcome == OUT_CUT) expect_dset(frame.feed, frame.end_seq());
       if (frame.outcome == OUT_SESSION) begin
         m.dropped += m.hole_start.size();
-        m.previous_session = m.session;
-        m.has_previous = 1'b1;
         m.session = frame.session;
-        m.epoch = ~m.epoch;
+        m.epoch   = ~m.epoch;
         m.hole_start.delete();
         m.hole_end.delete();
         m.overflow = 1'b0;
@@ -948,7 +967,13 @@ module jfh_arb_tb;
         if (m.head_holder != null)
           fail($sformatf("feed %0d loss taken under the head lock", loss_feed));
         first = m.frontier(gb_drain[loss_feed], gb_drain_epoch[loss_feed]);
-        if (m.hole_start.size() != 0) begin
+        if (m.hole_start.size() == 0 || rec_arb_loss.epoch != m.epoch || seq_before(
+                rec_arb_loss.first, m.hole_start[0]
+            ) || seq_at_or_before(
+                m.hole_end[0], rec_arb_loss.first
+            )) begin
+          losses_dropped++;
+        end else begin
           expect_close_feed.push_back(loss_feed);
           expect_close_first.push_back(first);
           expect_close_end.push_back(m.hole_end[0]);
@@ -959,6 +984,7 @@ module jfh_arb_tb;
             m.fill_end = (m.tail_holder != null) ? m.tail_holder.saved_expected : m.expected;
         end
         loss_active = 1'b0;
+        loss_tag_fixed = 1'b0;
       end
 
       if (arb_gb_close_valid) begin
@@ -1063,10 +1089,13 @@ module jfh_arb_tb;
 
       if (!loss_active && loss_queue.size() != 0) begin
         loss_active = 1'b1;
-        loss_feed   = loss_queue.pop_front();
+        loss_feed = loss_queue.pop_front();
+        loss_tag_fixed = loss_queue_fixed.pop_front();
+        loss_tag_epoch = loss_queue_epoch.pop_front();
+        loss_tag_first = loss_queue_first.pop_front();
       end
       rec_arb_loss_valid <= loss_active;
-      rec_arb_loss_feed  <= feed_t'(loss_feed);
+      loss_offer_feed <= feed_t'(loss_feed);
 
       // ingress
       for (int l = 0; l < NRX; l++) begin
@@ -1184,7 +1213,6 @@ module jfh_arb_tb;
     gb_arb_hole_valid <= 1'b0;
     model[f].hole_start.push_back(first);
     model[f].hole_end.push_back(last_end);
-    model[f].opened++;
   endtask
 
   function automatic jfh_arb_frame make_frame(int line, int f, seq_t seq, int count,
@@ -1261,6 +1289,16 @@ module jfh_arb_tb;
 
   task automatic declare_loss(int f);
     loss_queue.push_back(f);
+    loss_queue_fixed.push_back(1'b0);
+    loss_queue_epoch.push_back(1'b0);
+    loss_queue_first.push_back('0);
+  endtask
+
+  task automatic declare_loss_tagged(int f, bit epoch, seq_t first);
+    loss_queue.push_back(f);
+    loss_queue_fixed.push_back(1'b1);
+    loss_queue_epoch.push_back(epoch);
+    loss_queue_first.push_back(first);
   endtask
 
   // reset in mid-traffic: every frame, list and expectation of the bench is dropped
@@ -1278,7 +1316,11 @@ module jfh_arb_tb;
     expect_close_first.delete();
     expect_close_end.delete();
     loss_queue.delete();
+    loss_queue_fixed.delete();
+    loss_queue_epoch.delete();
+    loss_queue_first.delete();
     loss_active = 1'b0;
+    loss_tag_fixed = 1'b0;
     for (int l = 0; l < NRX; l++) begin
       rx_queue[l].delete();
       rx_phase[l] = 0;
@@ -1542,7 +1584,9 @@ module jfh_arb_tb;
     gb_arb_hole_valid = 1'b0;
     gb_arb_hole = '0;
     rec_arb_loss_valid = 1'b0;
-    rec_arb_loss_feed = '0;
+    loss_offer_feed = '0;
+    loss_tag_fixed = 1'b0;
+    losses_dropped = 0;
 
     rst_n = 1'b0;
     tick(5);

@@ -252,10 +252,10 @@ package jfh_arb_tb_pkg;
       if (hole_start.size() < HOLE_DEPTH && !overflow) begin
         hole_start.push_back(first);
         hole_end.push_back(last_end);
-        frame.holes_opened++;
       end else begin
         overflow = 1'b1;
       end
+      frame.holes_opened++;
       gap_hi = last_end;
     endfunction
   endclass

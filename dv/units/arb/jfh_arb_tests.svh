@@ -589,6 +589,272 @@ task automatic run_test(string name);
     "abort_96": test_abort_stream(96 - 4 - 62, 4, 200, 1'b0);
     "abort_512": test_abort_stream(512 - 4 - 62, 6, 60, 1'b0);
     "abort_stalled": test_abort_stream(1514 - 62, 8, 16, 1'b1);
+    default: run_decide_test(name);
+  endcase
+endtask
+
+localparam session_t SESSION_OLDER = session_t'(64'h0000_0000_0000_5E00);
+localparam session_t SESSION_THREE = session_t'(64'hA11C_E000_0000_0003);
+
+// cycles from a line A header to its cut-through start, with line B silent or lagging
+task automatic cut_latency_run(int skew, bit with_b, int area_len, ref seq_t s, output int worst);
+  jfh_arb_frame sent[$];
+  longint header_cycle[int];
+  int started;
+  worst = 0;
+  for (int i = 0; i < 6; i++) begin
+    jfh_arb_frame frame;
+    frame = sized_frame(LINE_A, 0, s, 4, area_len);
+    send(frame);
+    if (with_b) send(copy_frame(frame, LINE_B), (i == 0) ? skew : 0);
+    sent.push_back(frame);
+    s += 4;
+  end
+  started = 0;
+  for (int t = 0; t < 20000 && started < sent.size(); t++) begin
+    tick();
+    if (rx_arb_hdr_valid[LINE_A] && rx_frame[LINE_A] != null) begin
+      header_cycle[rx_frame[LINE_A].id] = cycle;
+    end
+    if (arb_out_ct_start[0]) begin
+      jfh_arb_frame frame;
+      frame = find_frame(0, arb_out_ct_hdr[0].timestamp);
+      if (frame != null && frame.line == LINE_A && header_cycle.exists(frame.id)) begin
+        int latency;
+        latency = int'(cycle - header_cycle[frame.id]);
+        if (latency > worst) worst = latency;
+        started++;
+      end
+    end
+  end
+  if (started != sent.size()) begin
+    fail($sformatf("skew %0d, %0d bytes: %0d of %0d line A frames cut through", skew, area_len,
+                   started, sent.size()));
+  end
+  settle();
+endtask
+
+// a frame behind an open hole stays buffered, so these cases wait for the lines instead of
+// the whole buffer
+task automatic wait_lines(int extra = 60);
+  wait_rx(extra);
+  for (int t = 0; t < 5000 && (loss_active || loss_queue.size() != 0); t++) tick();
+  tick(extra);
+endtask
+
+// a duplicate of the lagging line never delays the leading line's cut-through
+task automatic test_skew_latency();
+  int sizes[4];
+  int limit;
+  seq_t s;
+  sizes = '{12, 120, 600, 1440};
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  s = 1000;
+  limit = 0;
+  foreach (sizes[k]) begin
+    int worst;
+    cut_latency_run(0, 1'b0, sizes[k], s, worst);
+    if (worst > limit) limit = worst;
+  end
+  $display("single line: cut-through start %0d cycles after the header", limit);
+  for (int skew = 0; skew <= 15; skew++) begin
+    int skew_worst;
+    skew_worst = 0;
+    foreach (sizes[k]) begin
+      int worst;
+      cut_latency_run(skew, 1'b1, sizes[k], s, worst);
+      if (worst > skew_worst) skew_worst = worst;
+    end
+    $display("skew %0d: cut-through start at most %0d cycles after the header", skew, skew_worst);
+    if (skew_worst > limit) begin
+      fail($sformatf("skew %0d: line A cut-through start %0d cycles after its header, %0d alone",
+                     skew, skew_worst, limit));
+    end
+  end
+  expect_delivered(0, s, "skew latency");
+  checkpoint("skew latency");
+endtask
+
+// a fill of a hole that the tail-lock frame opened waits for that frame's END
+task automatic test_tail_hole_fill();
+  jfh_arb_frame cut;
+  jfh_arb_frame append;
+  jfh_arb_frame fill;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 90, 10);
+  settle();
+  cut = sized_frame(LINE_A, 0, 100, 10, 200);
+  cut.fcs_error = 1'b1;
+  append = sized_frame(LINE_A, 0, 110, 10, 1400);
+  append.fcs_error = 1'b1;
+  send(cut);
+  send(append);
+  wait_decided(append);
+  tick(4);
+  fill = sized_frame(LINE_B, 0, 100, 10, 100);
+  send(fill);
+  send(sized_frame(LINE_B, 0, 110, 10, 100));
+  wait_decided(fill);
+  tick(6);
+  if (append.ended) begin
+    fail("the tail frame ended before the fill could meet its lock");
+  end else if (arb_feed_view[0].frontier != 100 || arb_feed_view[0].expected != 100) begin
+    fail($sformatf("under the tail lock the view shows F=%0d N=%0d, expected 100 and 100",
+                   arb_feed_view[0].frontier, arb_feed_view[0].expected));
+  end
+  settle();
+  expect_delivered(0, 120, "tail hole fill");
+  checkpoint("tail hole fill");
+endtask
+
+// holes [100,110) and [120,130); a loss declared for the first one while its fill is in flight
+task automatic loss_during_fill(bit fill_good);
+  jfh_arb_frame fill;
+  for (int k = 0; k < 3; k++) closes_seen[0][k] = 0;
+  losses_dropped = 0;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 90, 10);
+  send_new(LINE_A, 0, 110, 10);
+  send_new(LINE_A, 0, 130, 10);
+  wait_rx(40);
+  fill = sized_frame(REC_LINE, 0, 100, 10, 1400);
+  fill.fcs_error = !fill_good;
+  send(fill);
+  wait_decided(fill);
+  declare_loss_tagged(0, 1'b0, 100);
+  tick(8);
+  if (closes_seen[0][int'(CLOSE_LOSS)] != 0) fail("loss taken while the fill holds the head lock");
+  wait_lines();
+  if (fill_good) begin
+    if (closes_seen[0][int'(CLOSE_LOSS)] != 0) fail("loss of a filled hole reached the drain");
+    if (losses_dropped != 1) fail($sformatf("%0d declarations dropped, expected 1", losses_dropped));
+    if (!arb_feed_view[0].hole_valid || arb_feed_view[0].hole_end != 130) begin
+      fail("the next hole was popped by a loss meant for the filled one");
+    end
+  end else if (closes_seen[0][int'(CLOSE_LOSS)] != 1) begin
+    fail("loss of a hole whose fill aborted did not reach the drain");
+  end
+  send_new(REC_LINE, 0, 120, 10);
+  settle();
+  expect_delivered(0, 140, "loss during fill");
+  checkpoint("loss during fill");
+endtask
+
+task automatic test_loss_fill();
+  loss_during_fill(1'b1);
+  reset_block(3);
+  loss_during_fill(1'b0);
+endtask
+
+// a loss of the old epoch, held until the session has changed, never pops the new epoch's hole
+task automatic test_loss_epoch();
+  jfh_arb_frame aborted;
+  jfh_arb_frame change;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 90, 10);
+  send_new(LINE_A, 0, 110, 10);
+  wait_rx(40);
+  aborted = sized_frame(LINE_A, 0, 1, 2, 400, SESSION_TWO);
+  aborted.fcs_error = 1'b1;
+  send(aborted);
+  change = sized_frame(LINE_A, 0, 6, 4, 1400, SESSION_TWO);
+  send(change);
+  wait_decided(change);
+  declare_loss_tagged(0, 1'b0, 100);
+  wait_lines();
+  if (losses_dropped != 1) fail($sformatf("%0d declarations dropped, expected 1", losses_dropped));
+  if (closes_seen[0][int'(CLOSE_LOSS)] != 0) fail("a loss of the old epoch reached the drain");
+  if (!arb_feed_view[0].hole_valid || arb_feed_view[0].hole_end != 6) begin
+    fail("the new epoch's hole [1,6) was popped by a loss of the old epoch");
+  end
+  send(make_frame(REC_LINE, 0, 1, 5, SESSION_TWO));
+  settle();
+  expect_delivered(0, 10, "loss across an epoch");
+  if (stream_sessions[0] != 1) fail($sformatf("%0d SES records", stream_sessions[0]));
+  checkpoint("loss across an epoch");
+endtask
+
+// two session changes within one stalled drain: the third session is refused until SES
+task automatic test_third_epoch();
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 100, 10);
+  settle();
+  out_hold[0] = 1'b1;
+  send_new(LINE_A, 0, 110, 10);
+  send(make_frame(LINE_A, 0, 1, 5, SESSION_TWO));
+  send(make_frame(LINE_A, 0, 1, 3, SESSION_THREE));
+  send(make_frame(LINE_A, 0, 4, 3, SESSION_THREE));
+  wait_rx(60);
+  if (arb_feed_view[0].session != SESSION_TWO) fail("a third session taken while the first drains");
+  out_hold[0] = 1'b0;
+  settle();
+  expect_delivered(0, 6, "second session");
+  send(make_frame(LINE_A, 0, 7, 3, SESSION_THREE));
+  wait_lines();
+  if (arb_feed_view[0].session != SESSION_THREE) fail("third session not taken after the drain");
+  if (!arb_feed_view[0].hole_valid || arb_feed_view[0].hole_end != 7) begin
+    fail("the third session's first sequences are not its head gap");
+  end
+  send(make_frame(REC_LINE, 0, 1, 6, SESSION_THREE));
+  settle();
+  expect_delivered(0, 10, "third session");
+  if (stream_sessions[0] != 2) fail($sformatf("%0d SES records, expected 2", stream_sessions[0]));
+  checkpoint("third epoch");
+endtask
+
+// sessions are ordered by value: an older one is stale whichever line brings it first
+task automatic test_session_order();
+  enable_feed(0, 0);
+  send(make_frame(LINE_B, 0, 1, 5, SESSION_TWO));
+  wait_rx();
+  send(make_frame(LINE_A, 0, 500, 5, SESSION_ONE));
+  send(make_frame(LINE_A, 0, 505, 5, SESSION_ONE));
+  wait_rx();
+  send(make_frame(LINE_B, 0, 6, 5, SESSION_TWO));
+  settle();
+  expect_delivered(0, 11, "newer first");
+  if (stream_sessions[0] != 0) fail($sformatf("%0d SES records, expected 0", stream_sessions[0]));
+  checkpoint("newer first");
+
+  enable_feed(1, 0);
+  send(make_frame(LINE_A, 1, 500, 5, SESSION_ONE));
+  wait_rx();
+  send(make_frame(LINE_B, 1, 1, 5, SESSION_TWO));
+  wait_rx();
+  send(make_frame(LINE_A, 1, 505, 5, SESSION_ONE));
+  send(make_frame(LINE_A, 1, 6, 5, SESSION_TWO));
+  send(make_frame(LINE_B, 1, 1, 5, SESSION_OLDER));
+  settle();
+  expect_delivered(1, 11, "older first");
+  if (stream_sessions[1] != 1) fail($sformatf("%0d SES records, expected 1", stream_sessions[1]));
+  checkpoint("older first");
+
+  // a heartbeat of a newer session changes it and reveals the new epoch's first hole
+  send(make_frame(LINE_A, 1, 20, 0, SESSION_THREE));
+  wait_lines();
+  if (arb_feed_view[1].session != SESSION_THREE || arb_feed_view[1].expected != 20) begin
+    fail("heartbeat of a newer session did not change the session");
+  end
+  if (!arb_feed_view[1].hole_valid || arb_feed_view[1].hole_end != 20) begin
+    fail("heartbeat of a newer session did not open hole [1,20)");
+  end
+  send(make_frame(REC_LINE, 1, 1, 19, SESSION_THREE));
+  settle();
+  expect_delivered(1, 20, "newer heartbeat");
+  if (stream_sessions[1] != 2) fail($sformatf("%0d SES records, expected 2", stream_sessions[1]));
+  checkpoint("newer heartbeat");
+endtask
+
+task automatic run_decide_test(string name);
+  case (name)
+    "skew_latency": test_skew_latency();
+    "tail_hole_fill": test_tail_hole_fill();
+    "loss_fill": test_loss_fill();
+    "loss_epoch": test_loss_epoch();
+    "third_epoch": test_third_epoch();
+    "session_order": test_session_order();
     default: fail({"unknown test ", name});
   endcase
 endtask
