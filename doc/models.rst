@@ -10,7 +10,8 @@ C that rumur generates is compiled with ``gcc -O2 -mcx16``. Idle fields
 are undefined so that they do not multiply the states.
 
 ``model/run.sh`` builds and runs both models in ``build/model`` and exits
-non-zero when either reports an error. The models are not part of CI.
+non-zero when either reports an error. Its second argument is the number of
+checker threads (2 by default). The models are not part of CI.
 
 Results
 -------
@@ -18,37 +19,47 @@ Results
 ========================================  ==========  ============  ==========  ========
 run                                       states      rules fired   check time  result
 ========================================  ==========  ============  ==========  ========
-feed model, heartbeat and session plan    7,123,363   46,464,696    249 s       passed
-feed model, plan of single frames         9,393,763   59,395,098    281 s       passed
-feed table pipeline model                 2,385       48,338        1 s         passed
+feed model, heartbeat and session plan    7,123,363   46,464,696    739 s       passed
+feed model, plan of single frames         9,393,458   59,394,205    see below   passed
+feed model, plan of three sessions        1,110,481   6,950,721     192 s       passed
+feed table pipeline model                 6,453       92,796        30 s        passed
 ========================================  ==========  ============  ==========  ========
 
-The times were measured on one 8-core machine of the project and exclude
-compiling the generated C, which takes about a minute for each feed run. The
-run of single frames is close to the five-minute limit. A cover point that is
-never reached counts as an error.
+The runs used two checker threads on a machine shared with other builds, so
+the wall-clock times above are long. The plan of three sessions took 33 s of
+CPU time and the pipeline model 11 s. The plan of single frames was paused
+for part of its run, so its time is not given. The first two plans reach
+nearly the state counts of the earlier model (7,123,363 and 9,393,763), whose
+runs took 249 s and 281 s on an idle 8-core machine of the project, so they stay
+close to the five-minute limit. The times exclude compiling the generated C,
+which takes about a minute for each feed run. A cover point that is never
+reached counts as an error.
 
 Feed model
 ----------
 
 The model contains one feed, lines A and B of its pair and the recovery line.
-It runs with two publisher plans, chosen by the constant ``PLAN``. In the
+It runs with three publisher plans, chosen by the constant ``PLAN``. In the
 first the publisher sends [1,2), [2,4), a heartbeat that carries 4, [4,5),
 and a frame [1,2) of a second session, and the hole FIFO holds two holes. In
 the second it sends [1,2), [2,3), [3,4), [4,5) and [5,6), and the hole FIFO
-holds one hole, so that two holes already overflow it. Each live line
-delivers the plan in order or loses any frame of it, and every frame ends
-good or bad. The retransmit server answers with any range of one or two
-messages of the current session while a committed hole is open, at most
-twice. jfh_recover is reduced to a loss declaration that may come at any time
-while a committed hole is open, which covers the hold time, the timeout, the
-retries and quota pressure. The output grant is a free choice at every
+holds one hole, so that two holes already overflow it. In the third it sends
+[1,2) of session 1, [1,2) and [2,3) of session 2 and [1,2) of session 3, so
+that a third session can meet an old epoch that is still draining. Each
+live line delivers the plan in order or loses any frame of it, and every
+frame ends good or bad. The retransmit server answers with any range of one
+or two messages of the current session while a committed hole is open, at
+most twice. jfh_recover is reduced to a loss declaration that may come at any
+time while a committed hole is open, even under the head lock, which covers
+the hold time, the timeout, the retries and quota pressure. The declaration
+carries the epoch and the F of the committed view, and jfh_arb decides it
+when the head lock is free. The output grant is a free choice at every
 decision.
 
 The state holds the feed fields of jfh_arb: N, F_fill, the drain point D with
-its epoch, the hole FIFO and its overflow flag, gap_hi, the session, the
-previous session and the epoch, the head and tail locks with the values their
-decisions replaced, and the backlog. jfh_gapbuf contributes the fill list and the
+its epoch, the hole FIFO and its overflow flag, gap_hi, the session and the
+epoch, the head and tail locks with the values their decisions replaced, and
+the backlog. jfh_recover contributes one pending declaration with its tag. jfh_gapbuf contributes the fill list and the
 buffered list with up to three entries each, the pending loss and the epoch
 close. A consumer at the output keeps the next sequence it expects per
 session.
@@ -80,10 +91,12 @@ unexpected messages                     assertions on a lock taken twice, a pop 
 
 Cover points report the cut-through, head fill, recovery fill, marker and
 session-change decisions, aborted cut-through and fill frames, a frame that
-waits behind a lock, both locks held by different lines, hole FIFO overflow,
-a hole pushed out by an aborted fill, a drain hole report, GAP and SES
-records, and a feed delivered to the end of its plan. Covers of one plan
-only are removed from the other plan's run.
+waits behind a lock, both locks held by different lines, a fill decided under
+the tail lock of the other line, hole FIFO overflow, a hole pushed out by an
+aborted fill, a drain hole report, a dropped loss declaration, a third
+session refused while the old epoch drains, GAP and SES records, and a feed
+delivered to the end of its plan. Covers that a plan cannot reach are removed
+from its run.
 
 Decisions made in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -113,6 +126,19 @@ Decisions made in the model
 * A fill passes a held tail lock only when it ends at or before the N that
   the lock saved, and a recovery frame lands only when it also ends at or
   before N. Both rules were added after counterexamples 1 and 2 below.
+* Sessions are small integers ordered by value, and the feed starts on the
+  session of its first frame. An older session is stale, and a newer one is
+  a session change unless the old epoch is still closing, in which case the
+  frame is refused (counterexample 8).
+* A loss declaration is decided when the head lock is free, no loss is
+  pending and no epoch is closing. It applies when its epoch is the feed's
+  and its F lies in the committed head hole, and is dropped otherwise. A
+  declaration applied to whichever hole is at the head, without the tag or
+  without waiting for the head lock, gives a consistent record stream in the
+  model, because the hole it removes still ends in a GAP record. What the tag
+  prevents, a loss of a hole that was never requested, is a matter of the
+  recovery policy, so the model checks the tagged rule but has no
+  counterexample for it.
 
 Left out
 ~~~~~~~~
@@ -121,8 +147,17 @@ Left out
   8 million states after four minutes with 4 million still queued and was cut
   down, so a line's second frame waiting behind a deferred first frame is not
   explored.
-* The feed starts on the first session. A first frame of the second session
-  is dropped by the model, because of counterexample 3.
+* Only the third plan lets a frame of a later session start the feed. The
+  first and second plans start on session 1, because with later starts the
+  first plan passed 11 million states and was cut down.
+* The declaration of jfh_recover is formed only while the head lock is free,
+  as the view that jfh_recover reads allows. In the first and second plans
+  it is decided in the same step, as jfh_arb takes an offer in the cycle it
+  sees it. Only the third plan keeps a declaration pending across fills and
+  session changes, because a pending declaration in the first plan took the
+  run past 7 million states.
+* The third plan has four frames. With a fifth frame of session 3 the run
+  passed 6 million states and seven minutes and was cut down.
 * Feed disable and enable, quota floors, other feeds of the pair, output
   stalls and line-buffer overflow are not modeled.
 * The hole FIFO overflow is reached only with the second plan, whose FIFO
@@ -132,46 +167,51 @@ Feed table pipeline model
 -------------------------
 
 The model contains the table entry of one feed (N, F_fill, the end of the
-open hole, the head and tail locks with the values they replaced) and the
-drain point D. Every cycle is one rule, in this order:
+open hole, the head and tail locks with their ranges and the values they
+replaced) and the drain point D, with the stages of ``jfh_arb`` as built: a
+line reads the entry in one cycle, fires in the next (s1), is classified in
+the one after (s2) and writes at the end of the third (s3). There is no
+forwarding. Every cycle is one rule, in this order:
 
-#. The decision stage decides every lane that read the table in the previous
-   cycle, line A first, then line B, then the recovery lane.
-#. The ENDs of the cycle are applied, including the END of a frame decided in
-   the same cycle.
+#. Lock holders reach their END and update the entry directly. A frame still
+   in the stages may end too, and its END then travels with its write.
+#. Decisions at s3 are resolved and written. A deferred frame returns to its
+   line, and a frame that ended bad before its write changes nothing.
+#. Decisions at s1 are classified on the entry they read.
+#. One line of the pair fires, or else the recovery line, unless a decision
+   that writes the entry is at s2 or s3, or the line's read took place in a
+   cycle in which the entry was written.
 #. D may move up to the committed F_fill.
-#. Lanes with an early feed read the table, or a line loses its next frame.
-#. Updates that are two cycles old are written to the table.
+#. New frames arrive or are lost, and every waiting line reads the entry as
+   it stood in this cycle.
 
-The decision stage uses the newest update of any lane that is at most
-``BYPASS`` cycles old, and the value it read from the table when there is
-none. END updates travel the same update pipeline as decisions. Lines A and B
-each carry [1,2) and [2,4), and the recovery lane a response [1,2) while a
-hole is open, so headers of A, B and the recovery lane reach the same feed
-zero to three cycles apart in every order.
+A decision that drops or defers a frame writes nothing and holds nothing
+back. Lines A and B each carry [1,2) and [2,4), and the recovery line a
+response [1,2) while a hole is open, so headers of the three lines reach the
+same feed zero to three cycles apart in every order, and ENDs fall between a
+read and its write.
 
-At every decision the entry that the stage uses must equal the entry of the
-atomic order, in which every earlier decision and END was applied at once.
-The model also checks that no sequence is accepted twice by decisions that
-stand, that each lock is taken only when it is free, that a held lock belongs
-to a frame in flight, and that the table equals the atomic entry whenever no
-update is in flight. Each cycle has a step in which nothing happens, so only
-these safety properties are checked and deadlock detection is off.
+At every write the model classifies the frame again on the entry as it
+stands and requires the same outcome, and requires the write of the
+snapshot's outcome to equal the atomic decision on that entry. It also checks
+that no two writes land in one cycle, that no sequence is accepted twice by
+decisions that stand, and that a held lock belongs to a frame in flight.
+Each cycle has a step in which nothing happens, so only these safety
+properties are checked and deadlock detection is off.
 
 ==============================================  ====================================
 variant                                         result
 ==============================================  ====================================
-``BYPASS`` 2, ENDs in the update pipeline       passed
-``BYPASS`` 1                                    stale entry at a decision, case 5
-ENDs written to the table directly              stale entry at a decision, case 6
+as built                                        passed
+no hold behind a writing decision               decision differs from the current
+                                                entry, case 5
+read in the cycle of a write not held back      decision differs from the current
+                                                entry, case 6
 ==============================================  ====================================
 
-Decisions made in the model: a write lands two cycles after its decision and
-carries the whole entry. A deferred frame returns to its line and may be
-presented again in any later cycle. The two failing variants are not shipped.
-They are obtained by setting the constant ``BYPASS`` to 1 or ``END_BYPASS``
-to false, and show that the checks catch a bypass one cycle short and ENDs
-outside the pipeline.
+The two failing variants are not shipped. They are obtained by removing the
+hold or the ``dirty`` test from the firing step, and show that the checks
+catch a missing hold.
 
 Counterexamples
 ---------------
@@ -204,8 +244,9 @@ showed with the rule as it stood.
    session and drops A's old frames as stale. Observed: the first frame
    adopted the second session with no previous session, A's frame then
    counted as a session change back to the first session, and from then on
-   every frame of the second session on both lines was stale. This case is
-   open. The model starts the feed on the first session.
+   every frame of the second session on both lines was stale. Sessions are
+   now ordered by value, so A's older frames are stale and the feed stays on
+   the second session.
 
 4. **Session change leaves F_fill behind.** Stimulus: A's session-change
    frame [1,2) of the second session ends good, A then sends [4,5) of the
@@ -215,21 +256,21 @@ showed with the rule as it stood.
    frame, the loss took [1,4), the drain delivered [1,2) and moved D past
    the loss's first sequence, and the GAP was never emitted.
 
-5. **Feed table bypass one cycle short** (the failure DR-3 of the design
-   review). Stimulus: B's header for [1,2) is decided as an append, and A's
-   copy reads the table two cycles later, before B's write lands. Expected:
-   A's copy sees B's tail lock and waits. Observed with ``BYPASS`` 1: A's
-   decision used the old entry. The test sends the headers of A, B and the
-   recovery lane one, two and three cycles apart.
+5. **Decision not held behind a writing decision** (the failure DR-3 of the
+   design review). Stimulus: B's header for [1,2) is decided as an append,
+   and A's copy fires one or two cycles later, before B's write lands.
+   Expected: A's copy sees B's tail lock and waits. Observed without the
+   hold: A's copy was classified on the old entry as an append of its own.
+   The test sends the headers of A, B and the recovery lane one, two and
+   three cycles apart.
 
-6. **END applied outside the update pipeline.** Stimulus: B's frame [1,2)
-   ends in the cycle of its decision (a 62-byte frame whose tlast is word 7),
-   and A's copy reads the table in that cycle. Expected: B's END releases the
-   tail lock and A's copy is a duplicate. Observed when the END writes the
-   table directly: the END found no lock in the table because the decision's
-   write had not landed, the decision's write then restored a tail lock that
-   no END would release, and A's copy waited behind it for ever. ENDs must
-   use the same write pipeline and bypass as decisions.
+6. **Read in the cycle of a write.** Stimulus: B's append is written in the
+   cycle in which A's copy reads the entry, and A fires in the next cycle,
+   when B has left s3. Expected: A's copy reads again and waits for B's lock.
+   Observed without the ``dirty`` test: A's copy used the entry from before
+   B's write. In an earlier plan with forwarding, ENDs had to travel the
+   write pipeline too. As built, a lock holder's END updates the entry
+   directly, and a frame that ends before its own write takes no lock.
 
 7. **Aborted fill whose hole no longer fits.** Stimulus, with the hole FIFO
    holding two holes: [1,2) cuts through, and A loses [2,3) and [4,5) while
@@ -241,3 +282,13 @@ showed with the rule as it stood.
    hole later. Observed: the rules as planned have no outcome for this,
    because the FIFO was full when the fill's END bad put its hole back. The
    model reached the case with a FIFO of one hole.
+
+8. **Third session while the old epoch closes.** Stimulus, with the third
+   plan: A's [1,2) of session 1 cuts through, A loses [1,2) of session 2 and
+   delivers [2,3) of session 2, which changes the session with hole [1,2).
+   Before the drain has closed session 1, A's [1,2) of session 3 arrives.
+   Expected: the frame is refused, and the feed stays on session 2 until its
+   SES record. Observed when it is taken: the epoch bit returned to session
+   1's value, the drain treated the buffered frame of session 2 as part of
+   the closing epoch, and a message of session 2 was committed before its
+   SES record.

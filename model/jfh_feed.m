@@ -1,18 +1,18 @@
 -- one feed, lines A and B, the recovery line, and the drain of the gap buffer
 
 const
-  PLAN: 1;        -- 1: heartbeat and session change, 2: five single frames
+  PLAN: 1;        -- 1: heartbeat and session change, 2: five single frames, 3: three sessions
   PLEN: 5;        -- frames the publisher sends
   MAXS: 6;        -- sequence numbers 1 .. MAXS-1 are used
   QD: 1;          -- frames a line holds before decision
   LD: 3;          -- entries per gap-buffer list
-  HD: 3 - PLAN;   -- hole FIFO depth, 1 with the second plan to reach its overflow
+  HD: 2;         -- hole FIFO depth, 1 with the second plan to reach its overflow
   RMAX: 2;        -- responses the retransmit server sends
 
 type
   seq_t: 0..MAXS;
   cnt_t: 0..2;
-  ses_t: 1..2;
+  ses_t: 1..3;
   epoch_t: 0..1;
   line_t: enum { LA, LB, LR };
   act_t: enum { ACT_DROP, ACT_CT, ACT_APPEND, ACT_FILL, ACT_MARKER, ACT_SES };
@@ -69,7 +69,6 @@ type
   saved_t: record
     started: boolean;
     ses: ses_t;
-    prev: 0..2;
     epoch: epoch_t;
     n: seq_t;
     ffill: seq_t;
@@ -94,7 +93,6 @@ var
   -- feed state in jfh_arb
   started: boolean;
   ses: ses_t;
-  prev: 0..2;
   epoch: epoch_t;
   n: seq_t;
   ffill: seq_t;
@@ -116,6 +114,12 @@ var
   loss_ses: ses_t;
   closing: boolean;
   close_end: seq_t;
+  close_ses: ses_t;
+
+  -- loss declaration of jfh_recover, tagged with the epoch and F it saw
+  decl: boolean;
+  decl_epoch: epoch_t;
+  decl_first: seq_t;
 
   -- what the consumer has committed
   out_next: seq_t;
@@ -123,10 +127,14 @@ var
   out_started: boolean;
 
 -- publisher frames: [1,2) [2,4) heartbeat 4, [4,5), then session 2 restarts at 1,
--- or [1,2) [2,3) [3,4) [4,5) [5,6)
+-- or [1,2) [2,3) [3,4) [4,5) [5,6),
+-- or [1,2) of session 1, [1,2) [2,3) of session 2, [1,2) of session 3
 function plan_s(i: 0..PLEN-1): seq_t;
 begin
   if PLAN = 2 then return i + 1; endif;
+  if PLAN = 3 then
+    if i = 2 then return 2; else return 1; endif;
+  endif;
   switch i
     case 0: return 1;
     case 1: return 2;
@@ -138,7 +146,7 @@ end;
 
 function plan_c(i: 0..PLEN-1): cnt_t;
 begin
-  if PLAN = 2 then return 1; endif;
+  if PLAN >= 2 then return 1; endif;
   switch i
     case 0: return 1;
     case 1: return 2;
@@ -150,11 +158,16 @@ end;
 
 function plan_end(): seq_t;
 begin
-  if PLAN = 2 then return 6; else return 5; endif;
+  switch PLAN
+    case 2: return 6;
+    case 3: return 2;
+    else return 5;
+  endswitch;
 end;
 
 function plan_ses(i: 0..PLEN-1): ses_t;
 begin
+  if PLAN = 3 then return (i + 3) / 2; endif;
   if PLAN = 1 & i = PLEN-1 then return 2; else return 1; endif;
 end;
 
@@ -185,7 +198,6 @@ var x: saved_t;
 begin
   x.started := started;
   x.ses := ses;
-  x.prev := prev;
   x.epoch := epoch;
   x.n := n;
   x.ffill := ffill;
@@ -199,7 +211,6 @@ procedure restore(x: saved_t);
 begin
   started := x.started;
   ses := x.ses;
-  prev := x.prev;
   epoch := x.epoch;
   n := x.n;
   ffill := x.ffill;
@@ -333,13 +344,14 @@ begin
     f := frontier();
     if s <= f & f < n & e > f & e <= n then return ACT_FILL; else return ACT_DROP; endif;
   endif;
-  -- the feed starts on the first session, see doc/models.rst for a first frame of the next one
+  -- the feed starts on the session of its first frame, and sessions are ordered by value;
+  -- only the third plan lets a later session start the feed, to keep the other runs small
   if !started then
-    if c = 0 | fses != 1 then return ACT_DROP; endif;
+    if c = 0 | (PLAN != 3 & fses != 1) then return ACT_DROP; endif;
     if grant & !ct_busy then return ACT_CT; else return ACT_APPEND; endif;
   endif;
-  if fses = prev then return ACT_DROP; endif;
-  if fses != ses then return ACT_SES; endif;
+  if fses < ses then return ACT_DROP; endif;
+  if fses > ses then return ACT_SES; endif;
   if c = 0 then
     if s > n then return ACT_MARKER; else return ACT_DROP; endif;
   endif;
@@ -355,9 +367,11 @@ begin
 end;
 
 -- a frame that needs the buffer is refused when the lists are full, as on quota pressure
+-- a third epoch is refused while the old one still drains, because the epoch bit would alias
 function refused(a: act_t): boolean;
 begin
-  return (a = ACT_APPEND | a = ACT_MARKER | a = ACT_FILL | a = ACT_SES) & backlog >= LD;
+  return ((a = ACT_APPEND | a = ACT_MARKER | a = ACT_FILL | a = ACT_SES) & backlog >= LD) |
+         (a = ACT_SES & closing);
 end;
 
 function must_defer(who: line_t; s: seq_t; c: cnt_t; fses: ses_t; grant: boolean): boolean;
@@ -385,6 +399,7 @@ begin
     s := fr.s;
     e := fr.s + fr.c;
     a := classify(who, s, fr.c, fr.ses, grant);
+    cover "third: epoch refused while the old one drains" a = ACT_SES & closing;
     if refused(a) then a := ACT_DROP; endif;
     fr.decided := true;
     fr.act := a;
@@ -418,7 +433,7 @@ begin
     cover "cut-through decided" a = ACT_CT;
     cover "head fill decided" a = ACT_FILL & who != LR;
     cover "recovery fill decided" a = ACT_FILL & who = LR;
-    cover "session: marker appended" a = ACT_MARKER;
+    cover "heartbeat: marker appended" a = ACT_MARKER;
     cover "session: session change decided" a = ACT_SES;
 
     f := frontier();
@@ -449,7 +464,6 @@ begin
         advance_ffill();
         backlog := backlog + 1;
       case ACT_SES:
-        prev := ses;
         ses := fr.ses;
         epoch := 1 - epoch;
         undefine holes;
@@ -512,6 +526,7 @@ begin
           endif;
           closing := true;
           close_end := head.saved.n;
+          close_ses := head.saved.ses;
           release(head);
           release(tail);
         else
@@ -601,7 +616,6 @@ begin
   endfor;
   started := false;
   ses := 1;
-  prev := 0;
   epoch := 0;
   n := 0;
   ffill := 0;
@@ -626,6 +640,10 @@ begin
   undefine loss_ses;
   closing := false;
   undefine close_end;
+  undefine close_ses;
+  decl := false;
+  undefine decl_epoch;
+  undefine decl_first;
   out_started := false;
   out_next := 0;
   out_ses := 1;
@@ -706,28 +724,63 @@ ruleset s: 1..MAXS-2 do
   endruleset;
 endruleset;
 
--- jfh_recover declares the head gap lost
-rule "loss declared"
-  started & committed_holes() > 0 & !head.held & !loss_pending & !closing
-==>
+-- jfh_recover declares the head gap lost, tagged with the epoch and the F of its view
+function view_frontier(): seq_t;
+var f: seq_t;
+begin
+  if head.held then f := head.saved.ffill; else f := ffill; endif;
+  if d_epoch = epoch then return max_seq(f, d); else return f; endif;
+end;
+
+-- jfh_arb decides a declaration once the head lock is free and the old epoch has drained
+procedure decide_loss();
 var first: seq_t;
 begin
-  first := frontier();
-  assert first < holes.h[0].e "head gap is empty";
-  loss.s := first;
-  loss.e := holes.h[0].e;
-  loss_ses := ses;
-  pop_hole();
-  if holes.n > 0 then
-    ffill := max_seq(ffill, holes.h[0].s);
-  elsif ovf then
-    ffill := max_seq(ffill, loss.e);
-  elsif tail.held then
-    ffill := max_seq(ffill, tail.saved.n);
+  if decl_epoch = epoch & committed_holes() > 0 & holes.h[0].s <= decl_first &
+     decl_first < holes.h[0].e then
+    first := frontier();
+    assert first < holes.h[0].e "head gap is empty";
+    loss.s := first;
+    loss.e := holes.h[0].e;
+    loss_ses := ses;
+    pop_hole();
+    if holes.n > 0 then
+      ffill := max_seq(ffill, holes.h[0].s);
+    elsif ovf then
+      ffill := max_seq(ffill, loss.e);
+    elsif tail.held then
+      ffill := max_seq(ffill, tail.saved.n);
+    else
+      ffill := max_seq(ffill, n);
+    endif;
+    loss_pending := true;
   else
-    ffill := max_seq(ffill, n);
+    cover "third: loss declaration dropped" true;
   endif;
-  loss_pending := true;
+  decl := false;
+  undefine decl_epoch;
+  undefine decl_first;
+end;
+
+-- as in jfh_recover, the declaration is formed only while the view shows the head lock free;
+-- the first and second plans decide it in the same step, as jfh_arb takes an offer in the
+-- cycle it sees it, and only the third plan keeps it pending across fills and session changes
+rule "loss declared"
+  started & committed_holes() > 0 & !decl & !head.held &
+  (PLAN = 3 | (!loss_pending & !closing))
+==>
+begin
+  decl := true;
+  decl_epoch := epoch;
+  decl_first := view_frontier();
+  if PLAN != 3 then decide_loss(); endif;
+end;
+
+rule "loss decided"
+  decl & !head.held & !loss_pending & !closing
+==>
+begin
+  decide_loss();
 end;
 
 -- drain of both lists, the lower ready head first
@@ -768,7 +821,7 @@ begin
   s := MAXS;
   if fill_list.n > 0 & fill_list.x[0].ep != epoch then s := fill_list.x[0].s; endif;
   if buf_list.n > 0 & buf_list.x[0].ep != epoch & buf_list.x[0].s < s then s := buf_list.x[0].s; endif;
-  commit(d, s, prev);
+  commit(d, s, close_ses);
   d := s;
 end;
 
@@ -785,6 +838,7 @@ begin
   d_epoch := epoch;
   closing := false;
   undefine close_end;
+  undefine close_ses;
 end;
 
 -- a hole past the FIFO depth, reported by the drain
@@ -831,7 +885,8 @@ invariant "frontier within the feed"
 
 cover "holes: two holes revealed" holes.n = HD & ovf;
 cover "holes: hole FIFO overflow" ovf;
-cover "both locks held by different lines" head.held & tail.held & head.line != tail.line;
+cover "locks: both held by different lines" head.held & tail.held & head.line != tail.line;
+cover "locks: fill under another line's tail lock" head.held & tail.held & head.line != tail.line & head.r.e <= tail.saved.n;
 cover "frame waits behind a lock"
   line[LB].n > 0 & !line[LB].q[0].decided &
   must_defer(LB, line[LB].q[0].s, line[LB].q[0].c, line[LB].q[0].ses, false);

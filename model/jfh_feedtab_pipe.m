@@ -1,21 +1,21 @@
--- the feed table of one feed, its read-decide-write pipeline and the bypass, cycle by cycle
+-- the feed table of one feed and its read, compare, classify and write stages, cycle by cycle,
+-- with the holds of jfh_arb_lane and no forwarding
 
 const
-  WL: 2;            -- cycles from a decision to its table write
-  BYPASS: 2;        -- ages of updates the decision stage compares against
-  END_BYPASS: true; -- END updates travel the same pipeline as decisions
   MAXS: 5;
-  PL: 2;            -- frames per line
-  NH: 6;            -- updates in flight
+  PL: 2;            -- frames per live line
 
 type
   seq_t: 0..MAXS;
-  lane_t: enum { LA, LB, LR };
+  line_t: enum { LA, LB, LR };
   owner_t: enum { NOBODY, OWN_A, OWN_B, OWN_R };
   act_t: enum { ACT_DEFER, ACT_DROP, ACT_CT, ACT_APPEND, ACT_FILL };
-  stage_t: enum { IDLE, READ, WAIT };
-  hidx_t: 0..NH-1;
-  hcnt_t: 0..NH;
+  stage_t: enum { IDLE, CAND, S1, S2, WAIT };
+
+  range_t: record
+    s: seq_t;
+    e: seq_t;
+  end;
 
   -- one feed-table entry
   rec_t: record
@@ -24,54 +24,52 @@ type
     hole_e: seq_t;     -- end of the open hole, 0 when none
     head: owner_t;
     tail: owner_t;
+    head_r: range_t;   -- ranges of the lock holders
+    tail_r: range_t;
     head_ffill: seq_t; -- values the locks replaced
     head_hole: seq_t;
     tail_n: seq_t;
     tail_hole: seq_t;
   end;
 
-  -- an update stays one cycle past its write, for the read that just missed it
-  update_t: record
-    v: rec_t;
-    age: 0..WL+1;
-  end;
-
-  lane_state_t: record
+  line_state_t: record
     pos: 0..PL;
     st: stage_t;
+    fresh: boolean;    -- snap holds the entry read in the previous cycle
     snap: rec_t;
+    grant: boolean;
     act: act_t;
     first: seq_t;
+    ended: boolean;    -- the frame ended before its write
+    good: boolean;
   end;
 
 var
   table: rec_t;
-  hist: array [hidx_t] of update_t;
-  nh: hcnt_t;
-  gold: rec_t;
-  lane: array [lane_t] of lane_state_t;
+  dirty: boolean;      -- a decision wrote the entry in the previous cycle
+  line: array [line_t] of line_state_t;
   d: seq_t;
   accepted: array [seq_t] of boolean;
 
 -- A and B carry [1,2) and [2,4), the recovery line a response for [1,2)
-function frame_s(l: lane_t; i: 0..PL-1): seq_t;
+function frame_s(l: line_t; i: 0..PL-1): seq_t;
 begin
   if l = LR then return 1; endif;
   if i = 0 then return 1; else return 2; endif;
 end;
 
-function frame_e(l: lane_t; i: 0..PL-1): seq_t;
+function frame_e(l: line_t; i: 0..PL-1): seq_t;
 begin
   if l = LR then return 2; endif;
   if i = 0 then return 2; else return 4; endif;
 end;
 
-function plan_len(l: lane_t): 0..PL;
+function plan_len(l: line_t): 0..PL;
 begin
   if l = LR then return 1; else return PL; endif;
 end;
 
-function owner(l: lane_t): owner_t;
+function owner(l: line_t): owner_t;
 begin
   switch l
     case LA: return OWN_A;
@@ -80,7 +78,7 @@ begin
   endswitch;
 end;
 
-function owner_lane(o: owner_t): lane_t;
+function owner_line(o: owner_t): line_t;
 begin
   switch o
     case OWN_A: return LA;
@@ -97,16 +95,15 @@ end;
 function same(a: rec_t; b: rec_t): boolean;
 begin
   return a.n = b.n & a.ffill = b.ffill & a.hole_e = b.hole_e & a.head = b.head & a.tail = b.tail &
-         (a.head = NOBODY | (a.head_ffill = b.head_ffill & a.head_hole = b.head_hole)) &
-         (a.tail = NOBODY | (a.tail_n = b.tail_n & a.tail_hole = b.tail_hole));
+         (a.head = NOBODY | (a.head_ffill = b.head_ffill & a.head_hole = b.head_hole &
+                             a.head_r.s = b.head_r.s & a.head_r.e = b.head_r.e)) &
+         (a.tail = NOBODY | (a.tail_n = b.tail_n & a.tail_hole = b.tail_hole &
+                             a.tail_r.s = b.tail_r.s & a.tail_r.e = b.tail_r.e));
 end;
 
-function locked_range(o: owner_t; s: seq_t; e: seq_t): boolean;
-var l: lane_t;
+function locked_range(o: owner_t; r: range_t; s: seq_t; e: seq_t): boolean;
 begin
-  if o = NOBODY then return false; endif;
-  l := owner_lane(o);
-  return s < frame_e(l, lane[l].pos) & frame_s(l, lane[l].pos) < e;
+  return o != NOBODY & s < r.e & r.s < e;
 end;
 
 function frontier(x: rec_t): seq_t;
@@ -114,15 +111,18 @@ begin
   return max_seq(x.ffill, d);
 end;
 
-function classify(x: rec_t; l: lane_t; grant: boolean): act_t;
+-- the decision table with its lock rules, on one view of the entry
+function classify(x: rec_t; l: line_t; grant: boolean): act_t;
 var s: seq_t;
 var e: seq_t;
 var f: seq_t;
 begin
-  s := frame_s(l, lane[l].pos);
-  e := frame_e(l, lane[l].pos);
+  s := frame_s(l, line[l].pos);
+  e := frame_e(l, line[l].pos);
   f := frontier(x);
-  if locked_range(x.head, s, e) | locked_range(x.tail, s, e) then return ACT_DEFER; endif;
+  if locked_range(x.head, x.head_r, s, e) | locked_range(x.tail, x.tail_r, s, e) then
+    return ACT_DEFER;
+  endif;
   if l = LR then
     if s <= f & f < x.n & e > f & e <= x.n then
       if x.head != NOBODY | (x.tail != NOBODY & e > x.tail_n) then return ACT_DEFER; endif;
@@ -132,12 +132,8 @@ begin
   endif;
   if e <= f then return ACT_DROP; endif;
   if s <= f & f = x.n then
-    if grant then
-      if x.head != NOBODY | x.tail != NOBODY then return ACT_DEFER; endif;
-      return ACT_CT;
-    endif;
-    if x.tail != NOBODY then return ACT_DEFER; endif;
-    return ACT_APPEND;
+    if x.head != NOBODY | x.tail != NOBODY then return ACT_DEFER; endif;
+    if grant then return ACT_CT; else return ACT_APPEND; endif;
   endif;
   if s <= f then
     if x.head != NOBODY | (x.tail != NOBODY & e > x.tail_n) then return ACT_DEFER; endif;
@@ -150,19 +146,27 @@ begin
   return ACT_DROP;
 end;
 
--- the state after a decision
-function decided(x: rec_t; l: lane_t; a: act_t): rec_t;
+function writes(a: act_t): boolean;
+begin
+  return a = ACT_CT | a = ACT_APPEND | a = ACT_FILL;
+end;
+
+-- the atomic decision on the entry as it stands
+function decided(x: rec_t; l: line_t; a: act_t): rec_t;
 var y: rec_t;
 var s: seq_t;
 var e: seq_t;
 begin
   y := x;
-  s := frame_s(l, lane[l].pos);
-  e := frame_e(l, lane[l].pos);
+  s := frame_s(l, line[l].pos);
+  e := frame_e(l, line[l].pos);
   switch a
     case ACT_CT:
       y.head := owner(l);
       y.tail := owner(l);
+      y.head_r.s := s;
+      y.head_r.e := e;
+      y.tail_r := y.head_r;
       y.head_ffill := x.ffill;
       y.head_hole := x.hole_e;
       y.tail_n := x.n;
@@ -171,12 +175,16 @@ begin
       y.ffill := e;
     case ACT_APPEND:
       y.tail := owner(l);
+      y.tail_r.s := s;
+      y.tail_r.e := e;
       y.tail_n := x.n;
       y.tail_hole := x.hole_e;
       if s > x.n & x.hole_e = 0 then y.hole_e := s; endif;
       y.n := e;
     case ACT_FILL:
       y.head := owner(l);
+      y.head_r.s := s;
+      y.head_r.e := e;
       y.head_ffill := x.ffill;
       y.head_hole := x.hole_e;
       y.ffill := max_seq(x.ffill, e);
@@ -189,14 +197,60 @@ begin
   return y;
 end;
 
+-- the write stage: fields come from the compare of the snapshot, the saved values and the
+-- hole FIFO pointers from the entry as it stands, as in jfh_arb_feed
+function written(x: rec_t; v: rec_t; l: line_t; a: act_t): rec_t;
+var y: rec_t;
+var s: seq_t;
+var e: seq_t;
+var fill: seq_t;
+begin
+  y := x;
+  s := frame_s(l, line[l].pos);
+  e := frame_e(l, line[l].pos);
+  switch a
+    case ACT_CT:
+      y.head := owner(l);
+      y.tail := owner(l);
+      y.head_r.s := s;
+      y.head_r.e := e;
+      y.tail_r := y.head_r;
+      y.head_ffill := x.ffill;
+      y.head_hole := x.hole_e;
+      y.tail_n := x.n;
+      y.tail_hole := x.hole_e;
+      y.n := e;
+      y.ffill := e;
+    case ACT_APPEND:
+      y.tail := owner(l);
+      y.tail_r.s := s;
+      y.tail_r.e := e;
+      y.tail_n := x.n;
+      y.tail_hole := x.hole_e;
+      if s > v.n & x.hole_e = 0 then y.hole_e := s; endif;
+      y.n := e;
+    case ACT_FILL:
+      y.head := owner(l);
+      y.head_r.s := s;
+      y.head_r.e := e;
+      y.head_ffill := x.ffill;
+      y.head_hole := x.hole_e;
+      fill := max_seq(v.ffill, e);
+      if v.hole_e != 0 & fill >= v.hole_e then
+        y.hole_e := 0;
+        if x.tail != NOBODY then fill := max_seq(fill, x.tail_n); else fill := max_seq(fill, x.n); endif;
+      endif;
+      y.ffill := fill;
+    else
+  endswitch;
+  return y;
+end;
+
 -- the state after a frame's END
-function ended(x: rec_t; l: lane_t; a: act_t; good: boolean): rec_t;
+function ended(x: rec_t; l: line_t; a: act_t; good: boolean): rec_t;
 var y: rec_t;
 begin
   y := x;
-  -- an entry read before the decision's write shows no lock to release
-  if (a = ACT_CT | a = ACT_FILL) & x.head != owner(l) then return y; endif;
-  if a = ACT_APPEND & x.tail != owner(l) then return y; endif;
   switch a
     case ACT_CT:
       if !good then
@@ -222,35 +276,9 @@ begin
       y.head := NOBODY;
     else
   endswitch;
-  if y.head = NOBODY then undefine y.head_ffill; undefine y.head_hole; endif;
-  if y.tail = NOBODY then undefine y.tail_n; undefine y.tail_hole; endif;
+  if y.head = NOBODY then undefine y.head_ffill; undefine y.head_hole; undefine y.head_r; endif;
+  if y.tail = NOBODY then undefine y.tail_n; undefine y.tail_hole; undefine y.tail_r; endif;
   return y;
-end;
-
--- newest value the bypass can see, else the value read from the table
-function forwarded(snap: rec_t): rec_t;
-var v: rec_t;
-begin
-  v := snap;
-  for i: hidx_t do
-    if i < nh then
-      if hist[i].age <= BYPASS then v := hist[i].v; endif;
-    endif;
-  endfor;
-  return v;
-end;
-
-function newest(): rec_t;
-begin
-  if nh > 0 then return hist[nh-1].v; else return table; endif;
-end;
-
-procedure push(v: rec_t);
-begin
-  assert nh < NH "update history overflow";
-  hist[nh].v := v;
-  hist[nh].age := 0;
-  nh := nh + 1;
 end;
 
 procedure accept(first: seq_t; e: seq_t; set: boolean);
@@ -265,55 +293,90 @@ begin
   endfor;
 end;
 
-procedure decide_lane(l: lane_t; grant: boolean);
-var v: rec_t;
-var a: act_t;
-var g: act_t;
+
+function ends(l: line_t): boolean;
 begin
-  v := forwarded(lane[l].snap);
-  assert same(v, gold) "decision saw a stale feed entry";
-  a := classify(v, l, grant);
-  g := classify(gold, l, grant);
-  if a = ACT_CT | a = ACT_FILL then
-    assert gold.head = NOBODY "head lock taken twice";
-  endif;
-  if a = ACT_CT | a = ACT_APPEND then
-    assert gold.tail = NOBODY "tail lock taken twice";
-  endif;
-  gold := decided(gold, l, g);
-  if a = ACT_DEFER then
-    lane[l].st := IDLE;
-    undefine lane[l].snap;
-  elsif a = ACT_DROP then
-    lane[l].st := IDLE;
-    lane[l].pos := lane[l].pos + 1;
-    undefine lane[l].snap;
+  return line[l].st = WAIT | ((line[l].st = S1 | line[l].st = S2) & !line[l].ended);
+end;
+
+function ready(l: line_t): boolean;
+begin
+  return line[l].st = CAND & line[l].fresh & !dirty;
+end;
+
+procedure end_line(l: line_t; good: boolean);
+begin
+  if !good then accept(line[l].first, frame_e(l, line[l].pos), false); endif;
+  if line[l].act = ACT_CT & good then d := max_seq(d, frame_e(l, line[l].pos)); endif;
+  table := ended(table, l, line[l].act, good);
+  line[l].st := IDLE;
+  line[l].pos := line[l].pos + 1;
+  undefine line[l].act;
+  undefine line[l].first;
+  undefine line[l].snap;
+end;
+
+procedure finish(l: line_t; good: boolean);
+begin
+  if line[l].st = WAIT then
+    end_line(l, good);
   else
-    lane[l].act := a;
-    lane[l].first := max_seq(frame_s(l, lane[l].pos), frontier(v));
-    if a = ACT_APPEND & frame_s(l, lane[l].pos) < v.n then lane[l].first := v.n; endif;
-    accept(lane[l].first, frame_e(l, lane[l].pos), true);
-    push(decided(v, l, a));
-    lane[l].st := WAIT;
-    undefine lane[l].snap;
+    line[l].ended := true;
+    line[l].good := good;
   endif;
 end;
 
-procedure end_lane(l: lane_t; good: boolean);
-var v: rec_t;
+-- the write stage resolves a decision against the entry as it stands after this cycle's ENDs
+procedure resolve(l: line_t);
+var g: act_t;
+var y: rec_t;
+var a: act_t;
 begin
-  if !good then accept(lane[l].first, frame_e(l, lane[l].pos), false); endif;
-  if lane[l].act = ACT_CT & good then d := max_seq(d, frame_e(l, lane[l].pos)); endif;
-  if END_BYPASS then
-    push(ended(newest(), l, lane[l].act, good));
-  else
-    table := ended(table, l, lane[l].act, good);
+  a := line[l].act;
+  -- a frame that ended bad before its write changes nothing
+  if line[l].ended & !line[l].good then
+    cover "frame ended bad before its write" true;
+    line[l].st := IDLE;
+    line[l].pos := line[l].pos + 1;
+    undefine line[l].act;
+    undefine line[l].grant;
+    line[l].ended := false;
+    undefine line[l].good;
+    return;
   endif;
-  gold := ended(gold, l, lane[l].act, good);
-  lane[l].st := IDLE;
-  lane[l].pos := lane[l].pos + 1;
-  undefine lane[l].act;
-  undefine lane[l].first;
+  if a = ACT_DEFER then
+    line[l].st := CAND;
+    line[l].fresh := false;
+    undefine line[l].act;
+    undefine line[l].grant;
+    return;
+  endif;
+  g := classify(table, l, line[l].grant);
+  assert g = a "decision differs from the one on the current entry";
+  if a = ACT_DROP then
+    cover "duplicate resolved" true;
+    line[l].st := IDLE;
+    line[l].pos := line[l].pos + 1;
+    undefine line[l].act;
+    undefine line[l].grant;
+    return;
+  endif;
+  y := written(table, line[l].snap, l, a);
+  assert same(y, decided(table, l, a)) "write differs from the atomic decision";
+  line[l].first := max_seq(frame_s(l, line[l].pos), frontier(line[l].snap));
+  if a = ACT_APPEND & frame_s(l, line[l].pos) < line[l].snap.n then line[l].first := line[l].snap.n; endif;
+  accept(line[l].first, frame_e(l, line[l].pos), true);
+  table := y;
+  line[l].st := WAIT;
+  undefine line[l].grant;
+
+  -- a frame that ended before its write takes no lock
+  if line[l].ended then
+    cover "frame ended good before its write" true;
+    line[l].ended := false;
+    undefine line[l].good;
+    end_line(l, true);
+  endif;
 end;
 
 startstate
@@ -324,87 +387,126 @@ begin
   table.hole_e := 0;
   table.head := NOBODY;
   table.tail := NOBODY;
-  gold := table;
-  undefine hist;
-  nh := 0;
+  dirty := false;
   d := 1;
-  for l: lane_t do
-    undefine lane[l];
-    lane[l].pos := 0;
-    lane[l].st := IDLE;
+  for l: line_t do
+    undefine line[l];
+    line[l].pos := 0;
+    line[l].st := IDLE;
+    line[l].fresh := false;
+    line[l].ended := false;
   endfor;
   for i: seq_t do
     accepted[i] := false;
   endfor;
 end;
 
--- one clock cycle: decisions in lane order, ENDs, reads, then table writes
-ruleset ea: 0..2; eb: 0..2; er: 0..1; xa: 0..2; xb: 0..2; xr: 0..2; grant: boolean; dx: boolean do
+-- one clock cycle: ENDs, writes, classification, firing, then the reads of the next cycle
+ruleset ea: 0..2; eb: 0..2; er: 0..1; xa: 0..2; xb: 0..2; xr: 0..2; grant: boolean; dx: boolean;
+        pick: line_t do
   rule "cycle"
-    (ea = 0 | (lane[LA].st = IDLE & lane[LA].pos < plan_len(LA))) &
-    (eb = 0 | (lane[LB].st = IDLE & lane[LB].pos < plan_len(LB))) &
-    (er = 0 | (lane[LR].st = IDLE & lane[LR].pos < plan_len(LR) & gold.hole_e != 0)) &
-    (xa = 0 | lane[LA].st != IDLE) &
-    (xb = 0 | lane[LB].st != IDLE) &
-    (xr = 0 | lane[LR].st != IDLE)
+    (ea = 0 | (line[LA].st = IDLE & line[LA].pos < plan_len(LA))) &
+    (eb = 0 | (line[LB].st = IDLE & line[LB].pos < plan_len(LB))) &
+    (er = 0 | (line[LR].st = IDLE & line[LR].pos < plan_len(LR) & table.hole_e != 0)) &
+    (xa = 0 | ends(LA)) &
+    (xb = 0 | ends(LB)) &
+    (xr = 0 | ends(LR)) &
+    (pick = LR | ready(pick))
   ==>
-  var k: hcnt_t;
+  var wrote: boolean;
+  var held: boolean;
+  var dup: boolean;
+  var fire_pair: boolean;
+  var before: rec_t;
   begin
-    -- decision stage, line A first
-    for l: lane_t do
-      if lane[l].st = READ then decide_lane(l, grant); endif;
+    before := table;
+    wrote := false;
+
+    -- lock holders end first, as in the next-state logic of the entry; a frame still in the
+    -- stages ends with its write
+    if xa != 0 then finish(LA, xa = 1); endif;
+    if xb != 0 then finish(LB, xb = 1); endif;
+    if xr != 0 then finish(LR, xr = 1); endif;
+
+    -- write stage, at most one writer per feed; a writing decision here or at the classify
+    -- stage holds every later decision of the feed back
+    held := false;
+    dup := false;
+    for l: line_t do
+      if line[l].st = S2 then
+        if writes(line[l].act) then
+          assert !wrote "two writes to the entry in one cycle";
+          wrote := true;
+          held := true;
+        endif;
+        if line[l].act = ACT_DROP then dup := true; endif;
+        resolve(l);
+      endif;
     endfor;
 
-    -- frame ends, possibly in the cycle of the decision
-    if xa != 0 & lane[LA].st = WAIT then end_lane(LA, xa = 1); endif;
-    if xb != 0 & lane[LB].st = WAIT then end_lane(LB, xb = 1); endif;
-    if xr != 0 & lane[LR].st = WAIT then end_lane(LR, xr = 1); endif;
+    -- classify stage on the compare of the snapshot
+    for l: line_t do
+      if line[l].st = S1 then
+        line[l].grant := grant;
+        line[l].act := classify(line[l].snap, l, grant);
+        line[l].st := S2;
+        if writes(line[l].act) then held := true; endif;
+        if line[l].act = ACT_DROP then dup := true; endif;
+      endif;
+    endfor;
+
+    -- one line of the pair fires, the recovery lane only when the pair lane does not try
+    fire_pair := false;
+    if !held then
+      if pick != LR & ready(pick) then
+        cover "decision fires behind a duplicate" dup;
+        line[pick].st := S1;
+        fire_pair := true;
+      endif;
+      if !fire_pair & !ready(LA) & !ready(LB) & ready(LR) then
+        line[LR].st := S1;
+      endif;
+    endif;
 
     -- the drain point moves up to the committed F_fill
     if dx then
-      if gold.head = NOBODY then d := max_seq(d, gold.ffill); else d := max_seq(d, gold.head_ffill); endif;
+      if table.head = NOBODY then d := max_seq(d, table.ffill); else d := max_seq(d, table.head_ffill); endif;
     endif;
 
-    -- early feed reads the table, or the line loses its next frame
-    if ea = 1 then lane[LA].snap := table; lane[LA].st := READ; endif;
-    if ea = 2 then lane[LA].pos := lane[LA].pos + 1; endif;
-    if eb = 1 then lane[LB].snap := table; lane[LB].st := READ; endif;
-    if eb = 2 then lane[LB].pos := lane[LB].pos + 1; endif;
-    if er = 1 then lane[LR].snap := table; lane[LR].st := READ; endif;
+    -- new frames, or a line loses its next one
+    if ea = 1 then line[LA].st := CAND; endif;
+    if ea = 2 then line[LA].pos := line[LA].pos + 1; endif;
+    if eb = 1 then line[LB].st := CAND; endif;
+    if eb = 2 then line[LB].pos := line[LB].pos + 1; endif;
+    if er = 1 then line[LR].st := CAND; endif;
 
-    -- table writes, oldest first
-    for i: hidx_t do
-      if i < nh then
-        hist[i].age := hist[i].age + 1;
-        if hist[i].age = WL then table := hist[i].v; endif;
+    -- every waiting line reads the entry as it stood in this cycle, before its updates
+    for l: line_t do
+      if line[l].st = CAND then
+        line[l].snap := before;
+        line[l].fresh := true;
+      elsif line[l].st = IDLE then
+        line[l].fresh := false;
+        undefine line[l].snap;
       endif;
     endfor;
-    k := 0;
-    for i: hidx_t do
-      if i < nh then
-        if hist[i].age <= WL then
-          hist[k] := hist[i];
-          k := k + 1;
-        endif;
-      endif;
-    endfor;
-    for i: hidx_t do
-      if i >= k then undefine hist[i]; endif;
-    endfor;
-    nh := k;
+    dirty := wrote;
   endrule;
 endruleset;
 
 rule "quiescent"
-  lane[LA].pos = PL & lane[LB].pos = PL & lane[LR].st = IDLE & nh = 0
+  line[LA].pos = PL & line[LB].pos = PL & line[LR].st = IDLE
 ==>
 begin
   assert table.head = NOBODY & table.tail = NOBODY "lock left at the end";
 end;
 
-invariant "table matches the atomic order once writes land"
-  nh > 0 | same(table, gold);
-
 invariant "locks held only by frames in flight"
-  (gold.head = NOBODY | lane[owner_lane(gold.head)].st = WAIT) &
-  (gold.tail = NOBODY | lane[owner_lane(gold.tail)].st = WAIT);
+  (table.head = NOBODY | line[owner_line(table.head)].st = WAIT) &
+  (table.tail = NOBODY | line[owner_line(table.tail)].st = WAIT);
+
+cover "both lines decided within two cycles"
+  (line[LA].st = S1 | line[LA].st = S2) & (line[LB].st = S1 | line[LB].st = S2);
+cover "recovery fill written" line[LR].st = WAIT & line[LR].act = ACT_FILL;
+cover "fill of the tail frame's own hole deferred"
+  line[LR].st = S2 & line[LR].act = ACT_DEFER & table.tail != NOBODY;

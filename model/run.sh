@@ -1,27 +1,38 @@
 #!/usr/bin/env bash
-# Check the protocol models with rumur. Usage: model/run.sh [build-dir]
+# Check the protocol models with rumur. Usage: model/run.sh [build-dir] [threads]
 set -euo pipefail
 cd "$(dirname "$0")/.."
 out="${1:-build/model}"
+threads="${2:-2}"
 mkdir -p "$out"
 command -v rumur >/dev/null || { echo "rumur not found (Debian package rumur)"; exit 1; }
 
 # the feed model runs once per publisher plan, each with its own cover points
-sed -e '/^ *cover "holes:/d' model/jfh_feed.m > "$out/jfh_feed_session.m"
-sed -e 's/^  PLAN: 1; /  PLAN: 2; /' -e '/^ *cover "session:/d' model/jfh_feed.m > "$out/jfh_feed_holes.m"
+sed -e '/^ *cover "holes:/d' -e '/^ *cover "third:/d' model/jfh_feed.m > "$out/jfh_feed_session.m"
+sed -e 's/^  PLAN: 1; /  PLAN: 2; /' -e 's/^  HD: 2; /  HD: 1; /' -e '/^ *cover "session:/d' \
+  -e '/^ *cover "heartbeat:/d' -e '/^ *cover "third:/d' model/jfh_feed.m > "$out/jfh_feed_holes.m"
+sed -e 's/^  PLAN: 1; /  PLAN: 3; /' -e 's/^  PLEN: 5; /  PLEN: 4; /' -e '/^ *cover "holes:/d' \
+  -e '/^ *cover "heartbeat:/d' -e '/^ *cover "locks:/d' model/jfh_feed.m > "$out/jfh_feed_epochs.m"
 cp model/jfh_feedtab_pipe.m "$out/jfh_feedtab_pipe.m"
 
 status=0
 # the pipeline model has a step in which nothing happens, so only its safety properties are checked
-for spec in "jfh_feed_session:stuck" "jfh_feed_holes:stuck" "jfh_feedtab_pipe:off"; do
+for spec in "jfh_feed_session:stuck" "jfh_feed_holes:stuck" "jfh_feed_epochs:stuck" \
+  "jfh_feedtab_pipe:off"; do
   name="${spec%%:*}"
   deadlock="${spec##*:}"
-  rumur --quiet --deadlock-detection "$deadlock" --output "$out/$name.c" "$out/$name.m"
+  rumur --quiet --threads "$threads" --deadlock-detection "$deadlock" --output "$out/$name.c" \
+    "$out/$name.m"
   gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
   start=$(date +%s)
-  if "$out/$name" > "$out/$name.log" 2>&1; then result=passed; else result=failed; status=1; fi
+  if /usr/bin/time -f "%U" -o "$out/$name.cpu" "$out/$name" > "$out/$name.log" 2>&1; then
+    result=passed
+  else
+    result=failed
+    status=1
+  fi
   end=$(date +%s)
   states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$out/$name.log" | tail -1)
-  echo "$name: $result, $states, $((end - start)) s"
+  echo "$name: $result, $states, $((end - start)) s, $(tail -1 "$out/$name.cpu") s of CPU"
 done
 exit $status
