@@ -203,28 +203,44 @@ F = max(F_fill, D) in serial order when D is of the current epoch, else
 F_fill. ``hole_valid`` and ``hole_end`` describe the first hole of the FIFO,
 and the head gap is [frontier, hole_end) while ``hole_valid`` is high.
 ``arb_rec_hole_evt`` reports, per feed and cycle, the committed life of
-holes: ``opened`` when a hole enters the FIFO (at the END good of the frame
-that reveals it, or from ``gb_arb_hole``), ``filled`` when the head hole
-leaves the FIFO because F reached its end by fills, and ``dropped`` with the
-number of holes removed by a session change or a disable. A hole removed by a
+holes: ``opened`` at the END good of the frame that reveals a hole, whether
+the hole fits in the FIFO or not (a hole that ``gb_arb_hole`` reports later
+is not counted again), ``filled`` when the head hole leaves the FIFO because
+F reached its end by fills, and ``dropped`` with the number of holes removed
+by a session change or a disable. A hole that did not fit and that the drain
+never reported has been passed by fills when the backlog drains, so
+``jfh_arb`` counts such holes and reports one ``filled`` event for each, one
+per cycle, when ``hole_overflow`` clears. A hole removed by a
 loss that ``jfh_recover`` declared is reported by neither, because
 ``jfh_recover`` counts it when ``arb_rec_loss_ready`` takes the declaration.
 
-``jfh_recover`` declares a gap lost with ``rec_arb_loss_valid`` and the
-feed. The declaration is offered again every cycle while the view shows the
-same head hole with the head lock free, and it may move to another feed or
-drop without being taken. ``rec_tx_valid`` may also drop before
+``jfh_recover`` declares a gap lost with ``rec_arb_loss_valid`` and
+``rec_arb_loss`` (``jfh_loss_t``: the feed, and the epoch and frontier that
+the view showed for it). The declaration is offered again every cycle while
+the view shows the same head hole with the head lock free, and it may move to
+another feed or drop without being taken. ``rec_tx_valid`` may also drop before
 ``tx_rec_ready`` takes it, when the feed's gap has moved on, which is how a
 session change cancels a queued request. The request fields stay fixed while
 it is offered. ``tx_rec_ready`` is high only while ``jfh_req_tx`` holds no
 frame, not even a last beat waiting for ``req_fh_tready``, and ``jfh_recover``
 picks a feed only in such a cycle. The range read from the view one cycle
 after the pick is therefore the one that goes out, and a tready stall never
-ages a queued range. ``jfh_arb`` takes it (``arb_rec_loss_ready``) only when the feed's
-head lock is free and no loss is pending in ``jfh_gapbuf``. It then takes the
-range [F, H) of the head gap, pops the hole, moves F_fill to the next hole's
-start, or to the tail lock's saved N or N when none remains, and sends
-``CLOSE_LOSS``. A later recovery frame for the range is a duplicate.
+ages a queued range. ``jfh_arb`` decides a declaration like a frame. It raises
+``arb_rec_loss_ready`` only when the feed's head lock is free, no decision of
+the feed is between its table read and its write, no loss or epoch close is
+pending in ``jfh_gapbuf`` and D is of the current epoch, so a declaration
+never meets a fill in flight or an old epoch that is still draining. The
+declaration then applies when its epoch is the feed's and its frontier lies in
+the committed head hole, from the hole's start in the FIFO to H. It takes the
+range [F, H), pops the hole, moves F_fill to the next hole's start, or to the
+tail lock's saved N or N when none remains, and sends ``CLOSE_LOSS``. A
+declaration that does not apply is taken and dropped, with no close event. A
+later recovery frame for a range declared lost is a duplicate.
+
+At a session change ``jfh_arb`` sends ``CLOSE_EPOCH``. Every hole of the old
+epoch ends at the start of a buffered frame or marker of that epoch, so the
+drain turns each of them into a GAP record before the SES record, and the new
+epoch's holes are never part of that close.
 
 Line buffers
 ------------
@@ -262,21 +278,43 @@ sends the current one. The candidate's fetch goes first.
 Decision spacing
 ----------------
 
-The feed table is read one cycle before a decision and written about two
-cycles after it. Instead of forwarding the values of a decision still in
-that window, ``jfh_arb`` holds a later decision on the same feed back until
-the earlier one has been written, when the earlier one changes the table. A
-duplicate or a deferral changes nothing, so it holds nothing back. Decisions
-that move a feed are therefore at least four cycles apart. A line delivers at
-most one header every nine cycles, so the hold only delays a recovery fill
-that meets a live frame of the same feed, and the header queue absorbs it.
-The pipeline model checks the forwarding of the plan, not this hold.
+The feed table is read one cycle before a decision (the read stage), compared
+in the next (s1), classified in the one after (s2) and written at the end of
+the third (s3). ``jfh_arb`` does not forward a decision's outcome. A later
+decision on the same feed is held back instead, in ``jfh_arb_lane``, while
+an earlier one that writes the table is at s2 or s3, and while its own read
+took place in the cycle of such a write (``tab_lane_dirty``). Only decisions
+that take a lock or move N, F_fill or the holes write the table. A duplicate,
+a drop or a deferral writes nothing, and its line progress and counter events
+travel outside the table, so it holds nothing back. Decisions that write a
+feed are therefore at least four cycles apart, and two lines of a pair are
+decided in consecutive cycles when the first of them only drops.
+
+A lock holder's END updates the table directly, outside these stages, so a
+decision may have read the lock as still held. A decision that a held lock
+affects is a deferral, and one that the lock does not affect gives the same
+outcome either way, so the stale read costs at most a retry. The write stage
+applies the snapshot's outcome to the entry as it stands after that cycle's
+ENDs (saved values and the hole FIFO position come from the current entry).
+
+Within a pair the second copy of a frame is normally a duplicate, so neither
+line waits for the other at any skew. A frame that waits behind a writing
+decision is one that meets a recovery fill, a heartbeat or a frame of the
+other line that was itself new, and the header queue absorbs the three
+cycles. The pipeline model checks these holds as built.
 
 Feed rules that settle open cases
 ---------------------------------
 
 * While a tail lock is held, closing the last hole moves F_fill only to the
   N that the lock saved. F_fill reaches the tail frame's end at its END good.
+* A fill passes a tail lock only when it ends at or before the N that the
+  lock saved. A fill of a hole that the tail-lock frame opened would
+  otherwise close a hole that the frame's END bad removes again.
+* A session newer than the current one is a session change only while D is
+  of the current epoch and no epoch close is pending. Otherwise the frame is
+  dropped and counted as a duplicate, because a second toggle of the epoch bit
+  would make the old epoch's D look current.
 * The hole FIFO holds ``HOLE_DEPTH`` holes. When a hole does not fit,
   ``hole_overflow`` is set, and F_fill no longer jumps to N when the FIFO
   empties, so F follows D. The flag clears when the backlog is zero and the
