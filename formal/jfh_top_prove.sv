@@ -117,6 +117,8 @@ module jfh_top_prove
   jfh_hole_evt_t [NFEEDS-1:0] arb_rec_hole_evt;
   logic rec_arb_loss_valid;
   jfh_loss_t rec_arb_loss;
+  feed_t rec_arb_loss_feed;
+  assign rec_arb_loss_feed = rec_arb_loss.feed;
   logic arb_rec_loss_ready;
   logic [NFEEDS-1:0] gb_rec_pressure;
   logic rec_tx_valid;
