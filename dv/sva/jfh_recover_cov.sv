@@ -1,4 +1,3 @@
-// a request held back by the token bucket
 module jfh_recover_cov (
     input logic clk,
     input logic rst_n,

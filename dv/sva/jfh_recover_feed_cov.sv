@@ -1,4 +1,3 @@
-// request pacing and gap endings per feed
 module jfh_recover_feed_cov
   import jfh_pkg::*;
 (

@@ -1,4 +1,3 @@
-// record kinds per pair and ingress framing per line kind
 module jfh_top_cov
   import jfh_pkg::*;
 (
