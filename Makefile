@@ -7,11 +7,13 @@ MACRO_MODELS = dv/models/fakeram7_256x256.sv dv/models/fakeregfile_128x64.sv
 LINT_BUILDS = large small
 ELAB_BUILDS = large small proof
 
-.PHONY: ci lint lint-format lint-verilator lint-slang elab test model synth pnr mutants formal
+.PHONY: ci lint lint-format lint-verilator lint-slang elab test coverage coverage-report model synth pnr \
+        mutants formal
 
-# the four checks are independent, so they run side by side
+# the checks are independent, so they run side by side; the tests count coverage on the way
 ci:
-	$(MAKE) -j4 --output-sync=target lint elab formal test
+	$(MAKE) -j5 --output-sync=target lint elab formal test mutants COVERAGE=1
+	$(MAKE) coverage-report
 	@cat $(BUILD)/results/summary.txt
 
 lint: lint-format lint-verilator lint-slang
@@ -45,7 +47,11 @@ test:
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/run_suites.sh
 
 coverage:
-	@JOBS=$(JOBS) dv/coverage.sh $(BUILD)/coverage
+	$(MAKE) test COVERAGE=1
+	$(MAKE) coverage-report
+
+coverage-report:
+	dv/coverage.sh $(BUILD)/coverage
 
 model:
 	model/run.sh $(BUILD)/model
@@ -60,8 +66,11 @@ synth:
 pnr:
 	pnr/run.sh $(BUILD)/pnr/$(UNIT) $(UNIT)
 
+# mutants build a copy each, so they share the machine with the other checks
+MUTANT_JOBS ?= 4
+
 mutants:
-	dv/mutants/run.sh $(BUILD)/mutants
+	JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(BUILD)/mutants
 
 formal:
 	formal/run.sh $(BUILD)/formal

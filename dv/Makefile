@@ -33,11 +33,12 @@ EXTRA := $(wildcard $(RTL_ROOT)/dv/models/*.sv) $(wildcard $(RTL_ROOT)/dv/sva/*.
 VERILATOR_FLAGS := --binary --timing --assert -O2 -j $(JOBS) --top-module jfh_tb_top \
                    --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
                    -I$(ROOT)/dv/tb -CFLAGS -O2 --build-jobs $(JOBS) -Wno-TIMESCALEMOD
-# a coverage build adds line, toggle and user coverage and writes a database per test
+# with COVERAGE=1 the small build counts line, toggle and user coverage of rtl/ and every test
+# writes its own database; toggles of signals wider than 64 bits are left out to keep the build small
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
-VERILATOR_FLAGS += --coverage-line --coverage-toggle --coverage-user
-LARGE_TESTS :=
+COV_FLAGS := --coverage-line --coverage-toggle --coverage-user --coverage-max-width 64 \
+             $(ROOT)/dv/coverage.vlt
 COV_RUN = +verilator+coverage+file+$(TB_BUILD)/cov/$(1).dat
 endif
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000 \
@@ -52,7 +53,7 @@ gen:
 
 $(TB_BUILD)/small/Vjfh_tb_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/small
-	cd $(RTL_ROOT) && verilator $(VERILATOR_FLAGS) -f rtl/jfh_small.f $(EXTRA) $(TB_FILES) \
+	cd $(RTL_ROOT) && verilator $(VERILATOR_FLAGS) $(COV_FLAGS) -f rtl/jfh_small.f $(EXTRA) $(TB_FILES) \
 	  --Mdir $(TB_BUILD)/small > $(TB_BUILD)/small/build.log 2>&1 || (tail -40 $(TB_BUILD)/small/build.log; false)
 
 $(TB_BUILD)/large/Vjfh_tb_top: $(TB_DEPS)
@@ -82,7 +83,7 @@ $(foreach t,$(SMALL_TESTS),$(eval $(call run_test,$(t),small)))
 $(foreach t,$(LARGE_TESTS),$(eval $(call run_test,$(t),large)))
 
 test:
-	rm -f $(TB_BUILD)/logs/passed $(TB_BUILD)/logs/failed
+	rm -rf $(TB_BUILD)/logs/passed $(TB_BUILD)/logs/failed $(TB_BUILD)/cov
 	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS))
 	@passed=$$(cat $(TB_BUILD)/logs/passed 2>/dev/null | wc -l); \
 	failed=$$(cat $(TB_BUILD)/logs/failed 2>/dev/null | wc -l); \

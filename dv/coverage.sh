@@ -1,37 +1,27 @@
 #!/usr/bin/env bash
 # usage: coverage.sh OUTDIR
-# runs the top-level suite and the unit testbenches with coverage, merges the databases with
-# verilator_coverage and reports line, branch and toggle coverage of rtl/ per unit with lcov
+# merges the coverage databases of the last make test COVERAGE=1 with verilator_coverage and
+# reports line, branch and toggle coverage of rtl/ per unit with lcov, and the cover bins
 set -uo pipefail
 cd "$(dirname "$0")/.."
 out=$(mkdir -p "$1" && cd "$1" && pwd)
-jobs=${JOBS:-$(nproc)}
 units="line_rx arb gapbuf recover req_tx out csr"
 target=90
 status=0
 
-rm -rf "$out/tb/cov" "$out/gapbuf/cov" "$out/arb/cov"
-mkdir -p "$out/tb/cov" "$out/gapbuf/cov" "$out/arb/cov"
-
-# test verdicts belong to make test; here every suite only has to leave its databases
-make --no-print-directory -C dv test COVERAGE=1 TB_BUILD="$out/tb" JOBS="$jobs" >"$out/dv.log" 2>&1 &
-make --no-print-directory -C dv/units/gapbuf test COVERAGE=1 OUT="$out/gapbuf" JOBS="$jobs" \
-  >"$out/gapbuf.log" 2>&1 &
-make --no-print-directory -C dv/units/arb test COVERAGE=1 OUT="$out/arb" JOBS="$jobs" \
-  >"$out/arb.log" 2>&1 &
-wait
-
-for suite in tb gapbuf arb; do
-  count=$(find "$out/$suite/cov" -name '*.dat' | wc -l)
-  echo "suite $suite: $count coverage databases"
+# the databases come from make test run with COVERAGE=1
+dirs="build/tb/cov build/units/gapbuf/cov build/units/arb/cov"
+for dir in $dirs; do
+  count=$(find "$dir" -name '*.dat' 2>/dev/null | wc -l)
+  echo "$dir: $count coverage databases"
   if [ "$count" -eq 0 ]; then
-    echo "FAIL coverage: suite $suite wrote no database"
+    echo "FAIL coverage: $dir holds no database; run make test COVERAGE=1 first"
     status=1
   fi
 done
 [ $status -eq 0 ] || exit 1
 
-mapfile -t databases < <(find "$out/tb/cov" "$out/gapbuf/cov" "$out/arb/cov" -name '*.dat')
+mapfile -t databases < <(find $dirs -name '*.dat')
 verilator_coverage --write "$out/merged.dat" "${databases[@]}" || exit 1
 for type in line branch toggle; do
   verilator_coverage --filter-type "$type" --write-info "$out/$type.info" "$out/merged.dat" || exit 1

@@ -31,13 +31,13 @@ run_test() {
   local suite=${spec%%:*} name=${spec#*:}
   case $suite in
     dv)
-      make --no-print-directory -C "$copy/dv" "run-$name" TB_BUILD="$copy/build/tb" JOBS=1 >"$log" 2>&1
+      make --no-print-directory -C "$copy/dv" "run-$name" TB_BUILD="$copy/build/tb" JOBS=1 COVERAGE=0 >"$log" 2>&1
       grep -qx "PASS $name" "$log"
       ;;
     gapbuf | arb)
       local tests=$name
       [ "$name" = all ] && tests=
-      make --no-print-directory -C "$copy/dv/units/$suite" test OUT="$copy/build/units/$suite" JOBS=1 \
+      make --no-print-directory -C "$copy/dv/units/$suite" test OUT="$copy/build/units/$suite" JOBS=1 COVERAGE=0 \
         ${tests:+TESTS=$tests} SEEDS=1 PROOF_TESTS= >"$log" 2>&1
       ;;
     *)

@@ -13,7 +13,8 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
-VFLAGS += --coverage-line --coverage-toggle --coverage-user
+VFLAGS += --coverage-line --coverage-toggle --coverage-user --coverage-max-width 64 \
+  $(ROOT)/dv/coverage.vlt
 RUN_FLAGS += +verilator+coverage+file+$(OUT)/cov/$$name.dat
 endif
 
@@ -35,9 +36,10 @@ $(OUT)/%/Vjfh_gapbuf_tb: $(TB) jfh_gapbuf_tests.svh $(wildcard $(ROOT)/rtl/*.sv)
 	    >$(OUT)/$*.unit.build.log 2>&1 || { tail -30 $(OUT)/$*.unit.build.log; exit 1; }; }
 
 $(OUT):
-	mkdir -p $(OUT) $(OUT)/cov
+	mkdir -p $(OUT)
 
 test: | $(OUT)
+	@rm -rf $(OUT)/cov && mkdir -p $(OUT)/cov
 	@$(MAKE) --no-print-directory build || true
 	@pass=0; fail=0; \
 	run() { build=$$1; test=$$2; seed=$$3; name=$$4; \

@@ -1,0 +1,3 @@
+`verilator_config
+// line and toggle coverage is measured on rtl/ only
+coverage_off -file "*/dv/*"
