@@ -252,8 +252,9 @@ Two clients read the header RAM, one row a cycle. The decision takes the
 candidate's fields from a staging register, loaded from the ingress header
 when the frame is the next candidate on arrival, from a copy of the last
 accepted header when that is the next candidate, and otherwise by a
-three-row fetch. A fetch therefore happens only behind a backlog of two or
-more frames, and it adds three cycles to each such decision. The buffer
+three-row fetch. A fetch therefore happens only when two or more frames
+wait behind the one just decided, and it delays the next decision by five
+cycles. The buffer
 engine's write header takes its sequence and timestamp from a second staging
 register, fetched for the oldest buffered entry whose header has not been
 sent, so the fetch for a line's next buffered frame runs while the engine
