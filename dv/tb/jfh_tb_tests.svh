@@ -134,6 +134,7 @@ class jfh_tests;
   endtask
 
   task automatic finish_checks(bit expect_no_gap = 1'b1);
+    env.flush_range_checks();
     final_phase = 1'b1;
     env.board.final_check(1'b1);
     check_feeds(expect_no_gap);
@@ -539,6 +540,8 @@ class jfh_tests;
   `include "jfh_tb_tests_review.svh"
   `include "jfh_tb_tests_buffer.svh"
   `include "jfh_tb_tests_rules.svh"
+  `include "jfh_tb_tests_drain.svh"
+  `include "jfh_tb_tests_hazard.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -575,9 +578,12 @@ class jfh_tests;
         run_review(name, handled);
         if (!handled) run_buffer(name, handled);
         if (!handled) run_rules(name, handled);
+        if (!handled) run_drain(name, handled);
+        if (!handled) run_hazard(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
+    env.flush_range_checks();
     env.req.close();
   endtask
 endclass

@@ -345,7 +345,9 @@ module jfh_arb_tb;
       end
     end else if (seq_at_or_before(s, f_now) && f_now == m.expected) begin
       trim = span(s, f_now);
-      outcome = ((m.backlog == 0 || unresolved_in_order(frame.feed)) &&
+      // a buffered copy that ended bad before it was written may have been dropped at its
+      // decision, so it does not force this frame into the buffer
+      outcome = ((m.backlog == unsent_bad(frame.feed) || unresolved_in_order(frame.feed)) &&
                  !out_hold[pair_of_feed(frame.feed)]) ? OUT_IN_ORDER : OUT_APPEND;
       moves_expected = 1'b1;
       moves_fill = (outcome == OUT_IN_ORDER);
@@ -452,6 +454,17 @@ module jfh_arb_tb;
         expect_dset(frame.feed, frame.end_seq());
       end
     end
+  endfunction
+
+  function automatic int unsent_bad(int f);
+    int count;
+    count = 0;
+    foreach (frames[i]) begin
+      if (frames[i].feed == f && frames[i].outcome inside {OUT_APPEND, OUT_FILL, OUT_SESSION} &&
+          frames[i].ended && !frames[i].good() && !frames[i].seen_write)
+        count++;
+    end
+    return count;
   endfunction
 
   function automatic bit unresolved_in_order(int f);
@@ -613,6 +626,11 @@ module jfh_arb_tb;
         if (arb_rec_hole_evt[f].opened) seen_opened[f]++;
         if (arb_rec_hole_evt[f].filled) seen_filled[f]++;
         seen_dropped[f] += int'(arb_rec_hole_evt[f].dropped);
+        if (trace && (arb_rec_hole_evt[f].opened || arb_rec_hole_evt[f].filled)) begin
+          $display("@%0d feed %0d hole opened %0d filled %0d, model %0d %0d holes %p %p", cycle,
+                   f, seen_opened[f], seen_filled[f], model[f].opened, model[f].filled,
+                   model[f].hole_start, model[f].hole_end);
+        end
       end
 
       // END of frames whose last word was taken, then decisions in line order
@@ -820,6 +838,8 @@ module jfh_arb_tb;
                    ));
             end
             frame.written_epoch = arb_gb_wr_hdr[l].epoch;
+            // a copy that has already ended bad must close after one word
+            frame.close_early = frame.ended && !frame.good();
             gb_write_frame[l]   = frame;
             gb_write_index[l]   = 0;
             gb_write_active[l]  = (frame.count != 0);
@@ -846,14 +866,21 @@ module jfh_arb_tb;
                 break;
               end
             end
-            if (arb_gb_wr_word[l].last != (gb_write_index[l] == frame.words_to_send - 1)) begin
+            // a bad frame may close short, and must when its END came before its header
+            if (frame.good() ? (arb_gb_wr_word[l].last != (gb_write_index[l] == frame.words_to_send - 1))
+                : frame.close_early ? !arb_gb_wr_word[l].last
+                : (gb_write_index[l] == frame.words_to_send - 1) && !arb_gb_wr_word[l].last) begin
               fail($sformatf(
-                   "%s buffer word %0d last=%0d",
+                   "%s buffer word %0d of %0d last=%0d",
                    frame.describe(),
                    gb_write_index[l],
+                   frame.words_to_send,
                    arb_gb_wr_word[l].last
                    ));
             end
+            if (arb_gb_wr_word[l].last && !frame.good() &&
+                gb_write_index[l] != frame.words_to_send - 1)
+              frame.closed_short = 1'b1;
             gb_write_index[l]++;
             if (arb_gb_wr_word[l].last) begin
               if (arb_gb_wr_word[l].status.fcs_error != frame.fcs_error ||
