@@ -53,9 +53,10 @@ by the acceptance, matching and status rules of the specification and
 counts frames, FCS aborts and malformed frames per line. It then applies the
 decision rules of each feed in decision order. A frame whose word 7 arrives
 while a frame of the same feed from the other line is still arriving waits
-for that frame's end, and line A goes first in a tie. The model gives the
-expected sequence N, the holes, the duplicate and trimmed counts, and the
-gap, recovered and lost counts.
+for that frame's end, and line A goes first in a tie. A frame that ends bad
+is counted as a duplicate or trimmed by its decision and changes nothing
+else. The model gives the expected sequence N, the holes, the duplicate and
+trimmed counts, and the gap, recovered and lost counts.
 
 The model follows these rules where the specification leaves a time or a
 count to the design, each from the observation point named.
