@@ -67,12 +67,19 @@ count to the design, each from the observation point named.
   came before that record is stale. The SES record leaves a few cycles after
   the drain has ended, so a frame decided in that window is one that tests
   avoid.
+* Past the depth of the hole FIFO (``HOLE_DEPTH`` holes) F follows the
+  drain point D, and a hole opened while the FIFO was full becomes the head
+  gap only when D reaches its start. The model takes D from the record
+  stream, as the sequence after the feed's last END good or GAP, so it sees D
+  a few cycles after the block does.
 * A request carries the range that the head gap had when it was issued, at
-  most 6 cycles before its first beat is valid. The model decides a frame at
-  its ingress end, a few cycles ahead of the block, so the testbench keeps the
-  model's head gap of the last cycles, and a request must match it at some
-  cycle within the 12 cycles before its first beat was valid, however long
-  ``req_fh_tready`` then holds it.
+  most 6 cycles before its first beat is valid, however long
+  ``req_fh_tready`` then holds it. The model decides a frame at its ingress
+  end, a few cycles ahead of the block, but sees a declared loss only at its
+  GAP record and the drain point only in the record stream, both after the
+  data before them has left. A request must therefore match the model's head
+  gap at some cycle from 12 cycles before its first beat was valid to 400
+  cycles after, and the log notes how late the model came to it.
 * A frame dropped at its header for lack of pages or line-buffer space is
   known to the model only in ``buffer_full``, which reads the overflow
   counters of its lines throughout the test. An increase belongs to the
@@ -245,7 +252,8 @@ buffer_quota      96-byte frames at full rate behind a gap filled after a 7,813 
 buffer_full       a 1 KiB quota on pair 0 and a ``FLOOR`` of 300 on pair 1 with   quota and floor
                   a silent server; an enable whose floor does not fit is
                   refused, overflows are counted, the first GAP comes before
-                  the hold and retry timers, and the feeds go on to the end
+                  the hold and retry timers, the feeds go on to the end, and
+                  every request, GAP and counter matches the model
 buffer_pages      large frames behind a slow fill use over 80 % of the pages;     page leak
                   ``FREE`` is back at ``NPAGES`` after the drain, and ``POOL``
                   too once the feed is idle
@@ -283,7 +291,9 @@ to the first request beat, with ``hold_ns`` zero and ``req_fh_tready`` high.
 In the stall test the lines of the stalled pair may drop frames at the line
 buffer, at a time the specification does not fix, so there the duplicates and
 overflows of the two lines are checked as one sum against the model's
-duplicates.
+duplicates. The same sum is checked in ``buffer_quota``, because a frame held
+behind the fill's lock and a fresh copy from the other line may be decided in
+either order.
 
 Cover points
 ------------
