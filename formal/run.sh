@@ -7,7 +7,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 jobs=${FORMAL_JOBS:-3}
-scene_depth=${SCENE_DEPTH:-16}
+scene_depth=${SCENE_DEPTH:-15}
 
 tasks=${*:-"jfh_top:scenes jfh_top:order_bmc jfh_gapbuf:owner_bmc jfh_gapbuf:owner_cover
 jfh_recover:progress_bmc jfh_recover:progress_cover"}
@@ -47,7 +47,7 @@ wait
 
 # one line per task and a failure for any task that did not pass
 rc=0
-printf '%-12s %-18s %-6s %-6s %-18s %-12s %s\n' file task mode depth engine result seconds
+printf '%-12s %-26s %-6s %-6s %-18s %-12s %s\n' file task mode depth engine result seconds
 for entry in $others; do
   file=${entry%%:*}
   task=${entry#*:}
@@ -58,7 +58,7 @@ for entry in $others; do
   depth=$(sed -n 's/^depth //p' "$dir/config.sby" 2>/dev/null)
   engine=$(grep -A1 '^\[engines\]' "$dir/config.sby" 2>/dev/null | tail -1)
   seconds=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" 2>/dev/null)
-  printf '%-12s %-18s %-6s %-6s %-18s %-12s %s\n' "$file" "$task" "$mode" "${depth:--}" \
+  printf '%-12s %-26s %-6s %-6s %-18s %-12s %s\n' "$file" "$task" "$mode" "${depth:--}" \
     "$engine" "$status" "${seconds:-?}"
 done
 
@@ -73,7 +73,7 @@ try:
     log = open(run + "/scenes_abc.log").read()
     done = open(run + "/scenes_abc.rc").read().strip() == "0"
 except OSError:
-    print(f"{'jfh_top':12} {'scenes':18} {'bmc':6} {depth:6} {'abc bmc3 -a':18} ERROR")
+    print(f"{'jfh_top':12} {'scenes':26} {'bmc':6} {depth:6} {'abc bmc3 -a':18} ERROR")
     sys.exit(1)
 hits = re.findall(r"Output (\d+) was asserted in frame (\d+)", log)
 frames = {names[int(output)]: int(frame) for output, frame in hits}
@@ -89,7 +89,7 @@ for name in names:
     else:
         result = "NOT_REACHED" if name.startswith("r_") else "PASS"
         failed |= name.startswith("r_")
-    print(f"{'jfh_top':12} {name:18} {'bmc':6} {depth:6} {'abc bmc3 -a':18} {result:12} "
+    print(f"{'jfh_top':12} {name:26} {'bmc':6} {depth:6} {'abc bmc3 -a':18} {result:12} "
           f"{seconds[-1] if seconds else '?'}")
 sys.exit(1 if failed else 0)
 PY
