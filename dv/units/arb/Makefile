@@ -5,7 +5,8 @@ OUT ?= $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/units/arb
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
 TESTS := in_order straddle replay fill overflow heartbeat session enable loss dr3 tail_rule \
-  fill_owner line_buffer overflow_count reset abort_1514 abort_96 abort_512 abort_stalled
+  fill_owner line_buffer overflow_count reset abort_1514 abort_96 abort_512 abort_stalled \
+  abort_cut_stalled
 PROOF_TESTS := in_order straddle dr3 fill heartbeat reset
 TB := $(CURDIR)/jfh_arb_tb_pkg.sv $(CURDIR)/jfh_arb_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)

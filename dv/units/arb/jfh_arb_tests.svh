@@ -531,7 +531,8 @@ endtask
 
 // line A aborts every frame and line B, one cycle behind, carries the same frames intact; frames
 // follow each other at the wire rate of 25 Gb/s and the write port takes a word every cycle
-task automatic test_abort_stream(int area_len, int count, int total, bit stall);
+task automatic test_abort_stream(int area_len, int count, int total, bit stall,
+                                 int cut_stall = 0);
   seq_t s;
   int closed_short;
   int wire_cycles;
@@ -555,6 +556,13 @@ task automatic test_abort_stream(int area_len, int count, int total, bit stall);
     send(frame, pace);
     send(other, (i == 0) ? pace + 1 : pace);
     s += seq_t'(count);
+  end
+  // the output stops inside line A's first cut-through frame
+  if (cut_stall != 0) begin
+    tick(60);
+    ct_ready_percent = 0;
+    tick(cut_stall);
+    ct_ready_percent = 100;
   end
   wait_rx(200);
   out_hold[0] = 1'b0;
@@ -589,6 +597,7 @@ task automatic run_test(string name);
     "abort_96": test_abort_stream(96 - 4 - 62, 4, 200, 1'b0);
     "abort_512": test_abort_stream(512 - 4 - 62, 6, 60, 1'b0);
     "abort_stalled": test_abort_stream(1514 - 62, 8, 16, 1'b1);
+    "abort_cut_stalled": test_abort_stream(1514 - 62, 8, 16, 1'b0, 3000);
     default: fail({"unknown test ", name});
   endcase
 endtask
