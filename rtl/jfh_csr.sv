@@ -77,13 +77,9 @@ module jfh_csr
 
   // floor admission
   localparam int NEEDED_W = FLOOR_W + $clog2(ENABLE_SETTLE + 1);
-  logic [NFEEDS-1:0] feed_enable_write;
-  logic [ENABLE_SETTLE-2:0] enable_pending_q;
-  logic [ENABLE_SETTLE-1:0] enable_pending_next;
-  logic floor_write;
-  logic [FLOOR_W-1:0] floor_next;
-  logic [NEEDED_W-1:0] floor_needed_next;
-  logic [NEEDED_W-1:0] floor_needed_q;
+  logic [ENABLE_SETTLE-2:0] enable_recent_q;
+  logic [ENABLE_SETTLE-1:0] enable_pending;
+  logic [NEEDED_W-1:0] floor_needed;
   logic floor_fits;
 
   // the low address bits and pprot take no part in decoding
@@ -126,32 +122,27 @@ module jfh_csr
 
   // floor admission
   assign any_held = |feed_held;
-  assign enable_pending_next = {enable_pending_q, |feed_enable_write};
-  assign floor_write = write_commit && global_sel && (word_addr == REG_FLOOR);
-  assign floor_next = floor_write ? global_merged[FLOOR_W-1:0] : cfg_q.floor_pages;
+  assign enable_pending = {enable_recent_q, |csr_feed_clear};
 
-  // a floor is counted once more for every enable the buffer status may not show yet. The sum is
-  // formed a cycle ahead from the next state, to keep the adders off the refusal path.
+  // a floor is counted once more for every enable the buffer status may not show yet
   always_comb begin
-    floor_needed_next = NEEDED_W'(floor_next);
+    floor_needed = NEEDED_W'(cfg_q.floor_pages);
     for (int i = 0; i < ENABLE_SETTLE; i++) begin
-      if (enable_pending_next[i]) begin
-        floor_needed_next = floor_needed_next + NEEDED_W'(floor_next);
+      if (enable_pending[i]) begin
+        floor_needed = floor_needed + NEEDED_W'(cfg_q.floor_pages);
       end
     end
   end
 
+  assign floor_fits = (NEEDED_W'(gb_csr_pool_pages) >= floor_needed);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_pending_q <= '0;
-      floor_needed_q   <= NEEDED_W'(FLOOR_RESET);
+      enable_recent_q <= '0;
     end else begin
-      enable_pending_q <= enable_pending_next[ENABLE_SETTLE-2:0];
-      floor_needed_q   <= floor_needed_next;
+      enable_recent_q <= enable_pending[ENABLE_SETTLE-2:0];
     end
   end
-
-  assign floor_fits = (NEEDED_W'(gb_csr_pool_pages) >= floor_needed_q);
 
   // global registers
   always_comb begin
@@ -299,7 +290,6 @@ module jfh_csr
         .feed_csr_rsp(feed_rsp[f]),
         .feed_csr_cfg(csr_feed_cfg[f]),
         .feed_csr_clear(csr_feed_clear[f]),
-        .feed_csr_enable_write(feed_enable_write[f]),
         .feed_csr_held(feed_held[f]),
         .arb_feed_view(arb_feed_view[f]),
         .gb_csr_feed_busy(gb_csr_feed_busy[f]),

@@ -17,7 +17,6 @@ module jfh_csr_feed
 
     output jfh_feed_cfg_t feed_csr_cfg,
     output logic          feed_csr_clear,
-    output logic          feed_csr_enable_write,
     output logic          feed_csr_held,
 
     // the view carries recovery state that no register shows
@@ -197,7 +196,6 @@ module jfh_csr_feed
   end
 
   assign feed_csr_clear = clear_q;
-  assign feed_csr_enable_write = enable_write;
 
   // counters
   jfh_csr_counter #(
