@@ -631,7 +631,7 @@ module jfh_top_prove
     assign head_same = head_open && (arb_feed_view[f].hole_end == life_end_q) &&
         (arb_feed_view[f].epoch == life_epoch_q);
     assign loss_take = rec_arb_loss_valid && arb_rec_loss_ready &&
-        (rec_arb_loss_feed == feed_t'(f));
+        (rec_arb_loss.feed == feed_t'(f));
     assign gap_record = g_order[0].record_end && (fh_app_tuser[0].kind == REC_GAP) &&
         (fh_app_tuser[0].feed == feed_t'(f)) &&
         (fh_app_tuser[0].seq + seq_t'(fh_app_tdata[0]) == life_end_q);
@@ -736,7 +736,7 @@ module jfh_top_prove
         fill_retired_q[gb_arb_retire[REC_LANE].feed] <= 1'b1;
       end
       if (rec_arb_loss_valid && arb_rec_loss_ready) begin
-        loss_taken_q[rec_arb_loss_feed] <= 1'b1;
+        loss_taken_q[rec_arb_loss.feed] <= 1'b1;
       end
       data_seen_q <= data_seen_q | feed_data;
       disabled_busy_q <= disabled_busy_q | (enable_q & env_feed_disable & feed_busy);
