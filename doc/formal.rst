@@ -44,21 +44,24 @@ always accepted by the MAC.
 Results
 -------
 
-The figures below come from one run of ``make formal`` with
-``FORMAL_JOBS=2`` on a shared machine of 8 cores with a load average of
-about 25, so the times are wall times under that load. The scenario run
-reaches depth 15 (``SCENE_DEPTH``) and fails because three scenarios are not
-reached. Every assertion holds in every run.
+The figures below come from one run of ``make formal`` with the default
+``FORMAL_JOBS=3`` on a shared machine of 8 cores with a load average of
+about 25, so the times are wall times under that load. That run preceded
+the epoch and hole start of the loss declarations, and its ``progress_bmc``
+was stopped, so the ``progress_bmc`` figure comes from an earlier run with
+``FORMAL_JOBS=2``. The scenario run reaches depth 15 (``SCENE_DEPTH``) and
+fails because three scenarios are not reached. Every assertion holds in
+every run.
 
 =====================  =======  =====  =================  ============  =======
 task                   mode     depth  engine             result        time, s
 =====================  =======  =====  =================  ============  =======
-``order_bmc``          bounded  14     abc bmc3           pass          467
-``scenes``             bounded  15     abc bmc3 -a        fail          650
-``owner_bmc``          bounded  16     abc bmc3           pass          478
-``owner_cover``        cover    16     smtbmc yices       pass          78
+``order_bmc``          bounded  14     abc bmc3           pass          678
+``scenes``             bounded  15     abc bmc3 -a        fail          842
+``owner_bmc``          bounded  16     abc bmc3           pass          669
+``owner_cover``        cover    16     smtbmc yices       pass          121
 ``progress_bmc``       bounded  60     smtbmc yices       pass          273
-``progress_cover``     cover    60     smtbmc yices       pass          8
+``progress_cover``     cover    60     smtbmc yices       pass          38
 ``order_prove``        prove    k = 4  smtbmc yices       undecided     573
 =====================  =======  =====  =================  ============  =======
 
@@ -233,10 +236,11 @@ Induction
 The ordering and page properties were run as a proof by k-induction
 (``order_prove``: ``smtbmc yices``, k = 4) on the top harness with the full
 traffic. The base case passed and the induction step failed, so the result is
-undecided and the task is not part of ``make formal``. It took 573 s. The
-counterexample to induction starts in a state that reset cannot reach and
-fails ``a_release_held``. A run on a previous revision of the RTL also
-failed ``a_msg_next``. The causes are these:
+undecided and the task is not part of ``make formal``. It was run on the RTL
+before the loss declarations of ``jfh_recover`` carried their epoch and hole
+start, and took 573 s. The counterexample to induction starts in a state
+that reset cannot reach and fails ``a_release_held``, and a run on an older
+revision also failed ``a_msg_next``. The causes are these:
 
 * ``a_msg_next``: the monitor's open frame (first sequence and message count)
   is not tied to the frame that ``jfh_out`` is splitting, so an arbitrary
