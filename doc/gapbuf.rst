@@ -38,7 +38,6 @@ module                     function
 ``jfh_gapbuf_rsv``         reservations, quotas, floors and the pool
 ``jfh_gapbuf_write``       one write port per lane
 ``jfh_gapbuf_drain``       one drain engine per pair
-``jfh_gapbuf_walk``        one walker per pair, which skips covered frames
 =========================  ==================================================
 
 Lists
@@ -46,11 +45,16 @@ Lists
 
 Each feed has a fill list and a buffered list. A list is a chain of pages
 linked through the link RAM and holds a head position, a committed tail
-position and a copy of the head frame's header (sequence, count, area
-length and epoch) that is either known or to be read. A position is a page
-and a row, and row ``PAGE_ROWS`` marks the end of a page. A list is empty
-when its head equals its tail. An empty list gives its last page back once
-no write port holds it, so a drained feed holds no pages.
+position and, in flops, the head frame's header (sequence, count, area
+length and epoch). A frame that joins an empty list hands its header over
+from the write port, so a fill's header is known without a read. After the
+drain has taken frames from a list it writes back the header of the next
+frame from the row it has already fetched. The header is marked unknown only
+when the drain stopped exactly at the end of its fetched rows, and the next
+stream then reads it first. A position is a page and a row, and row
+``PAGE_ROWS`` marks the end of a page. A list is empty when its head equals
+its tail. An empty list gives its last page back once no write port holds
+it, so a drained feed holds no pages.
 
 Free list
 ~~~~~~~~~
@@ -90,7 +94,7 @@ for every enabled or busy feed and zero otherwise. The lanes of one cycle are
 served in lane order, so a lane sees the grants of the lanes before it. A
 granted reservation counts against the feed until the frame retires. The
 unused part then returns, and every page the frame kept returns when the
-drain, the walker or the list itself gives it back.
+drain or the list itself gives it back.
 
 The pool sum is pipelined over three cycles. Grants of the last three cycles
 are added back, so the pool is never overcommitted, but pages returned in
@@ -101,52 +105,124 @@ sum.
 Drain engine
 ------------
 
-Each pair has one drain engine, made of an issuer, a parser and an emitter.
+Each pair has one drain engine. It streams the rows of one feed's two lists
+at a time, merges them in sequence order, and hands records to ``jfh_out``.
+The engine is a pipeline of five stages.
 
-``jfh_gapbuf`` computes a registered action for every feed from its lists,
-its drain point D and its loss and close state, in the order given by the
-microarchitecture (loss GAP when D has reached the loss range, head fetch,
-ready frame or marker with the lower head first, discontinuity GAP or SES in
-a close mode). The issuer takes feeds of its pair with an action round
-robin. GAP and SES become records at once. A frame action starts a stream on
-one list. When another feed of the pair also has an action, the stream reads
-exactly the frame's rows and the row of the next header. Otherwise it reads
-the list from its head at up to one row per cycle until the tail.
+.. code-block:: text
 
-The parser sees the returned rows in order and decides at each header row:
-a covered frame or marker is skipped, a ready frame goes to the emitter and
-moves the parser's running D, and anything else stops the stream and leaves
-the header in the list's head copy. After a frame has gone out the stream
-also stops at the next header when another feed of the pair waits. Rows
-after a stop are discarded, and pages are given back only between rows the
-parser has accepted, so a stopped stream never frees a page its list still
-needs.
+   act     per feed: next action from the lists, running D, loss and close state
+    |      (registered, one stage for all feeds)
+   pick    per pair: round robin over the feeds with an action (registered)
+    |
+   issue   per list: linear row reads from the head to the committed tail,
+    |      one read port and one link port per list
+   store   bank arbitration, RAM, data register (3 cycles from grant)
+    |
+   merge   per list: row queue of DR_LIST_ROWS rows, passed straight on when empty;
+    |      header decisions against the running D, one row a cycle per list
+   emit    token queue of DR_TOKENS records and an output queue of DR_OUT_ROWS
+           rows; header and words to jfh_out
 
-A stream that ends while no other feed of the pair has an action is followed
-at once by a stream on the other list of the same feed, without a new
-action. The parser keeps its running D and epoch for such a chained stream,
-so a switch between the fill list and the buffered list does not wait for
-the last record's handover. A feed chains at most once per action,
-and never while a loss, an epoch close, a disable or a flush is pending. The
-walker is not started on a list while a chained stream of its feed is being
-issued or parsed.
+Actions
+~~~~~~~
 
-The emitter hands segments to ``jfh_out`` back to back. D and its epoch move
-when a segment header is handed over, and a feed with a segment not yet
-handed over takes no new action. ``gb_arb_drained_valid`` reports each frame
-at its header handover and each skipped frame when it is skipped.
+``jfh_gapbuf`` registers one action per feed from its lists, its running
+drain point and its loss and close state, in this order of priority.
 
-While the issuer or parser serves one list of a feed, the pair's walker
-reads the feed's other list and skips every frame that D already covers.
-It stops at the first frame it cannot skip and gives back the pages it
-passes. Covered frames behind a long fill are therefore gone before the fill
-has been handed over.
+===========  ================================================================
+action       condition
+===========  ================================================================
+``RUN``      silent, while the feed is being flushed after a clear
+``GAP``      a loss is pending and its first sequence is at or before D
+``RUN``      a list head is unknown, covered by D, or ready
+``GAP``      in a close mode, a head of D's epoch starts after D
+``SES``      in ``CLOSE_EPOCH``, no head of D's epoch is left
+``DONE``     in ``CLOSE_DISABLE`` with both lists empty, or a flush is done
+===========  ================================================================
+
+A head is ready when it is of D's epoch and starts at or before D, and
+covered when it ends at or before D (a marker when it starts at or before
+D). The pick stage takes the feeds of its pair round robin. A feed stays out
+of the pick while the issuer or the merger holds it and for two cycles after,
+so its registered action has caught up before it is picked again. A
+``GAP``, ``SES`` or ``DONE`` pick passes through the stages as a stream
+without rows.
+
+Running drain point
+~~~~~~~~~~~~~~~~~~~
+
+Each feed has two drain points. The running D is the point that the records
+already decided will leave, and it moves when the merger decides a record.
+Actions and header decisions use it, so a feed can be served again while
+its last records still wait in the token queue. The handed-over D moves when
+a record's header is handed to ``jfh_out``. It is the D that
+``gb_arb_drain_seq`` reports and that the hole report uses, so every rule of
+the microarchitecture manual about D, markers, loss ranges and epochs is
+seen at the handover exactly as before. ``arb_gb_dset`` sets both, and a
+stream of that feed reloads its running D before its next decision.
+
+Issuer
+~~~~~~
+
+A ``RUN`` pick starts a stream on both lists of the feed at their heads, and
+the first rows are requested in the cycle the pick is taken. Each list is
+read linearly up to its committed tail, one row a cycle, because frames are
+packed on rows and the next address needs no header. Each list has its own
+read port, link port and credit of ``DR_LIST_ROWS`` rows, counted from the
+read request until the merger takes the row, so a list queue never
+overflows. The link of the page under a cursor is read as soon as the cursor
+enters the page, so a page change costs no wait. A stream that reaches the
+tail stays open and follows new commits until the merger ends it.
+
+A ready feed keeps its pair for a share of ``DR_SHARE_ROWS`` rows (two
+pages). When another feed waits and the share is used, or both cursors are
+at their tails, the issuer closes the stream. It first requests the rest of
+every frame that the merger has already accepted, then takes the next pick,
+so the next feed's row requests follow the current feed's last rows without
+a gap. At most two streams are open, one in the merger and one in the
+issuer.
+
+Merger
+~~~~~~
+
+Returned rows enter the queue of their list and carry their stream and
+position. The merger decides when a list queue shows a header row of its
+stream.
+
+* A covered frame or marker is skipped. Its rows are dropped one a cycle,
+  and this happens on one list while a frame of the other list is still
+  moving, so frames covered by a long fill are gone by the time the fill has
+  been handed over.
+* A ready frame goes out. When both heads are ready the lower sequence goes
+  first. The merger waits for the other list when that list still has rows
+  on the way, unless that list's head header, known from the list, already
+  shows a higher sequence.
+* A pending loss whose first sequence has been reached by the running D
+  produces its GAP in the same pipeline, and D moves to the range's end.
+* Otherwise the stream ends.
+
+A frame is accepted only when all of its rows have been requested or the
+issuer still requests freely. When a stream ends the merger writes back each
+list's head, which is the row after the last row it took, with the next
+frame's header when it holds it, and drops the stream's remaining rows as
+they arrive. Pages are given back when the merger takes the first row of the
+next page, so a stream that ends early never frees a page its list still
+needs, and a list head never names a page that has been given back.
+
+Emitter
+~~~~~~~
+
+The emitter hands records to ``jfh_out`` back to back from the token queue,
+with the frame's rows from the output queue. The handed-over D and its epoch
+move when a record's header is taken. ``gb_arb_drained_valid`` reports each
+frame at its header handover and each skipped frame when it is skipped.
 
 Bank arbitration and waits
 --------------------------
 
-Each bank serves one access per cycle. Readers (the drains and the walkers,
-``NREAD = 2 * NPAIRS``) are served round robin ahead of writes. A write that
+Each bank serves one access per cycle. Readers (two per drain, one for each
+list, ``NREAD = 2 * NPAIRS``) are served round robin ahead of writes. A write that
 has waited ``NREAD`` cycles is served ahead of the readers for one cycle, and
 writes are served round robin among themselves. A read is returned to its
 engine three cycles after its grant.
@@ -154,7 +230,7 @@ engine three cycles after its grant.
 =====================  ==========================  ======  ======  =====
 requester              worst-case wait (cycles)    large   small   proof
 =====================  ==========================  ======  ======  =====
-drain or walker read   ``NREAD``                   16      4       2
+drain read             ``NREAD``                   16      4       2
 write port row         ``NLANES * (NREAD+1) - 1``  152     14      5
 link read              ``NREAD - 1``               15      3       1
 link write             ``NLANES - 1``              8       2       1
@@ -167,14 +243,14 @@ A write's bound needs every other lane's write and every reader to meet on
 one bank at once. Consecutive rows of a stream lie in consecutive banks, so
 the usual wait is a cycle or two.
 
-Drain prefetch is sized from the read wait. A row of a minimum frame feeds
-at least two transfers on the drain channel, so covering a wait of
-``NREAD`` cycles, the three cycles from grant to parse and one cycle in the
-emitter needs ``(NREAD + 4) / 2`` rows, rounded up. The prefetch queue holds
-``max(8, (NREAD + 5) / 2)`` rows, which is 10 rows in the large build and 8
-in the others, and the issuer reads ahead only while the queue and the reads
-in flight leave room. Links are read one page ahead, so a page change costs
-no wait.
+The drain queues are sized from the read wait. A row feeds at least three
+transfers on the drain channel (a one-row frame is a header and two words),
+so the worst wait of ``NREAD`` cycles and the three cycles from grant to the
+merger cost at most ``ceil((NREAD + 3) / 3)`` rows, 7 in the large build.
+Each list queue holds ``DR_LIST_ROWS`` (8) rows, counted from the read
+request, and the output queue another ``DR_OUT_ROWS`` (4), so the engine
+runs at least 12 rows ahead of the emitter and the wait never shows at the
+output. The token queue holds ``DR_TOKENS`` (8) records.
 
 Write staging is sized from the usual wait. Four rows hold 16 words, which
 covers a wait of 16 cycles at the full word rate, a full round of the large
@@ -198,17 +274,32 @@ Special cases
   reservation count. Pages still on the feed's lists are then drained
   silently and given back without counting against the feed.
 * ``gb_csr_feed_busy`` is high while a list holds pages, a write port or
-  commit slot holds a frame of the feed, a loss or close mode is pending, or
+  commit slot holds a frame of the feed, the drain holds the feed or one of
+  its records is not yet handed over, a loss or close mode is pending, or
   the feed is being cleared.
+
+Trimmed frames
+--------------
+
+When D trims the first messages of a frame, the merger passes over them
+before the frame reaches the emitter. It reads one length field a cycle, and
+drops every row that lies wholly before the next length, so long trimmed
+messages go by at one row (32 bytes) a cycle while earlier records are still
+being handed over. A frame of the other list may be decided and walked while
+the current frame's rows still move, once that list's next header, read from
+its queue behind the moving frame, shows it to be the higher one. The
+header on the drain channel then names the first area word sent and the
+byte of the first kept length in it, and the words before it are not sent.
 
 Latency
 -------
 
-A frame that commits while its drain is idle reaches the drain channel six
-cycles after ``gb_arb_retire_valid``. The time is spent in the action
-pipeline, the bank read, the parser and the emitter. A drain that is kept
-busy only by frames committing just ahead of it therefore idles up to five
-cycles between records, while a backlog drains back to back.
+A frame that commits while its drain is idle reaches the drain channel about
+eight cycles after its commit: two in the action and pick stages, three in
+the bank read, one in the merger and one in the emitter, with a bank wait on
+top. Backlogs, list and feed switches and covered frames run ahead of the
+emitter, so they drain back to back. Only a drain that is kept busy by
+frames committing just ahead of it sees this latency between records.
 
 Checks
 ------
@@ -216,9 +307,10 @@ Checks
 The bound checker ``jfh_gapbuf_chk`` keeps a shadow of page ownership and of
 the rows written since each allocation. It asserts that a page is allocated
 only when free and released only when held, that free and held pages always
-add up to ``NPAGES``, that every row read by a drain or walker lies in a held
+add up to ``NPAGES``, that every row read by a drain lies in a held
 page and was written after that page was allocated, that list heads and tails
-name held pages, that D is never after ``arb_feed_view`` frontier once both
-have settled, that ``gb_arb_loss_pending`` falls only at a GAP handover or a
-clear, and that the drain channel holds a header or word stable until it is
-taken.
+name held pages, that D is never after the ``arb_feed_view`` frontier, that
+``gb_arb_loss_pending`` falls only at a GAP handover or a clear, and that the
+drain channel holds a header or word stable until it is taken. The view is
+registered, so its frontier follows D one cycle later, and the frontier
+check skips the cycle in which D or its epoch has just moved.

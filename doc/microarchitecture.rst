@@ -91,6 +91,13 @@ count) and ``SEG_SES`` (``value`` is the new session) have no words.
 is in progress, so a drain segment starts only on an idle lane. Drained
 frames have ``buffered`` set.
 
+The trimmed messages of a drained frame are passed over in ``jfh_gapbuf``.
+A ``SEG_FRAME`` header's ``value`` gives the index of the first area word
+sent (bits 11 to 0) and the byte of the first kept length in that word (bits
+18 to 16). Words before it are not sent, and ``jfh_out`` starts its walk
+there with ``trim`` messages already counted. An untrimmed frame starts at
+word 0, byte 6.
+
 Page reservation
 ----------------
 

@@ -24,7 +24,7 @@ module jfh_gapbuf_prove
     input logic       env_gb_out_word_ready
 );
 
-  localparam int NSOURCES = NLANES + 3 * NPAIRS + 1;
+  localparam int NSOURCES = NLANES + NPAIRS + 1;
   localparam int AREA_LEN_MAX = 60;
   localparam int CNT_W = $clog2(NPAGES + 1);
 

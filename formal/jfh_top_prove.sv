@@ -489,7 +489,7 @@ module jfh_top_prove
   end
 
   // page owners in the gap buffer, as in the unit proof
-  localparam int NSOURCES = NLANES + 3 * NPAIRS + 1;
+  localparam int NSOURCES = NLANES + NPAIRS + 1;
 
   logic [NPAGES-1:0] page_free_q;
   logic [PAGE_W:0] free_pages_q;

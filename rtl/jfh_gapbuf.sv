@@ -47,9 +47,9 @@ module jfh_gapbuf
 
   import jfh_gapbuf_pkg::*;
 
-  localparam int NSOURCES = NLANES + 3 * NPAIRS + 1;
-  localparam int NRELEASE = 3 * NPAIRS + 1;
-  localparam int MANAGER = NLANES + 3 * NPAIRS;
+  localparam int NSOURCES = NLANES + NPAIRS + 1;
+  localparam int NRELEASE = NPAIRS + 1;
+  localparam int MANAGER = NLANES + NPAIRS;
   localparam int NREAD = 2 * NPAIRS;
 
   // list and feed state
@@ -58,6 +58,8 @@ module jfh_gapbuf
   logic [NFEEDS-1:0][1:0][PAGE_W-1:0] orphan_page_q;
   seq_t [NFEEDS-1:0] drain_point_q;
   logic [NFEEDS-1:0] drain_epoch_q;
+  seq_t [NFEEDS-1:0] run_point_q;
+  logic [NFEEDS-1:0] run_epoch_q;
   logic [NFEEDS-1:0] loss_pending_q;
   logic [NFEEDS-1:0] loss_issued_q;
   seq_t [NFEEDS-1:0] loss_first_q;
@@ -105,8 +107,11 @@ module jfh_gapbuf
   // drains
   act_t [NPAIRS-1:0][NFEEDS-1:0] pair_act;
   logic [NPAIRS-1:0][NFEEDS-1:0] drain_feed_busy;
+  logic [NPAIRS-1:0][NFEEDS-1:0] drain_feed_output;
   logic [NFEEDS-1:0] feed_loss_stop;
-  logic [NFEEDS-1:0] feed_plain;
+  logic [NFEEDS-1:0] feed_reload;
+  logic [NPAIRS-1:0] drain_feed_run_valid;
+  jfh_dset_t [NPAIRS-1:0] drain_feed_run;
   logic [NPAIRS-1:0] drain_feed_dset_valid;
   jfh_dset_t [NPAIRS-1:0] drain_feed_dset;
   logic [NPAIRS-1:0] drain_feed_loss_issued;
@@ -116,48 +121,27 @@ module jfh_gapbuf
   logic [NPAIRS-1:0] drain_feed_mode_done;
   logic [NPAIRS-1:0] drain_feed_mode_ses;
   feed_t [NPAIRS-1:0] drain_feed_mode_feed;
-  logic [NPAIRS-1:0] drain_list_update_valid;
+  logic [NPAIRS-1:0][1:0] drain_list_update_valid;
   feed_t [NPAIRS-1:0] drain_list_update_feed;
-  jfh_list_e [NPAIRS-1:0] drain_list_update_list;
-  pos_t [NPAIRS-1:0] drain_list_update_pos;
-  logic [NPAIRS-1:0] drain_list_update_known;
-  head_t [NPAIRS-1:0] drain_list_update_cache;
-  logic [NPAIRS-1:0] drain_store_read_valid;
-  logic [NPAIRS-1:0][ROW_ADDR_W-1:0] drain_store_read_row;
-  logic [NPAIRS-1:0][DR_TAG_W-1:0] drain_store_read_tag;
-  logic [NPAIRS-1:0] drain_link_valid;
-  logic [NPAIRS-1:0][PAGE_W-1:0] drain_link_page;
+  pos_t [NPAIRS-1:0][1:0] drain_list_update_pos;
+  logic [NPAIRS-1:0][1:0] drain_list_update_known;
+  head_t [NPAIRS-1:0][1:0] drain_list_update_cache;
+  logic [NPAIRS-1:0][1:0] drain_store_read_valid;
+  logic [NPAIRS-1:0][1:0][ROW_ADDR_W-1:0] drain_store_read_row;
+  logic [NPAIRS-1:0][1:0][DR_TAG_W-1:0] drain_store_read_tag;
+  logic [NPAIRS-1:0][1:0] drain_read_grant;
+  logic [NPAIRS-1:0][1:0] drain_data_valid;
+  logic [NPAIRS-1:0][1:0][DR_TAG_W-1:0] drain_data_tag;
+  logic [NPAIRS-1:0][1:0][ROW_W-1:0] drain_data;
+  logic [NPAIRS-1:0][1:0] drain_link_valid;
+  logic [NPAIRS-1:0][1:0][PAGE_W-1:0] drain_link_page;
+  logic [NPAIRS-1:0][1:0] drain_link_grant;
+  logic [NPAIRS-1:0][1:0] drain_link_data_valid;
   logic [PAGE_W-1:0] link_drain_next;
-  logic [NPAIRS-1:0][1:0] drain_release_valid;
-  logic [NPAIRS-1:0][1:0][PAGE_W-1:0] drain_release_page;
-  logic [NPAIRS-1:0][1:0] drain_rsv_release_valid;
-  feed_t [NPAIRS-1:0][1:0] drain_rsv_release_feed;
-
-  // walkers
-  logic [NFEEDS-1:0][1:0] walk_ok_q;
-  logic [NPAIRS-1:0] drain_walk_start;
-  feed_t [NPAIRS-1:0] drain_walk_feed;
-  jfh_list_e [NPAIRS-1:0] drain_walk_list;
-  logic [NPAIRS-1:0] walk_drain_idle;
-  feed_t [NPAIRS-1:0] walk_drain_feed;
-  logic [NPAIRS-1:0] walk_drain_skip_valid;
-  feed_t [NPAIRS-1:0] walk_drain_skip_feed;
-  logic [NPAIRS-1:0] drain_walk_skip_ready;
-  logic [NPAIRS-1:0] walk_store_read_valid;
-  logic [NPAIRS-1:0][ROW_ADDR_W-1:0] walk_store_read_row;
-  logic [NPAIRS-1:0][WK_TAG_W-1:0] walk_store_read_tag;
-  logic [NPAIRS-1:0] walk_link_valid;
-  logic [NPAIRS-1:0][PAGE_W-1:0] walk_link_page;
-  logic [NPAIRS-1:0] walk_release_valid;
-  logic [NPAIRS-1:0][PAGE_W-1:0] walk_release_page;
-  logic [NPAIRS-1:0] walk_rsv_release_valid;
-  feed_t [NPAIRS-1:0] walk_rsv_release_feed;
-  logic [NPAIRS-1:0] walk_list_update_valid;
-  feed_t [NPAIRS-1:0] walk_list_update_feed;
-  jfh_list_e [NPAIRS-1:0] walk_list_update_list;
-  pos_t [NPAIRS-1:0] walk_list_update_pos;
-  logic [NPAIRS-1:0] walk_list_update_known;
-  head_t [NPAIRS-1:0] walk_list_update_cache;
+  logic [NPAIRS-1:0] drain_release_valid;
+  logic [NPAIRS-1:0][PAGE_W-1:0] drain_release_page;
+  logic [NPAIRS-1:0] drain_rsv_release_valid;
+  feed_t [NPAIRS-1:0] drain_rsv_release_feed;
 
   // store and link readers, drains first
   logic [NREAD-1:0] read_valid;
@@ -180,6 +164,7 @@ module jfh_gapbuf
   feed_t [NRELEASE-1:0] release_rsv_feed;
   logic [NFEEDS-1:0] feed_active;
   logic [NFEEDS-1:0] serving;
+  logic [NFEEDS-1:0] output_pending;
   logic [NFEEDS-1:0] dset_seen;
   logic [NFEEDS-1:0][1:0] writer_busy;
   logic [NFEEDS-1:0][1:0] list_nonempty;
@@ -257,22 +242,17 @@ module jfh_gapbuf
         .rst_n(rst_n),
         .feed_drain_act(pair_act[pair]),
         .list_drain_state(list_q),
-        .feed_drain_point(drain_point_q),
-        .feed_drain_epoch(drain_epoch_q),
+        .feed_drain_point(run_point_q),
+        .feed_drain_epoch(run_epoch_q),
+        .feed_drain_reload(feed_reload),
         .feed_drain_session(session_q),
         .feed_drain_loss_stop(feed_loss_stop),
-        .feed_drain_plain(feed_plain),
         .feed_drain_loss_first(loss_first_q),
-        .list_drain_walk_ok(walk_ok_q),
-        .drain_walk_start(drain_walk_start[pair]),
-        .drain_walk_feed(drain_walk_feed[pair]),
-        .drain_walk_list(drain_walk_list[pair]),
-        .walk_drain_idle(walk_drain_idle[pair]),
-        .walk_drain_feed(walk_drain_feed[pair]),
-        .walk_drain_skip_valid(walk_drain_skip_valid[pair]),
-        .walk_drain_skip_feed(walk_drain_skip_feed[pair]),
-        .drain_walk_skip_ready(drain_walk_skip_ready[pair]),
+        .feed_drain_loss_end(loss_end_q),
         .drain_feed_busy(drain_feed_busy[pair]),
+        .drain_feed_output(drain_feed_output[pair]),
+        .drain_feed_run_valid(drain_feed_run_valid[pair]),
+        .drain_feed_run(drain_feed_run[pair]),
         .drain_feed_dset_valid(drain_feed_dset_valid[pair]),
         .drain_feed_dset(drain_feed_dset[pair]),
         .drain_feed_loss_issued(drain_feed_loss_issued[pair]),
@@ -284,25 +264,24 @@ module jfh_gapbuf
         .drain_feed_mode_feed(drain_feed_mode_feed[pair]),
         .drain_list_update_valid(drain_list_update_valid[pair]),
         .drain_list_update_feed(drain_list_update_feed[pair]),
-        .drain_list_update_list(drain_list_update_list[pair]),
         .drain_list_update_pos(drain_list_update_pos[pair]),
         .drain_list_update_known(drain_list_update_known[pair]),
         .drain_list_update_cache(drain_list_update_cache[pair]),
         .drain_store_read_valid(drain_store_read_valid[pair]),
         .drain_store_read_row(drain_store_read_row[pair]),
         .drain_store_read_tag(drain_store_read_tag[pair]),
-        .store_drain_read_grant(read_grant[pair]),
-        .store_drain_data_valid(read_data_valid[pair]),
-        .store_drain_data_tag(read_data_tag[pair]),
-        .store_drain_data(read_data[pair]),
+        .store_drain_read_grant(drain_read_grant[pair]),
+        .store_drain_data_valid(drain_data_valid[pair]),
+        .store_drain_data_tag(drain_data_tag[pair]),
+        .store_drain_data(drain_data[pair]),
         .drain_link_valid(drain_link_valid[pair]),
         .drain_link_page(drain_link_page[pair]),
-        .link_drain_grant(link_read_grant[pair]),
-        .link_drain_data_valid(link_read_data_valid[pair]),
+        .link_drain_grant(drain_link_grant[pair]),
+        .link_drain_data_valid(drain_link_data_valid[pair]),
         .link_drain_next(link_drain_next),
         .drain_release_valid(drain_release_valid[pair]),
         .drain_release_page(drain_release_page[pair]),
-        .release_drain_ready(free_release_ready[NLANES+2*pair+:2]),
+        .release_drain_ready(free_release_ready[NLANES+pair]),
         .drain_rsv_release_valid(drain_rsv_release_valid[pair]),
         .drain_rsv_release_feed(drain_rsv_release_feed[pair]),
         .gb_arb_drained_valid(gb_arb_drained_valid[pair]),
@@ -315,55 +294,20 @@ module jfh_gapbuf
         .out_gb_word_ready(out_gb_word_ready[pair])
     );
 
-    jfh_gapbuf_walk u_walk (
-        .clk(clk),
-        .rst_n(rst_n),
-        .drain_walk_start(drain_walk_start[pair]),
-        .drain_walk_feed(drain_walk_feed[pair]),
-        .drain_walk_list(drain_walk_list[pair]),
-        .walk_drain_idle(walk_drain_idle[pair]),
-        .walk_drain_feed(walk_drain_feed[pair]),
-        .list_walk_state(list_q),
-        .feed_walk_point(drain_point_q),
-        .feed_walk_epoch(drain_epoch_q),
-        .walk_store_read_valid(walk_store_read_valid[pair]),
-        .walk_store_read_row(walk_store_read_row[pair]),
-        .walk_store_read_tag(walk_store_read_tag[pair]),
-        .store_walk_read_grant(read_grant[NPAIRS+pair]),
-        .store_walk_data_valid(read_data_valid[NPAIRS+pair]),
-        .store_walk_data_tag(read_data_tag[NPAIRS+pair][WK_TAG_W-1:0]),
-        .store_walk_data(read_data[NPAIRS+pair]),
-        .walk_link_valid(walk_link_valid[pair]),
-        .walk_link_page(walk_link_page[pair]),
-        .link_walk_grant(link_read_grant[NPAIRS+pair]),
-        .link_walk_data_valid(link_read_data_valid[NPAIRS+pair]),
-        .link_walk_next(link_drain_next),
-        .walk_release_valid(walk_release_valid[pair]),
-        .walk_release_page(walk_release_page[pair]),
-        .release_walk_ready(free_release_ready[NLANES+2*NPAIRS+pair]),
-        .walk_rsv_release_valid(walk_rsv_release_valid[pair]),
-        .walk_rsv_release_feed(walk_rsv_release_feed[pair]),
-        .walk_drain_skip_valid(walk_drain_skip_valid[pair]),
-        .walk_drain_skip_feed(walk_drain_skip_feed[pair]),
-        .drain_walk_skip_ready(drain_walk_skip_ready[pair]),
-        .walk_list_update_valid(walk_list_update_valid[pair]),
-        .walk_list_update_feed(walk_list_update_feed[pair]),
-        .walk_list_update_list(walk_list_update_list[pair]),
-        .walk_list_update_pos(walk_list_update_pos[pair]),
-        .walk_list_update_known(walk_list_update_known[pair]),
-        .walk_list_update_cache(walk_list_update_cache[pair])
-    );
-
-    assign read_valid[pair] = drain_store_read_valid[pair];
-    assign read_row[pair] = drain_store_read_row[pair];
-    assign read_tag[pair] = drain_store_read_tag[pair];
-    assign read_valid[NPAIRS+pair] = walk_store_read_valid[pair];
-    assign read_row[NPAIRS+pair] = walk_store_read_row[pair];
-    assign read_tag[NPAIRS+pair] = DR_TAG_W'(walk_store_read_tag[pair]);
-    assign link_read_valid[pair] = drain_link_valid[pair];
-    assign link_read_page[pair] = drain_link_page[pair];
-    assign link_read_valid[NPAIRS+pair] = walk_link_valid[pair];
-    assign link_read_page[NPAIRS+pair] = walk_link_page[pair];
+    // reader l * NPAIRS + pair serves list l of the pair
+    for (genvar l = 0; l < 2; l++) begin : g_port
+      assign read_valid[l*NPAIRS+pair] = drain_store_read_valid[pair][l];
+      assign read_row[l*NPAIRS+pair] = drain_store_read_row[pair][l];
+      assign read_tag[l*NPAIRS+pair] = drain_store_read_tag[pair][l];
+      assign drain_read_grant[pair][l] = read_grant[l*NPAIRS+pair];
+      assign drain_data_valid[pair][l] = read_data_valid[l*NPAIRS+pair];
+      assign drain_data_tag[pair][l] = read_data_tag[l*NPAIRS+pair];
+      assign drain_data[pair][l] = read_data[l*NPAIRS+pair];
+      assign link_read_valid[l*NPAIRS+pair] = drain_link_valid[pair][l];
+      assign link_read_page[l*NPAIRS+pair] = drain_link_page[pair][l];
+      assign drain_link_grant[pair][l] = link_read_grant[l*NPAIRS+pair];
+      assign drain_link_data_valid[pair][l] = link_read_data_valid[l*NPAIRS+pair];
+    end
   end
 
   // shared store, links and free list
@@ -408,23 +352,15 @@ module jfh_gapbuf
       release_free_page[lane]  = write_release_page[lane];
     end
     for (int pair = 0; pair < NPAIRS; pair++) begin
-      for (int k = 0; k < 2; k++) begin
-        release_free_valid[NLANES+2*pair+k] = drain_release_valid[pair][k];
-        release_free_page[NLANES+2*pair+k] = drain_release_page[pair][k];
-        release_rsv_valid[2*pair+k] = drain_rsv_release_valid[pair][k];
-        release_rsv_feed[2*pair+k] = drain_rsv_release_feed[pair][k];
-      end
-    end
-    for (int pair = 0; pair < NPAIRS; pair++) begin
-      release_free_valid[NLANES+2*NPAIRS+pair] = walk_release_valid[pair];
-      release_free_page[NLANES+2*NPAIRS+pair] = walk_release_page[pair];
-      release_rsv_valid[2*NPAIRS+pair] = walk_rsv_release_valid[pair];
-      release_rsv_feed[2*NPAIRS+pair] = walk_rsv_release_feed[pair];
+      release_free_valid[NLANES+pair] = drain_release_valid[pair];
+      release_free_page[NLANES+pair] = drain_release_page[pair];
+      release_rsv_valid[pair] = drain_rsv_release_valid[pair];
+      release_rsv_feed[pair] = drain_rsv_release_feed[pair];
     end
     release_free_valid[MANAGER] = manager_valid;
     release_free_page[MANAGER]  = manager_page;
-    release_rsv_valid[3*NPAIRS] = manager_take && !flush_q[manager_feed];
-    release_rsv_feed[3*NPAIRS]  = manager_feed;
+    release_rsv_valid[NPAIRS]   = manager_take && !flush_q[manager_feed];
+    release_rsv_feed[NPAIRS]    = manager_feed;
   end
 
   jfh_gapbuf_free #(
@@ -487,8 +423,10 @@ module jfh_gapbuf
   always_comb begin
     serving = '0;
     writer_busy = '0;
+    output_pending = '0;
     for (int pair = 0; pair < NPAIRS; pair++) begin
       serving = serving | drain_feed_busy[pair];
+      output_pending = output_pending | drain_feed_output[pair];
     end
     for (int lane = 0; lane < NLANES; lane++) begin
       if (write_list_active[lane] || write_list_claim[lane]) begin
@@ -506,7 +444,16 @@ module jfh_gapbuf
   end
 
   assign feed_loss_stop = loss_pending_q & ~loss_issued_q;
-  assign feed_plain = ~(loss_pending_q | epoch_close_q | disable_q | flush_q);
+
+  // a drain point set from jfh_arb or a clear reloads a stream's running point
+  always_comb begin
+    feed_reload = csr_feed_clear;
+    for (int lane = 0; lane < NLANES; lane++) begin
+      if (arb_gb_dset_valid[lane]) begin
+        feed_reload[arb_gb_dset[lane].feed] = 1'b1;
+      end
+    end
+  end
 
   // pages of empty lists return when no writer holds the list
   always_comb begin
@@ -545,24 +492,12 @@ module jfh_gapbuf
       orphan_page_q <= '0;
     end else begin
       for (int pair = 0; pair < NPAIRS; pair++) begin
-        if (drain_list_update_valid[pair]) begin
-          list_q[drain_list_update_feed[pair]][drain_list_update_list[pair]].head <=
-              drain_list_update_pos[pair];
-          list_q[drain_list_update_feed[pair]][drain_list_update_list[pair]].known <=
-              drain_list_update_known[pair];
-          list_q[drain_list_update_feed[pair]][drain_list_update_list[pair]].cache <=
-              drain_list_update_cache[pair];
-        end
-      end
-
-      for (int pair = 0; pair < NPAIRS; pair++) begin
-        if (walk_list_update_valid[pair]) begin
-          list_q[walk_list_update_feed[pair]][walk_list_update_list[pair]].head <=
-              walk_list_update_pos[pair];
-          list_q[walk_list_update_feed[pair]][walk_list_update_list[pair]].known <=
-              walk_list_update_known[pair];
-          list_q[walk_list_update_feed[pair]][walk_list_update_list[pair]].cache <=
-              walk_list_update_cache[pair];
+        for (int l = 0; l < 2; l++) begin
+          if (drain_list_update_valid[pair][l]) begin
+            list_q[drain_list_update_feed[pair]][l].head  <= drain_list_update_pos[pair][l];
+            list_q[drain_list_update_feed[pair]][l].known <= drain_list_update_known[pair][l];
+            list_q[drain_list_update_feed[pair]][l].cache <= drain_list_update_cache[pair][l];
+          end
         end
       end
 
@@ -584,15 +519,9 @@ module jfh_gapbuf
           now_tail = list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].tail;
           head_now = list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].head;
           for (int pair = 0; pair < NPAIRS; pair++) begin
-            if (drain_list_update_valid[pair] &&
-                (drain_list_update_feed[pair] == write_list_commit_feed[lane]) &&
-                (drain_list_update_list[pair] == write_list_commit_list[lane])) begin
-              head_now = drain_list_update_pos[pair];
-            end
-            if (walk_list_update_valid[pair] &&
-                (walk_list_update_feed[pair] == write_list_commit_feed[lane]) &&
-                (walk_list_update_list[pair] == write_list_commit_list[lane])) begin
-              head_now = walk_list_update_pos[pair];
+            if (drain_list_update_valid[pair][write_list_commit_list[lane]] &&
+                (drain_list_update_feed[pair] == write_list_commit_feed[lane])) begin
+              head_now = drain_list_update_pos[pair][write_list_commit_list[lane]];
             end
           end
           empty_now = !now_has_page || (head_now == now_tail);
@@ -617,6 +546,8 @@ module jfh_gapbuf
     if (!rst_n) begin
       drain_point_q <= '0;
       drain_epoch_q <= '0;
+      run_point_q <= '0;
+      run_epoch_q <= '0;
       loss_pending_q <= '0;
       loss_issued_q <= '0;
       loss_first_q <= '0;
@@ -631,6 +562,10 @@ module jfh_gapbuf
         if (drain_feed_dset_valid[pair]) begin
           drain_point_q[drain_feed_dset[pair].feed] <= drain_feed_dset[pair].seq;
           drain_epoch_q[drain_feed_dset[pair].feed] <= drain_feed_dset[pair].epoch;
+        end
+        if (drain_feed_run_valid[pair]) begin
+          run_point_q[drain_feed_run[pair].feed] <= drain_feed_run[pair].seq;
+          run_epoch_q[drain_feed_run[pair].feed] <= drain_feed_run[pair].epoch;
         end
         if (drain_feed_loss_issued[pair]) begin
           loss_issued_q[drain_feed_loss_issued_feed[pair]] <= 1'b1;
@@ -654,6 +589,8 @@ module jfh_gapbuf
         if (arb_gb_dset_valid[lane]) begin
           drain_point_q[arb_gb_dset[lane].feed] <= arb_gb_dset[lane].seq;
           drain_epoch_q[arb_gb_dset[lane].feed] <= arb_gb_dset[lane].epoch;
+          run_point_q[arb_gb_dset[lane].feed]   <= arb_gb_dset[lane].seq;
+          run_epoch_q[arb_gb_dset[lane].feed]   <= arb_gb_dset[lane].epoch;
         end
       end
 
@@ -686,6 +623,8 @@ module jfh_gapbuf
         if (csr_feed_clear[f]) begin
           drain_point_q[f] <= '0;
           drain_epoch_q[f] <= 1'b0;
+          run_point_q[f] <= '0;
+          run_epoch_q[f] <= 1'b0;
           loss_pending_q[f] <= 1'b0;
           loss_issued_q[f] <= 1'b0;
           epoch_close_q[f] <= 1'b0;
@@ -697,7 +636,7 @@ module jfh_gapbuf
     end
   end
 
-  // next drain action per feed
+  // next drain action per feed, against the running drain point
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_q <= '0;
@@ -706,100 +645,50 @@ module jfh_gapbuf
         act_t act;
         logic [1:0] unknown;
         logic [1:0] current;
+        logic [1:0] covered;
         logic [1:0] ready;
-        logic sel;
         logic lower;
-        seq_t frame_end;
-        seq_t next_start;
         seq_t point;
-        seq_t head_seq;
-        logic [COUNT_W-1:0] head_count;
 
-        point = drain_point_q[f];
+        point = run_point_q[f];
         for (int l = 0; l < 2; l++) begin
+          seq_t head_seq;
+          logic [COUNT_W-1:0] head_count;
+          head_seq = list_q[f][l].cache.seq;
+          head_count = list_q[f][l].cache.count;
           unknown[l] = list_nonempty[f][l] && !list_q[f][l].known;
           current[l] = list_nonempty[f][l] && list_q[f][l].known &&
-              (list_q[f][l].cache.epoch == drain_epoch_q[f]);
-          ready[l] = current[l] && seq_at_or_before(list_q[f][l].cache.seq, point);
+              (list_q[f][l].cache.epoch == run_epoch_q[f]);
+          covered[l] = current[l] && ((head_count == '0) ? seq_at_or_before(head_seq, point) :
+                                      seq_at_or_before(head_seq + seq_t'(head_count), point));
+          ready[l] = current[l] && seq_at_or_before(head_seq, point);
         end
-        sel = ready[1] &&
-            !(ready[0] && seq_at_or_before(list_q[f][0].cache.seq, list_q[f][1].cache.seq));
         lower = current[1] &&
             !(current[0] && seq_at_or_before(list_q[f][0].cache.seq, list_q[f][1].cache.seq));
-        head_seq = list_q[f][sel].cache.seq;
-        head_count = list_q[f][sel].cache.count;
-        frame_end = head_seq + seq_t'(head_count);
-        next_start = list_q[f][lower].cache.seq;
 
         act = '0;
         act.kind = ACT_NONE;
-        if (serving[f]) begin
-          act.kind = ACT_NONE;
-        end else if (flush_q[f]) begin
+        act.first = point;
+        if (flush_q[f]) begin
           act.silent = 1'b1;
-          if (unknown != '0) begin
-            act.kind = ACT_FETCH;
-            act.list = jfh_list_e'(unknown[1] && !unknown[0]);
-          end else if (list_nonempty[f] != '0) begin
-            act.kind = ACT_SKIP;
-            act.list = jfh_list_e'(list_nonempty[f][1] && !list_nonempty[f][0]);
-          end else begin
-            act.kind = ACT_DONE;
-          end
+          act.kind   = (list_nonempty[f] != '0) ? ACT_RUN : ACT_DONE;
         end else if (loss_pending_q[f] && !loss_issued_q[f] && seq_at_or_before(
                 loss_first_q[f], point
             )) begin
-          act.kind = ACT_GAP;
-          act.loss = 1'b1;
+          act.kind   = ACT_GAP;
+          act.loss   = 1'b1;
           act.target = seq_before(point, loss_end_q[f]) ? loss_end_q[f] : point;
-          act.gap_count = act.target - point;
-        end else if (unknown != '0) begin
-          act.kind = ACT_FETCH;
-          act.list = jfh_list_e'(unknown[1] && !unknown[0]);
-        end else if (ready != '0) begin
-          act.list = jfh_list_e'(sel);
-          if ((head_count == '0) || seq_at_or_before(frame_end, point)) begin
-            act.kind = ACT_SKIP;
-          end else begin
-            act.kind   = ACT_FRAME;
-
-            act.target = frame_end;
-          end
+        end else if ((unknown | covered | ready) != '0) begin
+          act.kind = ACT_RUN;
         end else if ((epoch_close_q[f] || disable_q[f]) && (current != '0)) begin
-          act.kind = ACT_GAP;
-          act.target = next_start;
-          act.gap_count = next_start - point;
+          act.kind   = ACT_GAP;
+          act.target = list_q[f][lower].cache.seq;
         end else if (epoch_close_q[f]) begin
           act.kind = ACT_SES;
         end else if (disable_q[f] && (list_nonempty[f] == '0)) begin
           act.kind = ACT_DONE;
         end
         act_q[f] <= act;
-      end
-    end
-  end
-
-  // lists whose head is already covered by the drain point
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_ok_q <= '0;
-    end else begin
-      for (int f = 0; f < NFEEDS; f++) begin
-        for (int l = 0; l < 2; l++) begin
-          seq_t head_seq;
-          logic [COUNT_W-1:0] head_count;
-          logic head_epoch;
-          head_seq   = list_q[f][l].cache.seq;
-          head_count = list_q[f][l].cache.count;
-          head_epoch = list_q[f][l].cache.epoch;
-          walk_ok_q[f][l] <= list_nonempty[f][l] && list_q[f][l].known && !flush_q[f] &&
-              (head_epoch == drain_epoch_q[f]) &&
-              (((head_count == '0) && seq_at_or_before(
-              head_seq, drain_point_q[f]
-          )) || ((head_count != '0) && seq_at_or_before(
-              head_seq + seq_t'(head_count), drain_point_q[f]
-          )));
-        end
       end
     end
   end
@@ -822,7 +711,9 @@ module jfh_gapbuf
         lower = current[1] &&
             !(current[0] && seq_at_or_before(list_q[f][0].cache.seq, list_q[f][1].cache.seq));
         next_start = list_q[f][lower].cache.seq;
-        if (!serving[f] && !flush_q[f] && !loss_pending_q[f] && !epoch_close_q[f] &&
+        if (!serving[f] && !output_pending[f] && (run_point_q[f] == drain_point_q[f]) &&
+            (run_epoch_q[f] == drain_epoch_q[f]) && !flush_q[f] && !loss_pending_q[f] &&
+            !epoch_close_q[f] &&
             !disable_q[f] && (act_q[f].kind == ACT_NONE) && (current != '0) &&
             seq_before(
                 drain_point_q[f], next_start
@@ -848,7 +739,8 @@ module jfh_gapbuf
     end else begin
       for (int f = 0; f < NFEEDS; f++) begin
         busy_q[f] <= list_q[f][0].has_page || list_q[f][1].has_page ||
-            (writer_busy[f] != '0) || (orphan_valid_q[f] != '0) || loss_pending_q[f] ||
+            (writer_busy[f] != '0) || (orphan_valid_q[f] != '0) || output_pending[f] ||
+            serving[f] || loss_pending_q[f] ||
             epoch_close_q[f] || disable_q[f] || flush_q[f];
       end
     end

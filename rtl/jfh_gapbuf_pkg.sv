@@ -13,19 +13,24 @@ package jfh_gapbuf_pkg;
   localparam int RSV_MAX = (1 << RSV_W) - 1;
 
 
-  // staging and prefetch depths, sized in the unit reference
+  // write staging and drain queue depths, sized in the unit reference
   localparam int WR_STAGE_ROWS = 4;
-  localparam int DR_PREFETCH_MIN = 8;
-  localparam int DR_PREFETCH_WAIT = (2 * NPAIRS + 5) / 2;
-  localparam int DR_PREFETCH_ROWS =
-      (DR_PREFETCH_WAIT > DR_PREFETCH_MIN) ? DR_PREFETCH_WAIT : DR_PREFETCH_MIN;
-  localparam int DR_TOKENS = 4;
+  localparam int DR_LIST_ROWS = 8;
+  localparam int DR_OUT_ROWS = 4;
+  localparam int DR_TOKENS = 8;
+  localparam int DR_SHARE_ROWS = 2 * PAGE_ROWS;
 
   // drain streams and their read tags
   localparam int STREAM_ID_W = 2;
-  localparam int STREAM_ROWS_W = ROW_ADDR_W + 1;
-  localparam int DR_TAG_W = 1 + STREAM_ID_W + PAGE_W + ROW_IDX_W;
-  localparam int WK_TAG_W = PAGE_W + ROW_IDX_W;
+  localparam int STREAMS = 1 << STREAM_ID_W;
+  localparam int STREAM_ROWS_W = 16;
+  localparam int DR_TAG_W = STREAM_ID_W + 1 + PAGE_W + ROW_IDX_W;
+
+  // the first area byte of a frame lies at byte 22 of its header row, and the
+  // drain channel carries the first area word and byte it sends in the
+  // header's value field
+  localparam int AREA_ROW_OFFSET = 22;
+  localparam int START_BYTE_LSB = 16;
 
   // a row position in a list chain, row PAGE_ROWS meaning the end of the page
   typedef struct packed {
@@ -52,25 +57,34 @@ package jfh_gapbuf_pkg;
 
   // drain actions, precomputed per feed
   typedef enum logic [2:0] {
-    ACT_NONE  = 3'd0,
-    ACT_FRAME = 3'd1,
-    ACT_SKIP  = 3'd2,
-    ACT_GAP   = 3'd3,
-    ACT_SES   = 3'd4,
-    ACT_FETCH = 3'd5,
-    ACT_DONE  = 3'd6
+    ACT_NONE = 3'd0,
+    ACT_RUN  = 3'd1,
+    ACT_GAP  = 3'd2,
+    ACT_SES  = 3'd3,
+    ACT_DONE = 3'd4
   } act_kind_e;
 
   typedef struct packed {
     act_kind_e kind;
-    jfh_list_e list;
     logic silent;
     logic loss;
-    seq_t gap_count;
+    seq_t first;
     seq_t target;
   } act_t;
 
-  // tokens from the drain reader to its emitter
+  // header fields of a stored frame's first row
+  function automatic head_t row_head(input logic [ROW_W-1:0] row);
+    return
+    '{
+        seq: seq_t'(row[0+:WORD_W]),
+        count: row[2*WORD_W+:COUNT_W],
+        area_len: row[2*WORD_W+16+:AREA_LEN_W],
+        epoch: row[2*WORD_W+32]
+    }
+    ;
+  endfunction
+
+  // tokens from the drain merger to its emitter
   typedef struct packed {
     jfh_seg_kind_e kind;
     feed_t feed;
@@ -83,6 +97,11 @@ package jfh_gapbuf_pkg;
     logic set_point;
     logic point_epoch;
     seq_t point;
+    logic [TS_W-1:0] timestamp;
+    logic end_of_session;
+    logic walked;
+    logic [AREA_LEN_W:0] start_word;
+    logic [2:0] start_byte;
   } token_t;
 
   // area words of a stored frame

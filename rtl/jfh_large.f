@@ -22,7 +22,6 @@ rtl/jfh_gapbuf_free.sv
 rtl/jfh_gapbuf_rsv.sv
 rtl/jfh_gapbuf_write.sv
 rtl/jfh_gapbuf_drain.sv
-rtl/jfh_gapbuf_walk.sv
 rtl/jfh_gapbuf.sv
 rtl/jfh_out_pkg.sv
 rtl/jfh_out_walk.sv

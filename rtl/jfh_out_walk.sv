@@ -65,6 +65,8 @@ module jfh_out_walk
   logic hdr_take;
   logic frame_take;
   jfh_seg_hdr_t hdr;
+  logic [AREA_LEN_W:0] gb_start_word;
+  logic [2:0] gb_start_byte;
 
   // run_q keeps both header channels closed while the lane is in reset. A frame header is also
   // taken in the cycle the previous END record is queued, but a GAP or SES record would need the
@@ -78,6 +80,8 @@ module jfh_out_walk
   assign hdr_take = ct_take || gb_take;
   assign hdr = ct_take ? arb_out_ct_hdr : gb_out_hdr;
   assign frame_take = hdr_take && (hdr.kind == SEG_FRAME);
+  assign gb_start_word = gb_out_hdr.value[AREA_LEN_W:0];
+  assign gb_start_byte = gb_out_hdr.value[16+:3];
 
   always_comb begin
     walk_beat_seg_valid = hdr_take;
@@ -313,6 +317,13 @@ module jfh_out_walk
         // the first length is byte 6 of area word 0, and positions count from the byte before
         field_pos_q <= POS_W'(7);
         area_pos_q <= POS_W'(hdr.area_len) + POS_W'(7);
+        // a drained frame arrives with its trimmed messages already passed over, starting at
+        // the area word and byte of the first kept length
+        if (!ct_take) begin
+          index_q <= hdr.trim;
+          field_pos_q <= POS_W'(gb_start_byte) + POS_W'(1);
+          area_pos_q <= POS_W'(hdr.area_len) + POS_W'(7) - (POS_W'(gb_start_word) << 3);
+        end
       end else if (walk_active) begin
         index_q <= index_q + COUNT_W'(step_used);
         msgs_q  <= msgs_q + COUNT_W'(step_push);

@@ -35,7 +35,7 @@ module jfh_formal_chk
     input logic                        tx_rec_ready
 );
 
-  localparam int NSOURCES = NLANES + 3 * NPAIRS + 1;
+  localparam int NSOURCES = NLANES + NPAIRS + 1;
   localparam int AGE_W = 40;
   localparam longint SERVICE_CYCLES = 5;
 

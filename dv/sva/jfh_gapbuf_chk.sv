@@ -102,17 +102,13 @@ module jfh_gapbuf_chk
     end
   end
 
-  // drain point settled and feed started a few cycles ago, so the view has caught up
+  // feed started a few cycles ago, so the view has caught up
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stable_q <= '0;
     end else begin
       for (int f = 0; f < NFEEDS; f++) begin
-        if ($changed(
-                drain_point_q[f]
-            ) || $changed(
-                drain_epoch_q[f]
-            ) || !arb_feed_view[f].started) begin
+        if (!arb_feed_view[f].started) begin
           stable_q[f] <= '0;
         end else if (stable_q[f] != 2'(STABLE)) begin
           stable_q[f] <= stable_q[f] + 1'b1;
@@ -179,13 +175,27 @@ module jfh_gapbuf_chk
           owned_q[list_q[f][l].head.page]);
     end
 
+    // arb_feed_view is registered, so its frontier is max(F_fill, D) of the previous cycle. The
+    // sample in which D or its epoch has just moved is skipped, because F follows D one cycle
+    // later. The settle count only covers the start of the feed.
     a_drain_not_after_frontier :
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_feed_view[f].started && (stable_q[f] == 2'(STABLE)) &&
-        (arb_feed_view[f].epoch == drain_epoch_q[f]) |->
-        seq_at_or_before(
+        $stable(
+        drain_point_q[f]
+    ) && $stable(
+        drain_epoch_q[f]
+    ) && (arb_feed_view[f].epoch == drain_epoch_q[f]) |-> seq_at_or_before(
         drain_point_q[f], arb_feed_view[f].frontier
-    ));
+    ))
+    else
+      $error(
+          "feed %0d drain point %0d after frontier %0d (expected %0d)",
+          f,
+          drain_point_q[f],
+          arb_feed_view[f].frontier,
+          arb_feed_view[f].expected
+      );
 
     a_loss_pending_until_gap :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -220,6 +230,6 @@ module jfh_gapbuf_chk
 endmodule
 
 bind jfh_gapbuf jfh_gapbuf_chk #(
-    .NSOURCES(NLANES + 3 * NPAIRS + 1),
+    .NSOURCES(NLANES + NPAIRS + 1),
     .NREAD(2 * NPAIRS)
 ) u_jfh_gapbuf_chk (.*);

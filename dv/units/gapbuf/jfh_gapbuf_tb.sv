@@ -309,9 +309,26 @@ module jfh_gapbuf_tb;
         end
         if (!hdr.buffered) fail($sformatf("feed %0d drained frame without buffered", f));
         if (seq_before(r.drain_seq, head.end_seq())) r.drain_seq = head.end_seq();
+        // trimmed messages are passed over in the buffer, so words start at the first kept length
+        begin
+          int start_word;
+          int start_byte;
+          head.start_of(int'(trim), start_word, start_byte);
+          if (int'(hdr.value[15:0]) != start_word || int'(hdr.value[18:16]) != start_byte) begin
+            fail($sformatf(
+                 "%s trim %0d starts at word %0d byte %0d, expected word %0d byte %0d",
+                 head.describe(),
+                 trim,
+                 hdr.value[15:0],
+                 hdr.value[18:16],
+                 start_word,
+                 start_byte
+                 ));
+          end
+          sink_index[p] = start_word;
+        end
         sink_in_frame[p] = 1'b1;
         sink_frame[p] = head;
-        sink_index[p] = 0;
       end
       SEG_GAP: begin
         if (r.loss_pending && r.drain_seq == r.loss_first) begin
@@ -545,6 +562,7 @@ module jfh_gapbuf_tb;
           f = int'(gb_arb_drained_feed[p]);
           r = feed_ref[f];
           last_drain_activity = cycle;
+          if (trace) $display("@%0d pair %0d drained report feed %0d", cycle, p, f);
           if (pair_of_feed(f) != p) fail($sformatf("feed %0d reported drained on pair %0d", f, p));
           r.drained_events++;
           if (r.drained_events > r.popped + r.reachable_entries()) begin
@@ -811,8 +829,11 @@ module jfh_gapbuf_tb;
         arb_feed_view[f].busy <= view_busy[f];
         arb_feed_view[f].started <= feed_ref[f].drain_known;
         arb_feed_view[f].epoch <= feed_epoch[f];
-        if (cycle % 4 == 0 || seq_before(feed_frontier[f], gb_arb_drain_seq[f]) ||
-            seq_before(feed_frontier[f], feed_ref[f].drain_seq)) begin
+        if (cycle % 4 == 0 || seq_before(
+                feed_frontier[f], gb_arb_drain_seq[f]
+            ) || seq_before(
+                feed_frontier[f], feed_ref[f].drain_seq
+            )) begin
           feed_frontier[f] = frontier_of(f);
         end
         arb_feed_view[f].frontier <= feed_frontier[f];

@@ -19,6 +19,7 @@ package jfh_gapbuf_tb_pkg;
     int words_to_send;
     int last_delay;
     logic [WORD_W-1:0] data[$];
+    int msg_len[$];
 
     // reference bookkeeping
     int start_row;
@@ -45,15 +46,47 @@ package jfh_gapbuf_tb_pkg;
       return count == 0;
     endfunction
 
+    // length-prefixed messages of at least one byte that fill the area exactly
     function void fill_random();
+      int spare;
+      logic [7:0] area[$];
+      msg_len.delete();
+      spare = area_len - 3 * count;
+      for (int m = 0; m < count; m++) begin
+        int extra;
+        extra = (m == count - 1) ? spare : $urandom_range(spare, 0) / 2;
+        spare -= extra;
+        msg_len.push_back(1 + extra);
+      end
+      foreach (msg_len[m]) begin
+        area.push_back(8'(msg_len[m] >> 8));
+        area.push_back(8'(msg_len[m]));
+        for (int b = 0; b < msg_len[m]; b++) area.push_back(8'($urandom()));
+      end
       data.delete();
       for (int i = 0; i < area_words(); i++) begin
-        data.push_back({$urandom(), $urandom()});
+        logic [WORD_W-1:0] word;
+        word = {$urandom(), $urandom()};
+        for (int b = 0; b < KEEP_W; b++) begin
+          int a;
+          a = i * KEEP_W + b - 6;
+          if (a >= 0 && a < area.size()) word[b*8+:8] = area[a];
+        end
+        data.push_back(word);
       end
       words_to_send = area_words();
       rows = stored_rows();
       pages = needed_pages();
       timestamp = {$urandom(), $urandom()};
+    endfunction
+
+    // area word and byte of the first length after trim messages
+    function void start_of(int trim, output int word, output int byte_index);
+      int a;
+      a = 0;
+      for (int m = 0; m < trim && m < msg_len.size(); m++) a += 2 + msg_len[m];
+      word = (a + 6) / KEEP_W;
+      byte_index = (a + 6) % KEEP_W;
     endfunction
 
     // bytes of the area in word i that the drain must reproduce

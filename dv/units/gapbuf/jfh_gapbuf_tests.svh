@@ -375,6 +375,35 @@ task automatic test_dr12();
   end
 endtask
 
+// buffered frames that a fill covers in part, trimmed over long messages
+task automatic test_trim();
+  seq_t base;
+  int long_area;
+  base = seq_base();
+  long_area = (SEQ_W == 8) ? 60 : 1200;
+  csr_cfg.floor_pages <= 4;
+  enable_feed(0, 0, big_quota_kib());
+  dset(0, base);
+  hold_sinks(0);
+  write_gap_percent = 0;
+
+  // a hole, then frames that start inside the range the fill will bring
+  for (int i = 0; i < 4; i++) begin
+    send(make_frame(0, LIST_BUF, base + 3 + seq_t'(6 * i), 6, long_area));
+  end
+  wait_written();
+  expect_quiet(0, 30, "trim before the fill");
+  measure_idle = 1'b1;
+  send(make_frame(0, LIST_FILL, base, 6, long_area), REC_LANE);
+  wait_drained();
+  measure_idle = 1'b0;
+  checkpoint("trim");
+  if (feed_ref[0].output_frames != 5) begin
+    fail($sformatf("trim: %0d frames went out, expected 5", feed_ref[0].output_frames));
+  end
+  if (idle_max[0] > 2) fail($sformatf("drain idled %0d cycles between records", idle_max[0]));
+endtask
+
 // pages per frame exactly one, so quota arithmetic is exact
 seq_t page_next[NFEEDS];
 
@@ -835,6 +864,7 @@ task automatic run_test(string name);
     "dr8": test_dr8();
     "dr12": test_dr12();
     "dr13": test_dr13();
+    "trim": test_trim();
     "quota": test_quota();
     "floor": test_floor();
     "all_pages": test_all_pages();
