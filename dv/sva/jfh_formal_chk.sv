@@ -40,7 +40,7 @@ module jfh_formal_chk
     input logic                        tx_rec_ready
 );
 
-  localparam int NSOURCES = NLANES + 3 * NPAIRS + 1;
+  localparam int NSOURCES = NLANES + NPAIRS + 1;
   localparam int AGE_W = 40;
   localparam longint SERVICE_CYCLES = 5;
   localparam int RECORD_IDLE = 8;

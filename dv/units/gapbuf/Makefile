@@ -2,9 +2,9 @@ ROOT := $(abspath ../../..)
 OUT ?= $(ROOT)/build/units/gapbuf
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
-TESTS := basic ports dr1 dr2 dr4 dr8 dr12 dr13 quota floor all_pages close_loss close_epoch \
+TESTS := basic ports dr1 dr2 dr4 dr8 dr12 dr13 trim quota floor all_pages close_loss close_epoch \
   close_disable hole_report reset
-PROOF_TESTS := basic dr1 dr2 dr4 close_loss close_epoch reset
+PROOF_TESTS := basic dr1 dr2 dr4 trim close_loss close_epoch reset
 TB := $(CURDIR)/jfh_gapbuf_tb_pkg.sv $(CURDIR)/jfh_gapbuf_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)
 DV_UNIT := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/jfh_gapbuf*.sv)
@@ -13,8 +13,8 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
-VFLAGS += --coverage-line --coverage-toggle --coverage-user --coverage-max-width 64 \
-  $(ROOT)/dv/coverage.vlt
+# toggle coverage makes the generated model about eight times larger, too large for a CI run
+VFLAGS += --coverage-line --coverage-user -CFLAGS -O1
 RUN_FLAGS += +verilator+coverage+file+$(OUT)/cov/$$name.dat
 endif
 
