@@ -47,7 +47,8 @@ mutate() {
   return 1
 }
 
-next_id=$(($(wc -l <"$table")))
+# ids continue after the highest one, since rows whose line is gone leave the table
+next_id=$(($(cut -f1 "$table" | grep -o '[0-9]*' | sort -n | tail -1) + 1))
 for class in control data; do
   count=$control
   [ "$class" = data ] && count=$data

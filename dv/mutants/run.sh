@@ -47,7 +47,7 @@ run_test() {
   esac
 }
 
-# the drawn line, or the one line of the file that still holds its text after edits moved it
+# the drawn line, or the nearest line that still holds its text after edits moved it
 apply() {
   local copy=$1 file=$2 line=$3 old=$4 new=$5
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
@@ -59,9 +59,9 @@ except OSError:
     sys.exit("%s is gone" % path)
 if not (line <= len(lines) and lines[line - 1] == old):
     places = [index for index, text in enumerate(lines, 1) if text == old]
-    if len(places) != 1:
+    if not places:
         sys.exit("the drawn text of line %d of %s is gone" % (line, path))
-    line = places[0]
+    line = min(places, key=lambda place: abs(place - line))
 lines[line - 1] = new
 open(path, "w").write("\n".join(lines))
 PY
