@@ -46,22 +46,20 @@ Results
 
 The figures below come from one run of ``make formal`` with the default
 ``FORMAL_JOBS=3`` on a shared machine of 8 cores with a load average of
-about 25, so the times are wall times under that load. That run preceded
-the epoch and hole start of the loss declarations, and its ``progress_bmc``
-was stopped, so the ``progress_bmc`` figure comes from an earlier run with
-``FORMAL_JOBS=2``. The scenario run reaches depth 15 (``SCENE_DEPTH``) and
+about 25, so the times are wall times under that load, and the whole run
+took 27 minutes. The scenario run reaches depth 15 (``SCENE_DEPTH``) and
 fails because three scenarios are not reached. Every assertion holds in
 every run.
 
 =====================  =======  =====  =================  ============  =======
 task                   mode     depth  engine             result        time, s
 =====================  =======  =====  =================  ============  =======
-``order_bmc``          bounded  14     abc bmc3           pass          678
-``scenes``             bounded  15     abc bmc3 -a        fail          842
-``owner_bmc``          bounded  16     abc bmc3           pass          669
-``owner_cover``        cover    16     smtbmc yices       pass          121
-``progress_bmc``       bounded  60     smtbmc yices       pass          273
-``progress_cover``     cover    60     smtbmc yices       pass          38
+``order_bmc``          bounded  14     abc bmc3           pass          1221
+``scenes``             bounded  15     abc bmc3 -a        fail          1310
+``owner_bmc``          bounded  16     abc bmc3           pass          1173
+``owner_cover``        cover    16     smtbmc yices       pass          67
+``progress_bmc``       bounded  60     smtbmc yices       pass          312
+``progress_cover``     cover    60     smtbmc yices       pass          17
 ``order_prove``        prove    k = 4  smtbmc yices       undecided     573
 =====================  =======  =====  =================  ============  =======
 
