@@ -21,7 +21,9 @@ RULE_TESTS := review_sr6_96 review_sr6_512 review_sr6_stall session_afirst sessi
 DRAIN_TESTS := drain_alternate drain_trim drain_backlog drain_lists
 HAZARD_TESTS := hazard_latency hazard_tail hazard_quota hazard_quotabad hazard_epoch \
                 hazard_epochfill hazard_sessions
-SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS)
+COVER_TESTS := cover_reqvlan
+SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
+               $(COVER_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv
@@ -33,13 +35,17 @@ EXTRA := $(wildcard $(RTL_ROOT)/dv/models/*.sv) $(wildcard $(RTL_ROOT)/dv/sva/*.
 VERILATOR_FLAGS := --binary --timing --assert -O2 -j $(JOBS) --top-module jfh_tb_top \
                    --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
                    -I$(ROOT)/dv/tb -CFLAGS -O2 --build-jobs $(JOBS) -Wno-TIMESCALEMOD
-# with COVERAGE=1 the small build counts line, toggle and user coverage of rtl/ and every test
-# writes its own database; toggles of signals wider than 64 bits are left out to keep the build small
+# with COVERAGE=1 the small build counts line and user coverage of rtl/ and every test writes its
+# own database. Toggle coverage is left out because it makes the generated C++ eight times larger
+# (about 260 MB), which does not compile within the time of a CI run.
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
-COV_FLAGS := --coverage-line --coverage-toggle --coverage-user --coverage-max-width 64 \
-             $(ROOT)/dv/coverage.vlt
+COV_FLAGS := --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt -CFLAGS -O1
 COV_RUN = +verilator+coverage+file+$(TB_BUILD)/cov/$(1).dat
+# the coverage build has its own folder, so a plain build is never taken for it
+SMALL := small_cov
+else
+SMALL := small
 endif
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000 \
              +seed=$(SEED) +cases=$(ROOT)/dv/tests/cases
@@ -51,17 +57,18 @@ all: test
 gen:
 	python3 $(ROOT)/dv/scripts/jfh_gen.py $(ROOT)/dv/tests/cases
 
-$(TB_BUILD)/small/Vjfh_tb_top: $(TB_DEPS)
-	mkdir -p $(TB_BUILD)/small
+$(TB_BUILD)/$(SMALL)/Vjfh_tb_top: $(TB_DEPS)
+	mkdir -p $(TB_BUILD)/$(SMALL)
 	cd $(RTL_ROOT) && verilator $(VERILATOR_FLAGS) $(COV_FLAGS) -f rtl/jfh_small.f $(EXTRA) $(TB_FILES) \
-	  --Mdir $(TB_BUILD)/small > $(TB_BUILD)/small/build.log 2>&1 || (tail -40 $(TB_BUILD)/small/build.log; false)
+	  --Mdir $(TB_BUILD)/$(SMALL) > $(TB_BUILD)/$(SMALL)/build.log 2>&1 || \
+	  (tail -40 $(TB_BUILD)/$(SMALL)/build.log; false)
 
 $(TB_BUILD)/large/Vjfh_tb_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/large
 	cd $(RTL_ROOT) && verilator $(VERILATOR_FLAGS) -CFLAGS -O1 -f rtl/jfh_large.f $(EXTRA) $(TB_FILES) \
 	  --Mdir $(TB_BUILD)/large > $(TB_BUILD)/large/build.log 2>&1 || (tail -40 $(TB_BUILD)/large/build.log; false)
 
-build: $(TB_BUILD)/small/Vjfh_tb_top $(TB_BUILD)/large/Vjfh_tb_top
+build: $(TB_BUILD)/$(SMALL)/Vjfh_tb_top $(TB_BUILD)/large/Vjfh_tb_top
 
 # a test passes when it says so, no assertion fired and its capture passes tshark
 define run_test
@@ -79,7 +86,7 @@ run-$(1): $(TB_BUILD)/$(2)/Vjfh_tb_top
 	fi
 endef
 
-$(foreach t,$(SMALL_TESTS),$(eval $(call run_test,$(t),small)))
+$(foreach t,$(SMALL_TESTS),$(eval $(call run_test,$(t),$(SMALL))))
 $(foreach t,$(LARGE_TESTS),$(eval $(call run_test,$(t),large)))
 
 test:

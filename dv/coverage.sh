@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: coverage.sh OUTDIR
 # merges the coverage databases of the last make test COVERAGE=1 with verilator_coverage and
-# reports line, branch and toggle coverage of rtl/ per unit with lcov, and the cover bins
+# reports line and branch coverage of rtl/ per unit with lcov, the lines not reached, and the
+# cover bins
 set -uo pipefail
 cd "$(dirname "$0")/.."
 out=$(mkdir -p "$1" && cd "$1" && pwd)
@@ -23,13 +24,13 @@ done
 
 mapfile -t databases < <(find $dirs -name '*.dat')
 verilator_coverage --write "$out/merged.dat" "${databases[@]}" || exit 1
-for type in line branch toggle; do
+for type in line branch; do
   verilator_coverage --filter-type "$type" --write-info "$out/$type.info" "$out/merged.dat" || exit 1
   lcov -q --rc branch_coverage=1 --ignore-errors unused,empty --extract "$out/$type.info" '*/rtl/*' \
     -o "$out/rtl_$type.info" || exit 1
 done
 
-# lines come from DA records; branches and toggles are the BRDA records of their own files
+# lines come from DA records, branches from the BRDA records of their own file
 summary() {
   local info=$1 kind=$2
   lcov --summary --rc branch_coverage=1 --ignore-errors empty "$info" 2>/dev/null |
@@ -38,12 +39,12 @@ summary() {
 
 report=$out/report.txt
 {
-  printf '%-10s %22s %22s %22s\n' unit lines branches toggles
+  printf '%-10s %22s %22s\n' unit lines branches
   for unit in $units all; do
     pattern="*/rtl/jfh_${unit}*.sv"
     [ "$unit" = all ] && pattern='*/rtl/*.sv'
     row=$unit
-    for type in line branch toggle; do
+    for type in line branch; do
       lcov -q --rc branch_coverage=1 --ignore-errors unused,empty --extract "$out/rtl_$type.info" \
         "$pattern" -o "$out/${unit}_$type.info" 2>/dev/null
       field=lines
@@ -52,7 +53,7 @@ report=$out/report.txt
       [ -n "$figure" ] || figure="none"
       row="$row|$figure"
     done
-    echo "$row" | awk -F'|' '{ printf "%-10s %22s %22s %22s\n", $1, $2, $3, $4 }'
+    echo "$row" | awk -F'|' '{ printf "%-10s %22s %22s\n", $1, $2, $3 }'
   done
 } | tee "$report"
 
@@ -68,9 +69,18 @@ for pair in "lines $line_pct" "branches $branch_pct"; do
   if awk -v value="$2" -v target=$target 'BEGIN { exit !(value >= target) }'; then
     echo "coverage $1: $2 % (target $target %) met"
   else
-    echo "coverage $1: $2 % (target $target %) missed"
+    echo "FAIL coverage $1: $2 % (target $target %) missed"
+    status=1
   fi
 done
+
+# lines and branch points never reached, by file
+awk -F'[:,]' '
+  /^SF:/ { file = $2; sub(".*/rtl/", "rtl/", file) }
+  /^DA:/ && $3 == 0 { print file ":" $2 " line" }
+  /^BRDA:/ && ($5 == 0 || $5 == "-") { print file ":" $2 " branch" }
+' "$out/rtl_line.info" "$out/rtl_branch.info" | sort -t: -k1,1 -k2,2n -u >"$out/uncovered.txt"
+echo "not reached: $(wc -l <"$out/uncovered.txt") lines and branch points, listed in $out/uncovered.txt"
 
 # cover points of the covergroups, each bin hit or listed
 verilator_coverage --filter-type covergroup --write-info "$out/covergroup.info" "$out/merged.dat" ||
@@ -95,4 +105,4 @@ if [ "$total" -eq 0 ]; then
   echo "FAIL coverage: no cover bins found"
   exit 1
 fi
-exit 0
+exit $status

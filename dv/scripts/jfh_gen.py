@@ -1564,6 +1564,41 @@ def drain_hazard_cases():
             case_hazard_epoch(), case_hazard_sessions()]
 
 
+# coverage cases: logic that the other cases leave unreached
+
+
+def tagged(data, vlan):
+    return data[:12] + struct.pack(">HH", 0x8100, vlan) + data[12:]
+
+
+def case_cover_reqvlan():
+    case = Case("cover_reqvlan", 81,
+                "losses on both lines, requests tagged by REQ_VLAN, two fills tagged on the "
+                "recovery line")
+    case.globals["REQ_VLAN"] = 0x10000 | 0x123
+    feed = case.feed(0, 0, hold=1000, retries=2)
+    lines = Lines(case)
+    time = 0
+    for index in range(40):
+        seq = feed.next
+        messages = feed.messages(case.rng, case.rng.randint(1, 5), 1, 40)
+        data = frame(feed, seq, messages, vlan=9 if index % 4 == 1 else None)
+        feed.next += len(messages)
+        if index % 10 != 5:
+            start = lines.put(0, time, data)
+            lines.put(1, start + case.rng.randint(10, 30), data)
+        elif index in (5, 25):
+            # the fill comes before the hold time ends, so no request is needed for it
+            fill = tagged(recovery(case, feed, seq, messages, ident=index), 0x456)
+            lines.put(REVIEW_REC_LINE, time + beats(data) + 150, fill)
+        time += beats(data) + 80
+    return case
+
+
+def cover_cases():
+    return [case_cover_reqvlan()]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -1590,6 +1625,8 @@ def main():
     for case in correctness_cases():
         case.write(args.folder)
     for case in drain_hazard_cases():
+        case.write(args.folder)
+    for case in cover_cases():
         case.write(args.folder)
 
 
