@@ -26,14 +26,14 @@ mapfile -t databases < <(find $dirs -name '*.dat')
 verilator_coverage --write "$out/merged.dat" "${databases[@]}" || exit 1
 for type in line branch; do
   verilator_coverage --filter-type "$type" --write-info "$out/$type.info" "$out/merged.dat" || exit 1
-  lcov -q --rc branch_coverage=1 --ignore-errors unused,empty --extract "$out/$type.info" '*/rtl/*' \
+  lcov -q --rc branch_coverage=1 --ignore-errors unused,empty --extract "$out/$type.info" '*rtl/*' \
     -o "$out/rtl_$type.info" || exit 1
 done
 
 # lines come from DA records, branches from the BRDA records of their own file
 summary() {
   local info=$1 kind=$2
-  lcov --summary --rc branch_coverage=1 --ignore-errors empty "$info" 2>/dev/null |
+  lcov --rc branch_coverage=1 --ignore-errors empty --summary "$info" 2>/dev/null |
     awk -v kind="$kind" 'index($1, kind".") == 1 { print $2, $3, $5 }' | tr -d '(%'
 }
 
@@ -41,8 +41,8 @@ report=$out/report.txt
 {
   printf '%-10s %22s %22s\n' unit lines branches
   for unit in $units all; do
-    pattern="*/rtl/jfh_${unit}*.sv"
-    [ "$unit" = all ] && pattern='*/rtl/*.sv'
+    pattern="*rtl/jfh_${unit}*.sv"
+    [ "$unit" = all ] && pattern='*rtl/*.sv'
     row=$unit
     for type in line branch; do
       lcov -q --rc branch_coverage=1 --ignore-errors unused,empty --extract "$out/rtl_$type.info" \
