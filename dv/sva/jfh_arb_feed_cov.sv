@@ -25,7 +25,7 @@ module jfh_arb_feed_cov
   assign report_opened = report_seen && (cur_q.hole_count == '0) && (nx.hole_count != '0) &&
                          arb_rec_hole_evt.opened;
 
-  covergroup cg_hole_fifo @(posedge clk iff rst_n);
+  covergroup cg_hole_fifo;
     cp_full: coverpoint full {bins full = {1'b1};}
     cp_overflow: coverpoint overflow_set {bins overflow = {1'b1};}
     cp_report: coverpoint report_seen {bins overflow_report = {1'b1};}
@@ -33,6 +33,13 @@ module jfh_arb_feed_cov
   endgroup
 
   cg_hole_fifo hole_fifo_cov = new;
+
+  // sampled from an always block, so the combinational next state is seen before the edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hole_fifo_cov.sample();
+    end
+  end
 
 endmodule
 

@@ -8,27 +8,51 @@ module jfh_recover_feed_cov
     input jfh_feed_cfg_t csr_feed_cfg,
     input jfh_hole_evt_t arb_rec_hole_evt,
     input logic [2:0] phase_q,
-    input logic [2:0] phase_d,
-    input logic [3:0] retries_left_q,
-    input logic timer_expired
+    input logic [3:0] retries_left_q
 );
 
   localparam logic [2:0] PHASE_READY = 3'd2;
   localparam logic [2:0] PHASE_WAIT = 3'd4;
   localparam logic [2:0] PHASE_LOSS = 3'd5;
 
+  logic [2:0] phase_prev_q;
+  logic [3:0] retries_prev_q;
+  logic pressure_prev_q;
+  logic [HOLE_CNT_W-1:0] dropped_q;
+  logic enable_prev_q;
+  logic clear_prev_q;
   logic retry;
   logic loss_retries;
   logic loss_pressure;
   logic loss_session;
   logic loss_disable;
 
-  assign retry = (phase_q == PHASE_WAIT) && (phase_d == PHASE_READY);
-  assign loss_retries = (phase_q == PHASE_WAIT) && timer_expired && (retries_left_q == '0) &&
-                        !gb_rec_pressure && (phase_d == PHASE_LOSS);
-  assign loss_pressure = gb_rec_pressure && (phase_q != PHASE_LOSS) && (phase_d == PHASE_LOSS);
-  assign loss_session = (arb_rec_hole_evt.dropped != '0) && csr_feed_cfg.enable && !csr_feed_clear;
-  assign loss_disable = (arb_rec_hole_evt.dropped != '0) && !csr_feed_cfg.enable;
+  // the bins compare the last two phases, so they hold whichever side of the
+  // clock edge the covergroup samples on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_prev_q <= '0;
+      retries_prev_q <= '0;
+      pressure_prev_q <= 1'b0;
+      dropped_q <= '0;
+      enable_prev_q <= 1'b0;
+      clear_prev_q <= 1'b0;
+    end else begin
+      phase_prev_q <= phase_q;
+      retries_prev_q <= retries_left_q;
+      pressure_prev_q <= gb_rec_pressure;
+      dropped_q <= arb_rec_hole_evt.dropped;
+      enable_prev_q <= csr_feed_cfg.enable;
+      clear_prev_q <= csr_feed_clear;
+    end
+  end
+
+  assign retry = (phase_prev_q == PHASE_WAIT) && (phase_q == PHASE_READY);
+  assign loss_retries = (phase_prev_q == PHASE_WAIT) && (phase_q == PHASE_LOSS) &&
+                        (retries_prev_q == '0) && !pressure_prev_q;
+  assign loss_pressure = (phase_prev_q != PHASE_LOSS) && (phase_q == PHASE_LOSS) && pressure_prev_q;
+  assign loss_session = (dropped_q != '0) && enable_prev_q && !clear_prev_q;
+  assign loss_disable = (dropped_q != '0) && !enable_prev_q;
 
   covergroup cg_gap_end @(posedge clk iff rst_n);
     cp_retry: coverpoint retry {bins retry = {1'b1};}
@@ -50,7 +74,5 @@ bind jfh_recover_feed jfh_recover_feed_cov u_recover_feed_cov (
     .csr_feed_cfg(csr_feed_cfg),
     .arb_rec_hole_evt(arb_rec_hole_evt),
     .phase_q(phase_q),
-    .phase_d(phase_d),
-    .retries_left_q(retries_left_q),
-    .timer_expired(timer_expired)
+    .retries_left_q(retries_left_q)
 );
