@@ -321,3 +321,139 @@ Not yet covered
 
 No top-level test runs the proof build, so the 8-bit sequence is covered only
 by the unit testbenches and the formal proofs. Every test runs with one seed.
+
+Coverage
+--------
+
+``make coverage`` runs every suite with ``COVERAGE=1`` and then reports. The
+small top-level testbench and both unit testbenches are then built with
+Verilator line and user coverage, and ``dv/coverage.vlt`` turns coverage off
+outside ``rtl/``. Every test writes its own database. ``dv/coverage.sh``
+merges them with ``verilator_coverage``, converts line and branch points to
+lcov, reports each unit's figures and lists every line and branch point that
+no test reached in ``build/coverage/uncovered.txt``. It then lists every cover
+bin with its count. The report fails when the line or the branch figure of
+``rtl/`` as a whole is below the target of 90 %.
+
+Toggle coverage is not measured. It makes the generated C++ of the top-level
+testbench about eight times larger (260 MB against 31 MB), which does not
+compile within a CI run. The coverage build is compiled at ``-O0`` for the
+same reason. The large build, which runs ``throughput`` only, is not counted.
+
+The cover modules are bound like the checkers and sample only.
+
+=========================  =====================  ==================================================
+module                     bound into             bins
+=========================  =====================  ==================================================
+``jfh_top_cov``            ``jfh_top``            MSG, END, GAP and SES records on each pair, END
+                                                  good and bad, untagged and VLAN frames on line
+                                                  A, line B and the recovery line
+``jfh_arb_decide_cov``     ``jfh_arb_lane``       each decision rule per line kind (the nine live
+                                                  classes on lines A and B, drop, defer, duplicate
+                                                  and fill on the recovery line), and per line
+                                                  kind a deferral, the replay of a deferred copy
+                                                  and the discard of a deferred copy
+``jfh_arb_feed_cov``       ``jfh_arb_feed``       hole FIFO full, hole FIFO overflow, a drain
+                                                  report of a hole past the FIFO and the gap it
+                                                  opens
+``jfh_gapbuf_rsv_cov``     ``jfh_gapbuf_rsv``     reservations granted and refused, each from the
+                                                  floor and from the pool, refusals by quota and
+                                                  by pool
+``jfh_recover_cov``        ``jfh_recover``        a request held by the rate limit
+``jfh_recover_feed_cov``   ``jfh_recover_feed``   retry, and loss by retries, by pressure, by
+                                                  session change and by disable
+=========================  =====================  ==================================================
+
+A reservation counts as from the floor when the feed's pages after it stay
+within its floor, and as from the pool otherwise. A deferred copy is replayed
+when its later decision takes it, and discarded when that decision drops it or
+finds it a duplicate.
+
+The coverage test adds one case for logic that the other tests leave
+unreached.
+
+=============  ==============================================================  ==================
+test           what it checks                                                  covers
+=============  ==============================================================  ==================
+cover_reqvlan  losses on both lines filled by the server with ``REQ_VLAN``     request VLAN tag,
+               enabled, so every request carries the tag, and two fills that   VLAN on the
+               arrive tagged on the recovery line before the hold time ends;   recovery line
+               four gaps counted
+=============  ==============================================================  ==================
+
+Coverage results
+----------------
+
+The figures below come from the small top-level suite alone (68 tests, 65 of
+which wrote a database), run with ``make -C dv test COVERAGE=1`` and reported
+by ``dv/coverage.sh``. The unit testbenches were not part of this run, so the
+``jfh_arb`` and ``jfh_gapbuf`` figures do not include their unit tests. The
+only failing tests were those of the known-failure list.
+
+======================  ======================  ======================
+unit                    lines                   branches
+======================  ======================  ======================
+``jfh_line_rx``         98.7 % (155 of 157)     95.7 % (1011 of 1056) 
+``jfh_arb``             98.9 % (374 of 378)     74.9 % (1949 of 2603) 
+``jfh_gapbuf``          95.0 % (553 of 582)     93.7 % (444 of 474)   
+``jfh_recover``         90.1 % (73 of 81)       95.4 % (62 of 65)     
+``jfh_req_tx``          100 % (20 of 20)        100 % (20 of 20)      
+``jfh_out``             100 % (155 of 155)      98.8 % (81 of 82)     
+``jfh_csr``             99.4 % (154 of 155)     100 % (68 of 68)      
+``rtl/`` as a whole     97.1 % (1491 of 1535)   84.2 % (3911 of 4645) 
+======================  ======================  ======================
+
+The line target of 90 % is met for ``rtl/`` as a whole and the branch target
+is missed. Most missed branch points are in ``jfh_arb``, whose decision stage
+is being rewritten, and are counted per loop iteration and per lane.
+
+These blocks of the units whose RTL is stable were not reached.
+
+======================================  ==================================================
+block                                   reason
+======================================  ==================================================
+``jfh_csr``, default arm of the         unreachable: a write to an address outside the
+global register write                   global map is refused before the decode
+``jfh_recover_feed``, loss by pressure  reachable, no test yet: pressure arrives in these
+in the hold, ready and send phases      tests only when the gap opens or while it waits
+``jfh_recover_feed``, default arm of    unreachable: the idle and done phases last one
+the phase update                        cycle, and a new head gap is handled first
+``jfh_recover``, ``REQ_BURST`` of zero  reachable, no test yet: no test writes 0 to
+                                        ``REQ_BURST``
+``jfh_recover``, request offer          reachable, no test yet: the offer is taken back
+withdrawn before it is accepted         when the feed leaves its send phase first
+``jfh_out_walk``, three fields skipped  reachable, no test yet: no message layout of
+with the next past the word             the tests skips three fields in one word
+``jfh_line_rx``, beat count saturated   unreachable: a frame of the longest allowed size
+                                        ends before the count saturates
+``jfh_line_rx``, short malformed        reachable, no test yet: no test ends a tagged
+tagged frame ending at beat 5           frame at that beat
+======================================  ==================================================
+
+Of the 99 cover bins, 77 were hit. These were not.
+
+=====================================================  ==================================================
+bin                                                    reason
+=====================================================  ==================================================
+``cg_gap_end``, every bin                              the first version compared the phase with its next
+                                                       value and saw no transition, because the group is
+                                                       sampled after the edge; it now compares the last
+                                                       two phases
+``cg_hole_fifo.report_opens_gap``                      sampled after the edge in the same way; it is now
+                                                       sampled from an always block (the report itself
+                                                       was hit)
+``cg_recovery_rule.defer``, ``cg_deferred`` on the     reachable, no test yet: no response arrives while a
+recovery line                                          live copy of its range holds the lock
+``cg_recovery_rule.drop``                              reachable, no test yet: no response ends bad or
+                                                       arrives for a disabled feed
+``cg_live_rule.adopt_beat`` on both lines              reachable, no test yet: no feed starts with a
+                                                       heartbeat
+``cg_live_rule`` line A with drop, duplicate, beat     not explained yet: line A leads in most tests, but
+and fill                                               ``opposite`` and ``skew`` let line B lead
+``cg_live_rule`` line B with session                   reachable: ``session_bfirst`` is on the
+                                                       known-failure list
+``cg_deferred`` line B with replay                     not reached: in the abort tests B's copy is decided
+                                                       after A's END bad, so it is not deferred first
+``cg_reservation`` refusal by pool from the floor      unreachable: pages within the floor are reserved
+                                                       out of the pool, so such a request needs no pool
+=====================================================  ==================================================

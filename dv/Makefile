@@ -40,7 +40,7 @@ VERILATOR_FLAGS := --binary --timing --assert -O2 -j $(JOBS) --top-module jfh_tb
 # (about 260 MB), which does not compile within the time of a CI run.
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
-COV_FLAGS := --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt -CFLAGS -O1
+COV_FLAGS := --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt -CFLAGS -O0
 COV_RUN = +verilator+coverage+file+$(TB_BUILD)/cov/$(1).dat
 # the coverage build has its own folder, so a plain build is never taken for it
 SMALL := small_cov
