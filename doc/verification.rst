@@ -435,13 +435,12 @@ Of the 99 cover bins, 77 were hit. These were not.
 =====================================================  ==================================================
 bin                                                    reason
 =====================================================  ==================================================
-``cg_gap_end``, every bin                              the first version compared the phase with its next
-                                                       value and saw no transition, because the group is
-                                                       sampled after the edge; it now compares the last
-                                                       two phases
-``cg_hole_fifo.report_opens_gap``                      sampled after the edge in the same way; it is now
-                                                       sampled from an always block (the report itself
-                                                       was hit)
+``cg_gap_end``, every bin                              not measured: the bins read zero in every run,
+                                                       also after a rewrite that compares the last two
+                                                       phases, although the lines of the retry and of
+                                                       each loss are reached; the cause is not found
+``cg_hole_fifo.report_opens_gap``                      not reached: the one drain report of the tests
+                                                       (``review_sr2``) opened no gap
 ``cg_recovery_rule.defer``, ``cg_deferred`` on the     reachable, no test yet: no response arrives while a
 recovery line                                          live copy of its range holds the lock
 ``cg_recovery_rule.drop``                              reachable, no test yet: no response ends bad or
