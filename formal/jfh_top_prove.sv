@@ -116,7 +116,9 @@ module jfh_top_prove
   jfh_feed_view_t [NFEEDS-1:0] arb_feed_view;
   jfh_hole_evt_t [NFEEDS-1:0] arb_rec_hole_evt;
   logic rec_arb_loss_valid;
+  jfh_loss_t rec_arb_loss;
   feed_t rec_arb_loss_feed;
+  assign rec_arb_loss_feed = rec_arb_loss.feed;
   logic arb_rec_loss_ready;
   logic [NFEEDS-1:0] gb_rec_pressure;
   logic rec_tx_valid;
@@ -201,7 +203,7 @@ module jfh_top_prove
       .arb_feed_view(arb_feed_view),
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
-      .rec_arb_loss_feed(rec_arb_loss_feed),
+      .rec_arb_loss(rec_arb_loss),
       .arb_rec_loss_ready(arb_rec_loss_ready),
       .arb_csr_evt(arb_csr_evt)
   );
@@ -284,7 +286,7 @@ module jfh_top_prove
       .arb_feed_view(arb_feed_view),
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
-      .rec_arb_loss_feed(rec_arb_loss_feed),
+      .rec_arb_loss(rec_arb_loss),
       .arb_rec_loss_ready(arb_rec_loss_ready),
       .gb_rec_pressure(gb_rec_pressure),
       .rec_tx_valid(rec_tx_valid),
@@ -550,7 +552,7 @@ module jfh_top_prove
   end
 
   // page owners in the gap buffer, as in the unit proof
-  localparam int NSOURCES = NLANES + 3 * NPAIRS + 1;
+  localparam int NSOURCES = NLANES + NPAIRS + 1;
 
   logic [NPAGES-1:0] page_free_q;
   logic [PAGE_W:0] free_pages_q;
@@ -631,7 +633,7 @@ module jfh_top_prove
     assign head_same = head_open && (arb_feed_view[f].hole_end == life_end_q) &&
         (arb_feed_view[f].epoch == life_epoch_q);
     assign loss_take = rec_arb_loss_valid && arb_rec_loss_ready &&
-        (rec_arb_loss_feed == feed_t'(f));
+        (rec_arb_loss.feed == feed_t'(f));
     assign gap_record = g_order[0].record_end && (fh_app_tuser[0].kind == REC_GAP) &&
         (fh_app_tuser[0].feed == feed_t'(f)) &&
         (fh_app_tuser[0].seq + seq_t'(fh_app_tdata[0]) == life_end_q);
@@ -736,7 +738,7 @@ module jfh_top_prove
         fill_retired_q[gb_arb_retire[REC_LANE].feed] <= 1'b1;
       end
       if (rec_arb_loss_valid && arb_rec_loss_ready) begin
-        loss_taken_q[rec_arb_loss_feed] <= 1'b1;
+        loss_taken_q[rec_arb_loss.feed] <= 1'b1;
       end
       data_seen_q <= data_seen_q | feed_data;
       disabled_busy_q <= disabled_busy_q | (enable_q & env_feed_disable & feed_busy);
