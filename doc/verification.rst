@@ -388,7 +388,9 @@ The figures below come from the small top-level suite alone (68 tests, 65 of
 which wrote a database), run with ``make -C dv test COVERAGE=1`` and reported
 by ``dv/coverage.sh``. The unit testbenches were not part of this run, so the
 ``jfh_arb`` and ``jfh_gapbuf`` figures do not include their unit tests. The
-only failing tests were those of the known-failure list.
+only failing tests were those of the known-failure list. The run predates the
+run-ahead drain engine of ``jfh_gapbuf`` and the floor admission change of
+``jfh_csr``.
 
 ======================  ======================  ======================
 unit                    lines                   branches
