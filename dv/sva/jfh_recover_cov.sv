@@ -11,11 +11,17 @@ module jfh_recover_cov (
 
   assign rate_limited = request_pick_valid && !send_busy && tx_rec_ready && !token_available;
 
-  covergroup cg_rate @(posedge clk iff rst_n);
+  covergroup cg_rate;
     cp_rate_limited: coverpoint rate_limited {bins held_by_rate = {1'b1};}
   endgroup
 
   cg_rate rate_cov = new;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      rate_cov.sample();
+    end
+  end
 
 endmodule
 

@@ -54,7 +54,7 @@ module jfh_recover_feed_cov
   assign loss_session = (dropped_q != '0) && enable_prev_q && !clear_prev_q;
   assign loss_disable = (dropped_q != '0) && !enable_prev_q;
 
-  covergroup cg_gap_end @(posedge clk iff rst_n);
+  covergroup cg_gap_end;
     cp_retry: coverpoint retry {bins retry = {1'b1};}
     cp_loss_retries: coverpoint loss_retries {bins by_retries = {1'b1};}
     cp_loss_pressure: coverpoint loss_pressure {bins by_pressure = {1'b1};}
@@ -63,6 +63,13 @@ module jfh_recover_feed_cov
   endgroup
 
   cg_gap_end gap_end_cov = new;
+
+  // sampled from an always block, since a clocking event with iff samples nothing here
+  always @(posedge clk) begin
+    if (rst_n) begin
+      gap_end_cov.sample();
+    end
+  end
 
 endmodule
 

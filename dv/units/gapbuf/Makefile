@@ -14,7 +14,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
 # toggle coverage makes the generated model about eight times larger, too large for a CI run
-VFLAGS += --coverage-line --coverage-user -CFLAGS -O1
+VFLAGS += --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt -CFLAGS -O1
 RUN_FLAGS += +verilator+coverage+file+$(OUT)/cov/$$name.dat
 endif
 
