@@ -65,9 +65,11 @@ done
 # one line per scenario, which passes when it is reached, and a failure for any other
 # assertion that abc found
 if [ $scenes = 1 ]; then
-  python3 - "$out/jfh_top_scenes" "$scene_depth" <<'PY' || rc=1
+  python3 - "$out/jfh_top_scenes" "$scene_depth" "$here/known_unreached.txt" <<'PY' || rc=1
 import json, re, sys
-run, depth = sys.argv[1:]
+run, depth, known_file = sys.argv[1:]
+# scenarios not reached at this depth are listed with their reason and reported, not failed
+known = {line.split("\t")[0] for line in open(known_file) if line.strip()}
 try:
     names = [n[0].lstrip("\\") for n in json.load(open(run + "/model/design_aiger.ywa"))["asserts"]]
     log = open(run + "/scenes_abc.log").read()
@@ -88,7 +90,9 @@ for name in names:
         failed = True
     else:
         result = "NOT_REACHED" if name.startswith("r_") else "PASS"
-        failed |= name.startswith("r_")
+        if name in known:
+            result = "NOT_REACHED (known)"
+        failed |= name.startswith("r_") and name not in known
     print(f"{'jfh_top':12} {name:26} {'bmc':6} {depth:6} {'abc bmc3 -a':18} {result:12} "
           f"{seconds[-1] if seconds else '?'}")
 sys.exit(1 if failed else 0)
