@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by readers who had only the
 requirements and the plan. Each row below is a failing case that held
 against the plan, its severity, the fix now in the design, and the test or
-run that covers it. Rows DR-1 to DR-13 come from the first review and rows
-SR-1 to SR-6 from a second reading of the plan.
+run that covers it. Rows DR-1 to DR-13 come from the first review, rows
+SR-1 to SR-6 from a second reading of the plan, and rows AR-1 to AR-5 from
+the review of the amended plan (session order, drain run-ahead, locks, loss
+and epoch rules).
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +41,7 @@ SR-1 to SR-6 from a second reading of the plan.
      - data corruption
      - The decision stage forwards every decision still in the
        read-to-write window on all lanes.
-     - pipeline model ``jfh_feedtab_pipe``; unit test ``arb_dr3``; top-level ``sametime`` and ``review_model_5``. The RTL holds a second decision on a feed back until the first is written instead of forwarding, see the microarchitecture manual
+     - pipeline model ``jfh_feedtab_pipe``; unit test ``arb_dr3``; top-level ``sametime`` and ``review_model_5``. The RTL holds a decision behind one that writes the feed for up to three cycles instead of forwarding (see AR-1 and the microarchitecture manual)
    * - DR-4
      - A heartbeat opened hole [1000,1010) with a marker. The drain took the
        marker at once, so the range was skipped without GAP or never
@@ -72,7 +74,7 @@ SR-1 to SR-6 from a second reading of the plan.
      - A feed is busy until both locks are free, its backlog is zero and its
        lists are empty. Configuration writes to a busy feed are refused, its
        floor stays reserved, and enable clears all of its state.
-     - top-level ``buffer_disable`` (fails, see the known issues)
+     - top-level ``buffer_disable`` and ``buffer_reenable`` (a feed stays busy until its last record beat has left jfh_out)
    * - DR-8
      - With the buffer engine lagging, a fill linked at its ingress END
        before its rows were written and the drain read stale rows. After END
@@ -109,14 +111,14 @@ SR-1 to SR-6 from a second reading of the plan.
      - target miss
      - Drains stream rows at up to one per cycle, banks serve drains round
        robin, and prefetch covers the documented worst wait.
-     - unit test ``gapbuf_dr12`` and top-level ``buffer_alldrain``; the target is missed, see the known issues
+     - top-level ``buffer_alldrain`` (1 idle cycle); unit test ``gapbuf_dr12`` still idles 5 cycles, see the known issues
    * - DR-13
      - One response covered 47 buffered frames, and the drain skipped them
        one descriptor read at a time, idling 141 cycles.
      - target miss
      - The drain streams its list at four times the output rate and skips
        covered frames ahead of the output.
-     - unit test ``gapbuf_dr13`` and top-level ``drain``; the target is missed, see the known issues
+     - unit tests ``gapbuf_dr13`` and ``gapbuf_trim``; top-level ``drain`` and ``drain_trim`` (1 idle cycle each)
    * - SR-1
      - F=10, hole [10,12), N=20. A's [20,30) is appended under the tail lock
        and B's copy deferred. A fill of [10,12) closes the last hole and
@@ -161,5 +163,55 @@ SR-1 to SR-6 from a second reading of the plan.
        copy and its next frame did not fit in a 256-word line buffer, so
        every second frame was dropped.
      - data loss
-     - Line buffers hold 512 words, two full-size message areas.
-     - top-level ``review_sr6``; unit test ``arb_line_buffer``
+     - Line buffers hold 512 words, two full-size message areas, and the
+       buffer engine closes a frame whose END bad has already arrived after
+       one word.
+     - top-level ``review_sr6``, ``review_sr6_96`` and ``review_sr6_512``; unit tests ``arb_line_buffer`` and ``arb_abort_1514``; ``review_sr6_stall`` and ``arb_abort_cut_stalled`` (output stalled inside A's cut-through frame) still fail, see the known issues
+   * - AR-1
+     - One feed on a pair and B 13 cycles behind A. B's duplicate decision
+       was held for its write, and A's next header waited behind it, so A's
+       first message word left 8 or 9 cycles after word 7.
+     - target miss
+     - A decision that only drops, defers or counts a duplicate writes
+       nothing and holds nothing back. Only a decision that writes the feed
+       table holds a later one on the same feed, for at most three cycles.
+     - top-level ``hazard_latency`` (at most 6 cycles at every skew from 0 to 15, 65- to 1,514-byte frames); unit test ``arb_skew_latency``; pipeline model ``jfh_feedtab_pipe`` with the holds as built
+   * - AR-2
+     - A fill closes a hole behind 500 one-row frames. With only list heads
+       in flops, each next header needs a read, and every frame boundary
+       costs the bank wait and read latency.
+     - target miss
+     - Each list streams its rows linearly to the committed tail, headers
+       are parsed as rows return and tested against the running D, and a
+       ready feed keeps its pair for a share of rows.
+     - top-level ``drain_backlog`` (1 idle cycle), ``drain_alternate`` and ``drain_lists``
+   * - AR-3
+     - F=N=100. A's [100,110) is cut through and aborts. A's [110,120) is
+       appended and opens hole [100,110) under the tail lock. B's [100,110)
+       fills it and moves F to 120. A's [110,120) aborts, N returns to 100,
+       and B's good [110,120) is dropped as a duplicate.
+     - data loss without GAP
+     - A fill passes the tail lock only when it ends at or before the N
+       that the lock saved, otherwise it waits for that frame's END.
+     - top-level ``hazard_tail``; unit test ``arb_tail_hole_fill``; Murphi message model
+   * - AR-4
+     - Holes [100,110) and [200,210). A quota refusal declares the head gap
+       lost while a recovery fill of [100,110) holds the head lock, and the
+       pop takes [200,210). Also, a loss meant for the old epoch pops the
+       new epoch's hole [1,6) after a session change.
+     - data loss or duplicate
+     - A loss declaration carries the feed, its epoch and the frontier that
+       jfh_recover saw. jfh_arb takes it only with the head lock free and
+       nothing in flight for the feed, and applies it to the committed head
+       hole of that epoch or drops it. Old-epoch holes reach the drain
+       through the epoch close at a session change.
+     - top-level ``hazard_quota``, ``hazard_quotabad``, ``hazard_epoch`` and ``hazard_epochfill``; unit tests ``arb_loss_fill`` and ``arb_loss_epoch``
+   * - AR-5
+     - With the output stalled and S1 data still buffered, S2 and then S3
+       arrive. The one-bit epoch returns to S1's value, D looks current,
+       and S3's frames are dropped as duplicates.
+     - data loss
+     - A further session change is refused (dropped and counted as a
+       duplicate) until the old epoch has drained. The new session's first
+       sequences then come back by recovery.
+     - top-level ``hazard_sessions``; unit test ``arb_third_epoch``; Murphi three-session plan (counterexample 8)
