@@ -85,8 +85,9 @@ run_one() {
   fi
   tests=$test
   [ $find -eq 1 ] && tests=$(candidates "$unit")
+  # a row whose catching test has not been found yet is reported, not run
   if [ "$tests" = - ]; then
-    echo "NOTEST" >"$out/$id.verdict"
+    echo "NOTRUN no catching test recorded" >"$out/$id.verdict"
     return
   fi
   verdict=SURVIVED
@@ -150,5 +151,5 @@ for id in "${ids[@]}"; do
   esac
 done
 
-echo "mutants: $killed killed, $survived survived, $broken not built or gone, $notrun not run (catching test is a known failure)"
+echo "mutants: $killed killed, $survived survived, $broken not built or gone, $notrun not run (no catching test recorded, or it is a known failure)"
 [ $survived -eq 0 ]
