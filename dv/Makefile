@@ -31,10 +31,12 @@ TB_DEPS := $(TB_FILES) $(wildcard $(ROOT)/dv/tb/*.svh) $(wildcard $(RTL_ROOT)/rt
            $(wildcard $(RTL_ROOT)/rtl/*.f)
 EXTRA := $(wildcard $(RTL_ROOT)/dv/models/*.sv) $(wildcard $(RTL_ROOT)/dv/sva/*.sv)
 
+# mutant copies build at CXX_OPT=-O0, which compiles several times faster
+CXX_OPT ?= -O2
 # the large build generates about 60 MB of C++, so it is compiled at -O1 to keep its build time down
 VERILATOR_FLAGS := --binary --timing --assert -O2 -j $(JOBS) --top-module jfh_tb_top \
                    --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-                   -I$(ROOT)/dv/tb -CFLAGS -O2 --build-jobs $(JOBS) -Wno-TIMESCALEMOD
+                   -I$(ROOT)/dv/tb -CFLAGS $(CXX_OPT) --build-jobs $(JOBS) -Wno-TIMESCALEMOD
 # with COVERAGE=1 the small build counts line and user coverage of rtl/ and every test writes its
 # own database. Toggle coverage is left out because it makes the generated C++ eight times larger
 # (about 260 MB), which does not compile within the time of a CI run.

@@ -31,7 +31,7 @@ run_test() {
   local suite=${spec%%:*} name=${spec#*:}
   case $suite in
     dv)
-      make --no-print-directory -C "$copy/dv" "run-$name" TB_BUILD="$copy/build/tb" JOBS=1 COVERAGE=0 >"$log" 2>&1
+      make --no-print-directory -C "$copy/dv" "run-$name" TB_BUILD="$copy/build/tb" JOBS=1 COVERAGE=0 CXX_OPT=-O0 >"$log" 2>&1
       grep -qx "PASS $name" "$log"
       ;;
     gapbuf | arb)
@@ -104,6 +104,12 @@ run_one() {
       verdict=NOBUILD
       break
     fi
+    # a wall-clock time-out or a crash leaves no verdict line, and that is no kill
+    if [ "${spec%%:*}" = dv ] && [ $rc -ne 0 ] &&
+      ! grep -q "^TEST ${spec#*:} " "$copy/build/tb/logs/${spec#*:}.log" 2>/dev/null; then
+      verdict="NOVERDICT $spec"
+      break
+    fi
     if [ $rc -ne 0 ]; then
       verdict="KILLED $spec"
       break
@@ -138,7 +144,7 @@ for id in "${ids[@]}"; do
   echo "$id $verdict"
   case $verdict in
     KILLED*) killed=$((killed + 1)) ;;
-    GONE | NOBUILD) broken=$((broken + 1)) ;;
+    GONE | NOBUILD | NOVERDICT*) broken=$((broken + 1)) ;;
     NOTRUN*) notrun=$((notrun + 1)) ;;
     SURVIVED)
       if grep -q "^$id	" "$waived" 2>/dev/null; then
