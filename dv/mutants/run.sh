@@ -104,9 +104,10 @@ run_one() {
       verdict=NOBUILD
       break
     fi
-    # a wall-clock time-out or a crash leaves no verdict line, and that is no kill
+    # a wall-clock time-out or a crash leaves neither a verdict line nor a fired assertion,
+    # and that is no kill
     if [ "${spec%%:*}" = dv ] && [ $rc -ne 0 ] &&
-      ! grep -q "^TEST ${spec#*:} " "$copy/build/tb/logs/${spec#*:}.log" 2>/dev/null; then
+      ! grep -q -e "^TEST ${spec#*:} " -e "%Error" "$copy/build/tb/logs/${spec#*:}.log" 2>/dev/null; then
       verdict="NOVERDICT $spec"
       break
     fi
