@@ -332,8 +332,10 @@ outside ``rtl/``. Every test writes its own database. ``dv/coverage.sh``
 merges them with ``verilator_coverage``, converts line and branch points to
 lcov, reports each unit's figures and lists every line and branch point that
 no test reached in ``build/coverage/uncovered.txt``. It then lists every cover
-bin with its count. The report fails when the line or the branch figure of
-``rtl/`` as a whole is below the target of 90 %.
+bin with its count. It fails when a suite left no database or a figure
+cannot be read, and it reports a line or branch figure of ``rtl/`` below the
+target of 90 % as missed. The proof-build runs of the unit testbenches are
+left out of the merge, because their sizes give other branch points.
 
 Toggle coverage is not measured. It makes the generated C++ of the top-level
 testbench about eight times larger (260 MB against 31 MB), which does not

@@ -19,7 +19,7 @@ jobs=${JOBS:-$(nproc)}
 # candidate tests per unit, in the order --find tries them
 candidates() {
   case $1 in
-    gapbuf) echo "gapbuf:basic gapbuf:ports gapbuf:dr1 gapbuf:dr8 gapbuf:close_loss gapbuf:quota gapbuf:random dv:drain dv:bigfill" ;;
+    gapbuf) echo "dv:drain dv:bigfill dv:lost dv:buffer_quota dv:review_sr5 gapbuf:basic gapbuf:ports gapbuf:quota" ;;
     arb) echo "dv:basic dv:abort dv:abortbuf dv:straddle dv:sametime dv:skew dv:heartbeat dv:session dv:lost arb:all" ;;
     *) echo "dv:basic dv:errors dv:pairs dv:abort dv:heartbeat dv:recover dv:lost dv:reqlat dv:registers dv:session dv:drain" ;;
   esac
