@@ -386,30 +386,35 @@ cover_reqvlan  losses on both lines filled by the server with ``REQ_VLAN``     r
 Coverage results
 ----------------
 
-The figures below come from the small top-level suite alone (68 tests, 65 of
-which wrote a database), run with ``make -C dv test COVERAGE=1`` and reported
-by ``dv/coverage.sh``. The unit testbenches were not part of this run, so the
-``jfh_arb`` and ``jfh_gapbuf`` figures do not include their unit tests. The
-only failing tests were those of the known-failure list. The run predates the
-run-ahead drain engine of ``jfh_gapbuf`` and the floor admission change of
-``jfh_csr``.
+The figures below come from one ``make ci`` run on a clean clone, which ran
+``make test COVERAGE=1`` (68 top-level tests, 31 unit tests of
+``jfh_gapbuf`` and 38 of ``jfh_arb`` wrote databases) and then
+``make coverage-report``. The only failing tests were those of the
+known-failure list.
 
 ======================  ======================  ======================
 unit                    lines                   branches
 ======================  ======================  ======================
-``jfh_line_rx``         98.7 % (155 of 157)     95.7 % (1011 of 1056) 
-``jfh_arb``             98.9 % (374 of 378)     74.9 % (1949 of 2603) 
-``jfh_gapbuf``          95.0 % (553 of 582)     93.7 % (444 of 474)   
-``jfh_recover``         90.1 % (73 of 81)       95.4 % (62 of 65)     
-``jfh_req_tx``          100 % (20 of 20)        100 % (20 of 20)      
-``jfh_out``             100 % (155 of 155)      98.8 % (81 of 82)     
-``jfh_csr``             99.4 % (154 of 155)     100 % (68 of 68)      
-``rtl/`` as a whole     97.1 % (1491 of 1535)   84.2 % (3911 of 4645) 
+``jfh_line_rx``         98.7 % (155 of 157)     95.7 % (1011 of 1056)
+``jfh_arb``             99.0 % (378 of 382)     64.5 % (3701 of 5742)
+``jfh_gapbuf``          98.6 % (628 of 637)     97.8 % (1813 of 1854)
+``jfh_recover``         90.1 % (73 of 81)       95.4 % (62 of 65)
+``jfh_req_tx``          100 % (20 of 20)        100 % (20 of 20)
+``jfh_out``             100 % (155 of 155)      98.8 % (83 of 84)
+``jfh_csr``             99.4 % (154 of 155)     100 % (68 of 68)
+``rtl/`` as a whole     98.5 % (1570 of 1594)   77.1 % (7179 of 9311)
 ======================  ======================  ======================
 
+The branch points of ``jfh_arb`` are enumerated differently by the unit
+testbench build and the top-level build, because Verilator counts them per
+unrolled loop iteration and lane, so the merge holds both sets and the
+figure counts a branch once per build. Without the arbiter's unit tests the
+top-level suite and the gap-buffer unit tests give 86.9 % of branches for
+``rtl/`` (measured by hand from the same databases).
+
 The line target of 90 % is met for ``rtl/`` as a whole and the branch target
-is missed. Most missed branch points are in ``jfh_arb``, whose decision stage
-is being rewritten, and are counted per loop iteration and per lane.
+is missed. Most missed branch points are in ``jfh_arb`` and are counted per
+loop iteration and per lane.
 
 These blocks of the units whose RTL is stable were not reached.
 
@@ -434,29 +439,26 @@ with the next past the word             the tests skips three fields in one word
 tagged frame ending at beat 5           frame at that beat
 ======================================  ==================================================
 
-Of the 99 cover bins, 77 were hit. These were not.
+Of the 99 cover bins, 84 were hit. These were not.
 
 =====================================================  ==================================================
 bin                                                    reason
 =====================================================  ==================================================
-``cg_gap_end``, every bin                              not measured: the bins read zero in every run,
-                                                       also after a rewrite that compares the last two
-                                                       phases, although the lines of the retry and of
-                                                       each loss are reached; the cause is not found
+``cg_gap_end``, every bin                              not measured: the bins read zero in every run, also
+                                                       when sampled from an always block, although the
+                                                       lines of the retry and of each loss are reached;
+                                                       the cause is not found
 ``cg_hole_fifo.report_opens_gap``                      not reached: the one drain report of the tests
                                                        (``review_sr2``) opened no gap
-``cg_recovery_rule.defer``, ``cg_deferred`` on the     reachable, no test yet: no response arrives while a
-recovery line                                          live copy of its range holds the lock
+``cg_deferred``, recovery line with discard            reachable, no test yet
 ``cg_recovery_rule.drop``                              reachable, no test yet: no response ends bad or
                                                        arrives for a disabled feed
 ``cg_live_rule.adopt_beat`` on both lines              reachable, no test yet: no feed starts with a
                                                        heartbeat
-``cg_live_rule`` line A with drop, duplicate, beat     not explained yet: line A leads in most tests, but
-and fill                                               ``opposite`` and ``skew`` let line B lead
-``cg_live_rule`` line B with session                   reachable: ``session_bfirst`` is on the
-                                                       known-failure list
-``cg_deferred`` line B with replay                     not reached: in the abort tests B's copy is decided
-                                                       after A's END bad, so it is not deferred first
+``cg_live_rule`` line A with beat and fill             not explained yet: line A leads in most tests, but
+                                                       ``opposite`` and ``skew`` let line B lead
+``cg_live_rule`` line B with session                   not explained yet: ``session_bfirst`` passes, so
+                                                       its change is decided on another rule or line
 ``cg_reservation`` refusal by pool from the floor      unreachable: pages within the floor are reserved
                                                        out of the pool, so such a request needs no pool
 =====================================================  ==================================================

@@ -97,14 +97,29 @@ state of the design they were taken on.
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | met by the units measured below; `jfh_arb` and `jfh_gapbuf` not measured | `make synth`, `make pnr` |
-| line and branch coverage of `rtl/` | 90 % each | COVERAGE_FIGURES | `make coverage` |
+| line and branch coverage of `rtl/` | 90 % each | lines 98.5 % (met), branches 77.1 % (missed); 84 of 99 cover bins hit | `make coverage` |
 | mutants | 30, each killed by its catching test | not run: no catching test is recorded yet, so every row is reported as not run | `make mutants` |
+
+Coverage comes from `make coverage` (the tests built with Verilator line
+and user coverage, merged and reported with lcov), measured in one `make ci`
+run on a clean clone.
+
+| unit | lines | branches |
+|---|---|---|
+| `jfh_line_rx` | 98.7 % | 95.7 % |
+| `jfh_arb` | 99.0 % | 64.5 % |
+| `jfh_gapbuf` | 98.6 % | 97.8 % |
+| `jfh_recover` | 90.1 % | 95.4 % |
+| `jfh_req_tx` | 100 % | 100 % |
+| `jfh_out` | 100 % | 98.8 % |
+| `jfh_csr` | 99.4 % | 100 % |
+| `rtl/` | 98.5 % | 77.1 % |
 
 Proofs run under SymbiYosys at the proof build (2 lines, 2 feeds, 8 pages,
 8-bit sequence) with the register values of the formal reference (hold,
-timeout and retry bound of a few cycles). All are bounded. The figures are
-from one `make formal` run on the design just before the drain engine
-landed, on a loaded machine (27 minutes in all).
+timeout and retry bound of a few cycles). All are bounded. The results are
+from the `make ci` run at this commit, where the longest task took under
+five minutes.
 
 | proof | mode | depth | result | make target |
 |---|---|---|---|---|
@@ -174,7 +189,11 @@ failing.
   commits just ahead of the drain reaches the drain channel about 8 cycles
   after its commit (action and pick registers, bank read, merger, emitter
   and any bank wait). Every top-level drain test meets the target.
-- Branch coverage of `rtl/` misses its target (COVERAGE_BRANCH). Toggle
+- Branch coverage of `rtl/` misses its target (77.1 % against 90 %). Most
+  missed points are in `jfh_arb` (64.5 %), whose branch points the unit and
+  top-level builds enumerate differently, so the merge counts them per
+  build. Fifteen cover bins are not hit, and the five gap-ending bins of
+  `jfh_recover_feed_cov` read zero although their lines are reached. Toggle
   coverage is not measured, because it makes the coverage build about eight
   times larger than CI can compile. `doc/verification.rst` lists the blocks
   not reached and the cover bins not hit, each with its reason.
