@@ -462,3 +462,39 @@ bin                                                    reason
 ``cg_reservation`` refusal by pool from the floor      unreachable: pages within the floor are reserved
                                                        out of the pool, so such a request needs no pool
 =====================================================  ==================================================
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults in
+``rtl/`` with their old text, new text and the test that catches them. They
+are test bugs only: ``dv/mutants/run.sh`` applies each to a copy of the
+committed tree and runs its catching test there, and the product carries no
+switch for them. ``dv/mutants/draw.sh`` draws the lines with ``shuf`` from
+a fixed seed, half in control logic, and picks each fault from a fixed list
+of operators. A row leaves the table only when its line is gone, and later
+draws add rows with new numbers. Five rows (M15, M16, M19, M22 and M25)
+left when the drain rebuild and the register-time conversion removed their
+lines, and M31 to M35 were drawn in their place.
+
+A mutant is killed when its test fails, including by the testbench's cycle
+watchdog or a fired assertion. A copy that does not build, or a run that
+ends without a verdict line or a fired assertion (a crash or a wall-clock
+time-out), is no kill. Copies build their testbench at ``-O0``.
+
+With ``--find`` the runner tries the unit's candidate tests in turn. The
+last search, on the design of this release, gave these results:
+
+=========================  ==================================================
+result                     mutants
+=========================  ==================================================
+killed, test recorded      M01 to M03, M06, M07, M09 to M14, M17, M21, M23,
+                           M24, M26 to M28, M32
+survived every candidate   M04, M05, M18, M20, M29, M30
+not finished               M08, M31, M33, M34, M35
+=========================  ==================================================
+
+M04 (the output register loaded only when empty and ready) also survives
+``throughput``. No survivor has a new test or an equivalence proof yet, and
+none is waived. ``make mutants`` runs every row that has a recorded test and
+reports the others as not run.
