@@ -489,9 +489,9 @@ last search, on the design of this release, gave these results:
 result                     mutants
 =========================  ==================================================
 killed, test recorded      M01 to M03, M06, M07, M09 to M14, M17, M21, M23,
-                           M24, M26 to M28, M32
-survived every candidate   M04, M05, M18, M20, M29, M30
-not finished               M08, M31, M33, M34, M35
+                           M24, M26 to M28, M31 to M34
+survived every candidate   M04, M05, M18, M20, M29, M30, M35
+not finished               M08
 =========================  ==================================================
 
 M04 (the output register loaded only when empty and ready) also survives

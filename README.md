@@ -98,7 +98,7 @@ state of the design they were taken on.
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | met by the units measured below; `jfh_arb` and `jfh_gapbuf` not measured | `make synth`, `make pnr` |
 | line and branch coverage of `rtl/` | 90 % each | lines 98.5 % (met), branches 77.1 % (missed); 84 of 99 cover bins hit | `make coverage` |
-| mutants | 30, each killed by its catching test | 19 killed by their recorded tests, 6 survivors, 5 not searched to the end | `make mutants` |
+| mutants | 30, each killed by its catching test | 22 killed by their recorded tests, 7 survivors, 1 not searched to the end | `make mutants` |
 
 Coverage comes from `make coverage` (the tests built with Verilator line
 and user coverage, merged and reported with lcov), measured in one `make ci`
@@ -205,10 +205,10 @@ failing.
   `formal/known_unreached.txt`. The gap bound at the top (30 cycles at the
   proof registers) exceeds the depth, so property 4 is proved only in
   `jfh_recover` alone and checked in every simulation by the bound checker.
-- Mutants: six of the 30 survive every candidate test (M04, M05, M18, M20,
-  M29, M30), and the search for M08 and M31 to M35 did not finish. None has
-  a new test, an equivalence proof or a waiver yet. `make mutants` runs the
-  19 rows with a recorded catching test and reports the others as not run.
+- Mutants: seven of the 30 survive every candidate test (M04, M05, M18,
+  M20, M29, M30, M35), and the search for M08 did not finish. None has a
+  new test, an equivalence proof or a waiver yet. `make mutants` runs the
+  22 rows with a recorded catching test and reports the others as not run.
   `doc/verification.rst` lists them.
 - `jfh_arb` and `jfh_gapbuf` have no synthesis figures: their runs did not
   finish on the shared machine (`jfh_gapbuf` was stopped in technology
