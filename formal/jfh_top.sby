@@ -1,27 +1,24 @@
 [tasks]
-order_bmc
+order_bmc model
+life_bmc model
 order_prove
-scenes
 
 [options]
-order_bmc: mode bmc
-order_bmc: depth 14
-order_bmc: vcd_sim on
+# order_bmc and life_bmc only build their models here, and formal/run.sh runs abc on each to its
+# depth, because their scenarios are failing assertions that abc reports one by one
+model: mode bmc
+model: depth 1
 order_prove: mode prove
 order_prove: depth 4
-scenes: mode bmc
-scenes: depth 1
-scenes: vcd_sim on
 
 [engines]
-order_bmc: abc bmc3
+model: abc bmc3
 order_prove: smtbmc yices
-scenes: abc bmc3
 
 [script]
-order_bmc: read_slang -f rtl/jfh_proof.f jfh_top_prove.sv --top jfh_top_prove
+order_bmc: read_slang -f rtl/jfh_proof.f -D JFH_SCENE_LIVE jfh_top_prove.sv --top jfh_top_prove
+life_bmc: read_slang -f rtl/jfh_proof.f -D JFH_SCRIPT -D JFH_SCENE_DEEP jfh_top_prove.sv --top jfh_top_prove
 order_prove: read_slang -f rtl/jfh_proof.f jfh_top_prove.sv --top jfh_top_prove
-scenes: read_slang -f rtl/jfh_proof.f -D JFH_NARROW -D JFH_SCENE_ASSERT jfh_top_prove.sv --top jfh_top_prove
 prep -top jfh_top_prove
 # abc needs every bit defined, and reads past the end of an array are x until mapped here
 ~order_prove: memory_map -formal

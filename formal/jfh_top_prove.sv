@@ -13,7 +13,8 @@ module jfh_top_prove
     input logic  [   NRX-1:0]      env_rx_word_valid,
     input logic  [   NRX-1:0][7:0] env_rx_byte,
     input logic  [NPAIRS-1:0]      env_app_ready,
-    input logic  [NFEEDS-1:0]      env_feed_disable
+    input logic  [NFEEDS-1:0]      env_feed_disable,
+    input logic  [       1:0]      env_script
 );
 
   // headers of one line are at least one heartbeat frame apart, as on the wire
@@ -30,11 +31,14 @@ module jfh_top_prove
   localparam int TIMEOUT_CYCLES = (int'(TIMEOUT_NS) * 25 + 63) / 64;
   localparam int SERVICE_CYCLES = 5;
   localparam int ROUND_CYCLES = TIMEOUT_CYCLES + 1 + NFEEDS * (int'(REQ_INTERVAL) + SERVICE_CYCLES);
-  localparam int GAP_BOUND = HOLD_CYCLES + 2 + (int'(RETRIES) + 1) * ROUND_CYCLES + 3;
-  localparam int RECORD_IDLE = 8;
+  localparam int LOSS_BOUND = HOLD_CYCLES + 2 + (int'(RETRIES) + 1) * ROUND_CYCLES + 3;
+  // idle output cycles from a loss taken to its GAP record, and per record ahead of it
+  localparam int RECORD_LATENCY = 10;
+  localparam int RECORD_GAP = 2;
+  localparam int AHEAD_MAX = 15;
+  localparam int AHEAD_W = $clog2(AHEAD_MAX + 1);
+  localparam int GAP_BOUND = LOSS_BOUND + RECORD_LATENCY + RECORD_GAP * AHEAD_MAX;
   localparam int AGE_W = $clog2(GAP_BOUND + 2);
-  localparam int NARROW_SEQS = 16;
-  localparam int NARROW_FRAMES = 4;
 
   typedef enum logic [1:0] {
     GEN_IDLE = 2'd0,
@@ -149,6 +153,17 @@ module jfh_top_prove
   logic [NRX-1:0] gen_hdr_valid;
   logic [NRX-1:0] gen_word_valid;
   jfh_word_t [NRX-1:0] gen_word;
+
+  logic [NRX-1:0] stim_rx_go;
+  feed_t [NRX-1:0] stim_rx_feed;
+  logic [NRX-1:0] stim_rx_session;
+  seq_t [NRX-1:0] stim_rx_seq;
+  logic [NRX-1:0][1:0] stim_rx_count;
+  logic [NRX-1:0] stim_rx_bad;
+  logic [NRX-1:0] stim_rx_word_valid;
+  logic [NRX-1:0][7:0] stim_rx_byte;
+  logic [NPAIRS-1:0] stim_app_ready;
+  logic [NFEEDS-1:0] stim_feed_disable;
 
   // the only initial value in the proof, so reset is asserted in the first two cycles
   always_ff @(posedge clk) begin
@@ -309,7 +324,7 @@ module jfh_top_prove
       .mac_tx_tready(req_fh_tready)
   );
 
-  assign app_fh_tready = env_app_ready;
+  assign app_fh_tready = stim_app_ready;
   assign req_fh_tready = 1'b1;
 
   // configuration, driven in place of the register block
@@ -335,7 +350,7 @@ module jfh_top_prove
     if (!rst_n) begin
       enable_q <= '1;
     end else begin
-      enable_q <= enable_q & ~env_feed_disable;
+      enable_q <= enable_q & ~stim_feed_disable;
     end
   end
 
@@ -344,23 +359,114 @@ module jfh_top_prove
   assign csr_feed_clear = '0;
   assign csr_line_enable = '1;
 
+`ifdef JFH_SCRIPT
+  // scripted traffic for the deep run, one of four scripts chosen during reset
+  // every script opens gap [2,3) on line A behind [1,2), on feed 0 with the output always ready, and
+  // its frames go as early as the line allows, each with a free FCS error; the recovery line
+  // answers with [2,3) after the first request, after the second or never, or line A sends [2,3)
+  // of the newer session instead
+  typedef enum logic [1:0] {
+    SCRIPT_SILENT  = 2'd0,
+    SCRIPT_FIRST   = 2'd1,
+    SCRIPT_RETRY   = 2'd2,
+    SCRIPT_SESSION = 2'd3
+  } script_e;
+
+  typedef struct packed {
+    logic valid;
+    logic session;
+    seq_t seq;
+  } script_t;
+
+  script_e script_q;
+  logic [NRX-1:0][1:0] script_index_q;
+  logic [1:0] requests_q;
+
+  function automatic script_t script(input script_e select, input int line, input int index);
+    script_t entry;
+    entry = '0;
+    if ((line == 0) && (index == 0)) begin
+      entry = '{1'b1, 1'b0, seq_t'(1)};
+    end else if ((line == 0) && (index == 1)) begin
+      entry = '{1'b1, 1'b0, seq_t'(3)};
+    end else if ((line == 0) && (index == 2) && (select == SCRIPT_SESSION)) begin
+      entry = '{1'b1, 1'b1, seq_t'(2)};
+    end else if ((line == REC_LINE) && (index == 0) &&
+                 ((select == SCRIPT_FIRST) || (select == SCRIPT_RETRY))) begin
+      entry = '{1'b1, 1'b0, seq_t'(2)};
+    end
+    return entry;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      script_q <= script_e'(env_script);
+      requests_q <= '0;
+    end else if (rec_tx_valid && tx_rec_ready && (requests_q != '1)) begin
+      requests_q <= requests_q + 1'b1;
+    end
+    for (int line = 0; line < NRX; line++) begin
+      if (!rst_n) begin
+        script_index_q[line] <= '0;
+      end else if (gen_early_valid[line] && (script_index_q[line] != '1)) begin
+        script_index_q[line] <= script_index_q[line] + 1'b1;
+      end
+    end
+  end
+
+  // the script drives the generators, rather than constraining them, so abc folds it into the logic
+  for (genvar line = 0; line < NRX; line++) begin : g_script
+    script_t entry;
+    logic ready;
+    logic due;
+
+    assign entry = script(script_q, line, int'(script_index_q[line]));
+    assign ready = (gen_state_q[line] == GEN_IDLE) &&
+        (int'(gen_space_q[line]) >= FRAME_SPACING - 1);
+    assign due = (line != REC_LINE) ||
+        (int'(requests_q) == ((script_q == SCRIPT_FIRST) ? 1 : 2));
+    assign stim_rx_go[line] = entry.valid && ready && due;
+    assign stim_rx_feed[line] = '0;
+    assign stim_rx_session[line] = entry.session;
+    assign stim_rx_seq[line] = entry.seq;
+    assign stim_rx_count[line] = 2'd1;
+    assign stim_rx_word_valid[line] = 1'b1;
+    assign stim_rx_byte[line] = '0;
+  end
+
+  assign stim_rx_bad = env_rx_bad;
+  assign stim_app_ready = '1;
+  assign stim_feed_disable = '0;
+`else
+  assign stim_rx_go = env_rx_go;
+  assign stim_rx_feed = env_rx_feed;
+  assign stim_rx_session = env_rx_session;
+  assign stim_rx_seq = env_rx_seq;
+  assign stim_rx_count = env_rx_count;
+  assign stim_rx_bad = env_rx_bad;
+  assign stim_rx_word_valid = env_rx_word_valid;
+  assign stim_rx_byte = env_rx_byte;
+  assign stim_app_ready = env_app_ready;
+  assign stim_feed_disable = env_feed_disable;
+`endif
+
   // frame generators at the parser outputs
   // frames carry one or two one-byte messages (area of 3 or 6 bytes, two words) or are heartbeats
   // (count zero, one word), and their header comes with the first area word as for an untagged frame
   always_comb begin
     for (int line = 0; line < NRX; line++) begin
       gen_hdr[line] = '0;
-      gen_hdr[line].feed = env_rx_feed[line];
-      gen_hdr[line].session = env_rx_session[line] ? SESSION_W'(2) : SESSION_W'(1);
-      gen_hdr[line].seq = env_rx_seq[line];
-      gen_hdr[line].count = COUNT_W'(env_rx_count[line]);
-      gen_hdr[line].area_len = AREA_LEN_W'(3 * int'(env_rx_count[line]));
+      gen_hdr[line].feed = stim_rx_feed[line];
+      gen_hdr[line].session = stim_rx_session[line] ? SESSION_W'(2) : SESSION_W'(1);
+      gen_hdr[line].seq = stim_rx_seq[line];
+      gen_hdr[line].count = COUNT_W'(stim_rx_count[line]);
+      gen_hdr[line].area_len = AREA_LEN_W'(3 * int'(stim_rx_count[line]));
 
-      gen_early_valid[line] = rst_n && (gen_state_q[line] == GEN_IDLE) && env_rx_go[line] &&
+      gen_early_valid[line] = rst_n && (gen_state_q[line] == GEN_IDLE) && stim_rx_go[line] &&
           (int'(gen_space_q[line]) >= FRAME_SPACING - 1);
       gen_hdr_valid[line] = (gen_state_q[line] == GEN_HDR);
       gen_word_valid[line] = gen_hdr_valid[line] ||
-          ((gen_state_q[line] == GEN_LAST) && env_rx_word_valid[line]);
+          ((gen_state_q[line] == GEN_LAST) && stim_rx_word_valid[line]);
 
       gen_word[line] = '0;
       if (gen_hdr_valid[line]) begin
@@ -384,7 +490,7 @@ module jfh_top_prove
         gen_space_q[line] <= SPACE_W'(FRAME_SPACING);
         gen_idle_q[line]  <= 1'b0;
       end else begin
-        gen_idle_q[line] <= (gen_state_q[line] == GEN_LAST) && !env_rx_word_valid[line];
+        gen_idle_q[line] <= (gen_state_q[line] == GEN_LAST) && !stim_rx_word_valid[line];
         if (gen_early_valid[line]) begin
           gen_space_q[line] <= '0;
         end else if (int'(gen_space_q[line]) < FRAME_SPACING) begin
@@ -400,7 +506,7 @@ module jfh_top_prove
             gen_state_q[line] <= (gen_hdr_q[line].count == '0) ? GEN_IDLE : GEN_LAST;
           end
           default: begin
-            if (env_rx_word_valid[line]) begin
+            if (stim_rx_word_valid[line]) begin
               gen_state_q[line] <= GEN_IDLE;
             end
           end
@@ -408,14 +514,14 @@ module jfh_top_prove
       end
       if (gen_early_valid[line]) begin
         gen_hdr_q[line]  <= gen_hdr[line];
-        gen_bad_q[line]  <= env_rx_bad[line];
-        gen_byte_q[line] <= env_rx_byte[line];
+        gen_bad_q[line]  <= stim_rx_bad[line];
+        gen_byte_q[line] <= stim_rx_byte[line];
       end
     end
   end
 
   assign rx_arb_early_valid = gen_early_valid;
-  assign rx_arb_early_feed = env_rx_feed;
+  assign rx_arb_early_feed = stim_rx_feed;
   assign rx_arb_hdr_valid = gen_hdr_valid;
   assign rx_arb_hdr = gen_hdr_q;
   assign rx_arb_word_valid = gen_word_valid;
@@ -425,46 +531,14 @@ module jfh_top_prove
   for (genvar line = 0; line < NRX; line++) begin : g_line
     always_comb begin
       if (gen_early_valid[line]) begin
-        m_count : assume (env_rx_count[line] <= 2'd2);
-        m_feed : assume (int'(env_rx_feed[line]) < NFEEDS);
+        m_count : assume (stim_rx_count[line] <= 2'd2);
+        m_feed : assume (int'(stim_rx_feed[line]) < NFEEDS);
       end
       if ((gen_state_q[line] == GEN_LAST) && gen_idle_q[line]) begin
-        m_idle : assume (env_rx_word_valid[line]);
+        m_idle : assume (stim_rx_word_valid[line]);
       end
-`ifdef JFH_NARROW
-      // narrow traffic for the deep runs: low sequences and a fixed payload
-      if (gen_early_valid[line]) begin
-        m_narrow_seq : assume (int'(env_rx_seq[line]) < NARROW_SEQS);
-        m_narrow_byte : assume (env_rx_byte[line] == '0);
-      end
-`endif
     end
   end
-
-`ifdef JFH_NARROW
-  // and a few frames in all
-  logic [2:0] frames_q;
-  logic [2:0] frames_started;
-
-  always_comb begin
-    frames_started = '0;
-    for (int line = 0; line < NRX; line++) begin
-      frames_started = frames_started + 3'(gen_early_valid[line]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      frames_q <= '0;
-    end else begin
-      frames_q <= frames_q + frames_started;
-    end
-  end
-
-  always_comb begin
-    m_narrow_frames : assume (int'(frames_q) + int'(frames_started) <= NARROW_FRAMES);
-  end
-`endif
 
   // order monitor on the record stream of every pair
   for (genvar pair = 0; pair < NPAIRS; pair++) begin : g_order
@@ -481,7 +555,7 @@ module jfh_top_prove
     logic commit_check;
     logic gap_check;
 
-    assign beat = fh_app_tvalid[pair] && env_app_ready[pair];
+    assign beat = fh_app_tvalid[pair] && stim_app_ready[pair];
     assign user = fh_app_tuser[pair];
     assign record_end = rst_n && beat && fh_app_tlast[pair];
     assign end_good = record_end && (user.kind == REC_END) && user.good && (user.length != '0);
@@ -597,6 +671,7 @@ module jfh_top_prove
       a_alloc_free : assert (!alloc_valid || page_free_q[alloc_page]);
       a_release_held : assert (!release_valid || !page_free_q[release_page]);
       a_free_count : assert (gb_csr_free_pages == free_pages_q);
+      a_free_bitmap : assert ($countones(page_free_q) == int'(free_pages_q));
       a_free_parts :
       assert (int'(u_gapbuf.u_free.free_count_q) ==
               NPAGES - int'(u_gapbuf.u_free.fresh_q) + int'(u_gapbuf.u_free.ring_count_q) +
@@ -604,13 +679,14 @@ module jfh_top_prove
     end
   end
 
-  // gap life cycle per feed, as the bound checker states it
+  // gap life cycle per feed
+  // the age runs from the gap's opening to its fill or its GAP record, and stops while a channel to
+  // jfh_req_tx or jfh_arb is held, while the head is locked, and after the loss while the output
+  // is valid; every record that goes out ahead of the GAP record adds its idle allowance
   logic channel_stall;
-  logic output_idle;
 
   // jfh_recover picks a request only while tx_rec_ready is high, so a low ready holds recovery off
   assign channel_stall = !tx_rec_ready || (rec_arb_loss_valid && !arb_rec_loss_ready);
-  assign output_idle = !fh_app_tvalid[0];
 
   for (genvar f = 0; f < NFEEDS; f++) begin : g_life
     typedef enum logic [1:0] {
@@ -623,7 +699,8 @@ module jfh_top_prove
     seq_t life_end_q;
     logic life_epoch_q;
     logic [AGE_W-1:0] age_q;
-    logic [AGE_W-1:0] idle_q;
+    logic [AHEAD_W-1:0] ahead_q;
+    int bound;
     logic head_open;
     logic head_same;
     logic loss_take;
@@ -637,6 +714,8 @@ module jfh_top_prove
     assign gap_record = g_order[0].record_end && (fh_app_tuser[0].kind == REC_GAP) &&
         (fh_app_tuser[0].feed == feed_t'(f)) &&
         (fh_app_tuser[0].seq + seq_t'(fh_app_tdata[0]) == life_end_q);
+    assign bound = (life_q == LIFE_RECORD) ?
+        LOSS_BOUND + RECORD_LATENCY + RECORD_GAP * int'(ahead_q) : LOSS_BOUND;
 
     always_ff @(posedge clk) begin
       if (!rst_n || !enable_q[f]) begin
@@ -644,13 +723,14 @@ module jfh_top_prove
         life_end_q <= '0;
         life_epoch_q <= 1'b0;
         age_q <= '0;
-        idle_q <= '0;
+        ahead_q <= '0;
       end else begin
         unique case (life_q)
           LIFE_OPEN: begin
             if ((loss_take && head_same) || (arb_feed_view[f].epoch != life_epoch_q)) begin
-              life_q <= LIFE_RECORD;
-              idle_q <= '0;
+              life_q  <= LIFE_RECORD;
+              age_q   <= age_q + 1'b1;
+              ahead_q <= '0;
             end else if (!head_same) begin
               life_q <= head_open ? LIFE_OPEN : LIFE_IDLE;
               life_end_q <= arb_feed_view[f].hole_end;
@@ -664,10 +744,11 @@ module jfh_top_prove
           LIFE_RECORD: begin
             if (gap_record) begin
               life_q <= LIFE_IDLE;
-            end else if (!output_idle) begin
-              idle_q <= '0;
-            end else if (int'(idle_q) <= RECORD_IDLE) begin
-              idle_q <= idle_q + 1'b1;
+              age_q  <= '0;
+            end else if (!fh_app_tvalid[0] && (int'(age_q) <= GAP_BOUND)) begin
+              age_q <= age_q + 1'b1;
+            end else if (g_order[0].record_end && (int'(ahead_q) < AHEAD_MAX)) begin
+              ahead_q <= ahead_q + 1'b1;
             end
           end
           default: begin
@@ -685,8 +766,7 @@ module jfh_top_prove
     // progress
     always_comb begin
       if (rst_n) begin
-        a_gap_progress : assert (int'(age_q) <= GAP_BOUND);
-        a_gap_record : assert (int'(idle_q) <= RECORD_IDLE);
+        a_gap_progress : assert (int'(age_q) <= bound);
       end
     end
   end
@@ -708,8 +788,8 @@ module jfh_top_prove
       feed_busy[f] = arb_feed_view[f].busy || gb_csr_feed_busy[f] || out_csr_feed_busy[0][f];
       feed_data[f] = 1'b0;
       for (int line = 0; line < NRX; line++) begin
-        if (gen_early_valid[line] && (env_rx_feed[line] == feed_t'(f)) &&
-            (env_rx_count[line] != '0)) begin
+        if (gen_early_valid[line] && (stim_rx_feed[line] == feed_t'(f)) &&
+            (stim_rx_count[line] != '0)) begin
           feed_data[f] = 1'b1;
         end
       end
@@ -741,7 +821,7 @@ module jfh_top_prove
         loss_taken_q[rec_arb_loss.feed] <= 1'b1;
       end
       data_seen_q <= data_seen_q | feed_data;
-      disabled_busy_q <= disabled_busy_q | (enable_q & env_feed_disable & feed_busy);
+      disabled_busy_q <= disabled_busy_q | (enable_q & stim_feed_disable & feed_busy);
       if (g_order[0].record_end && (fh_app_tuser[0].kind == REC_END) &&
           !enable_q[fh_app_tuser[0].feed]) begin
         drained_after_q[fh_app_tuser[0].feed] <= 1'b1;
@@ -772,7 +852,7 @@ module jfh_top_prove
     end
   end
 
-  // scenario flags are sticky, so a cover checked at the last step alone finds each of them
+  // scenario flags are sticky, so a check at the last step alone finds each of them
   typedef enum int {
     SCENE_COMMIT    = 0,
     SCENE_REPLAY    = 1,
@@ -806,31 +886,21 @@ module jfh_top_prove
     end
   end
 
+  // the scenarios as failing assertions, because abc takes only assertions
   always_comb begin
     if (rst_n) begin
-      c_commit : cover (scene_seen_q[SCENE_COMMIT]);
-      c_replay : cover (scene_seen_q[SCENE_REPLAY]);
-      c_fill : cover (scene_seen_q[SCENE_FILL]);
-      c_loss_gap : cover (scene_seen_q[SCENE_LOSS_GAP]);
-      c_heartbeat_gap : cover (scene_seen_q[SCENE_HEARTBEAT]);
-      c_session : cover (scene_seen_q[SCENE_SESSION]);
-      c_disable_drain : cover (scene_seen_q[SCENE_DISABLE]);
-    end
-  end
-
-`ifdef JFH_SCENE_ASSERT
-  // the same scenarios as failing assertions, for engines that only take assertions
-  always_comb begin
-    if (rst_n) begin
+`ifdef JFH_SCENE_LIVE
       r_commit : assert (!scene_seen_q[SCENE_COMMIT]);
       r_replay : assert (!scene_seen_q[SCENE_REPLAY]);
+      r_heartbeat_gap : assert (!scene_seen_q[SCENE_HEARTBEAT]);
+      r_disable_drain : assert (!scene_seen_q[SCENE_DISABLE]);
+`endif
+`ifdef JFH_SCENE_DEEP
       r_fill : assert (!scene_seen_q[SCENE_FILL]);
       r_loss_gap : assert (!scene_seen_q[SCENE_LOSS_GAP]);
-      r_heartbeat_gap : assert (!scene_seen_q[SCENE_HEARTBEAT]);
       r_session : assert (!scene_seen_q[SCENE_SESSION]);
-      r_disable_drain : assert (!scene_seen_q[SCENE_DISABLE]);
+`endif
     end
   end
-`endif
 
 endmodule
