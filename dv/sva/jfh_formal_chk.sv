@@ -19,9 +19,9 @@ module jfh_formal_chk
 
     input logic [NLANES-1:0] free_write_grant,
     input logic [PAGE_W-1:0] free_write_page,
-    input logic [NLANES+3*NPAIRS:0] release_free_valid,
-    input logic [NLANES+3*NPAIRS:0][PAGE_W-1:0] release_free_page,
-    input logic [NLANES+3*NPAIRS:0] free_release_ready,
+    input logic [NLANES+NPAIRS:0] release_free_valid,
+    input logic [NLANES+NPAIRS:0][PAGE_W-1:0] release_free_page,
+    input logic [NLANES+NPAIRS:0] free_release_ready,
     input logic [PAGE_W:0] gb_csr_free_pages,
     input logic [PAGE_W:0] free_count_q,
     input logic [PAGE_W:0] fresh_q,
@@ -43,7 +43,8 @@ module jfh_formal_chk
   localparam int NSOURCES = NLANES + NPAIRS + 1;
   localparam int AGE_W = 40;
   localparam longint SERVICE_CYCLES = 5;
-  localparam int RECORD_IDLE = 8;
+  localparam longint RECORD_LATENCY = 10;
+  localparam longint RECORD_GAP = 2;
 
   /* verilator lint_off SYNCASYNCNET */
 
@@ -189,6 +190,11 @@ module jfh_formal_chk
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) gb_csr_free_pages == free_pages_q);
 
+  a_free_bitmap :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      page_free_q
+  ) == int'(free_pages_q));
+
   // free pages are the unused ones, the ring, the ring read in flight and the prefetch
   a_free_parts :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -215,8 +221,9 @@ module jfh_formal_chk
     idle && idle_q |-> gb_csr_free_pages == (PAGE_W + 1)'(NPAGES));
 
   // gap life cycle per feed
-  // a gap is open while it heads the hole FIFO, and after a declared loss it waits for its GAP
-  // record; the age stops while a channel to jfh_req_tx or jfh_arb is held or the head is locked
+  // the age runs from the gap's opening to its fill or its GAP record, and stops while a channel to
+  // jfh_req_tx or jfh_arb is held, while the head is locked, and after the loss while the output
+  // is valid; every record that goes out ahead of the GAP record adds its idle allowance
   logic channel_stall;
   longint unsigned timeout_cycles;
   longint unsigned round_cycles;
@@ -238,13 +245,14 @@ module jfh_formal_chk
     seq_t life_end_q;
     logic life_epoch_q;
     logic [AGE_W-1:0] age_q;
-    logic [AGE_W-1:0] idle_q;
+    logic [AGE_W-1:0] ahead_q;
     logic head_open;
     logic head_same;
     logic loss_take;
     logic gap_record;
-    logic output_idle;
+    logic record_end;
     pair_t pair;
+    longint unsigned loss_bound;
     longint unsigned gap_bound;
 
     assign pair = csr_feed_cfg[f].pair;
@@ -257,9 +265,11 @@ module jfh_formal_chk
     assign gap_record = fh_app_tvalid[pair] && app_fh_tready[pair] && fh_app_tlast[pair] &&
         (fh_app_tuser[pair].kind == REC_GAP) && (fh_app_tuser[pair].feed == feed_t'(f)) &&
         (fh_app_tuser[pair].seq + seq_t'(fh_app_tdata[pair]) == life_end_q);
-    assign output_idle = !fh_app_tvalid[pair];
-    assign gap_bound = (longint'(csr_feed_cfg[f].hold_ns) * 25 + 63) / 64 + 2 +
+    assign record_end = fh_app_tvalid[pair] && app_fh_tready[pair] && fh_app_tlast[pair];
+    assign loss_bound = (longint'(csr_feed_cfg[f].hold_ns) * 25 + 63) / 64 + 2 +
         (longint'(csr_feed_cfg[f].retries) + 1) * round_cycles + 3;
+    assign gap_bound = (life_q == LIFE_RECORD) ?
+        loss_bound + RECORD_LATENCY + RECORD_GAP * longint'(ahead_q) : loss_bound;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -267,17 +277,18 @@ module jfh_formal_chk
         life_end_q <= '0;
         life_epoch_q <= 1'b0;
         age_q <= '0;
-        idle_q <= '0;
+        ahead_q <= '0;
       end else if (!csr_feed_cfg[f].enable || csr_feed_clear[f]) begin
-        life_q <= LIFE_IDLE;
-        age_q  <= '0;
-        idle_q <= '0;
+        life_q  <= LIFE_IDLE;
+        age_q   <= '0;
+        ahead_q <= '0;
       end else begin
         unique case (life_q)
           LIFE_OPEN: begin
             if ((loss_take && head_same) || (arb_feed_view[f].epoch != life_epoch_q)) begin
-              life_q <= LIFE_RECORD;
-              idle_q <= '0;
+              life_q  <= LIFE_RECORD;
+              age_q   <= age_q + 1'b1;
+              ahead_q <= '0;
             end else if (!head_same) begin
               life_q <= head_open ? LIFE_OPEN : LIFE_IDLE;
               life_end_q <= arb_feed_view[f].hole_end;
@@ -292,11 +303,10 @@ module jfh_formal_chk
             if (gap_record) begin
               life_q <= LIFE_IDLE;
               age_q  <= '0;
-              idle_q <= '0;
-            end else if (!output_idle) begin
-              idle_q <= '0;
-            end else if (int'(idle_q) <= RECORD_IDLE) begin
-              idle_q <= idle_q + 1'b1;
+            end else if (!fh_app_tvalid[pair] && (longint'(age_q) <= gap_bound)) begin
+              age_q <= age_q + 1'b1;
+            end else if (record_end && (ahead_q != '1)) begin
+              ahead_q <= ahead_q + 1'b1;
             end
           end
           default: begin
@@ -313,9 +323,6 @@ module jfh_formal_chk
 
     a_gap_progress :
     assert property (@(posedge clk) disable iff (!rst_n) longint'(age_q) <= gap_bound);
-
-    a_gap_record :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(idle_q) <= RECORD_IDLE);
   end
 
   /* verilator lint_on SYNCASYNCNET */
