@@ -360,9 +360,10 @@ module jfh_top_prove
   assign csr_line_enable = '1;
 
 `ifdef JFH_SCRIPT
-  // scripted traffic for the deep run, one of four scripts chosen during reset
-  // every script opens gap [2,3) on line A behind [1,2), on feed 0 with the output always ready, and
-  // its frames go as early as the line allows, each with a free FCS error; the recovery line
+  // scripted traffic for the deep runs, one of four scripts chosen during reset
+  // every script opens gap [2,3) with [1,2) and then [3,4) on line A, or with JFH_SKEW with [1,2) on
+  // line A and [3,4) on line B in the same cycle, on feed 0 with the output always ready; its
+  // frames go as early as the line allows, each with a free FCS error, and the recovery line
   // answers with [2,3) after the first request, after the second or never, or line A sends [2,3)
   // of the newer session instead
   typedef enum logic [1:0] {
@@ -378,6 +379,12 @@ module jfh_top_prove
     seq_t seq;
   } script_t;
 
+`ifdef JFH_SKEW
+  localparam int SKEW_LINE = 1;
+`else
+  localparam int SKEW_LINE = 0;
+`endif
+
   script_e script_q;
   logic [NRX-1:0][1:0] script_index_q;
   logic [1:0] requests_q;
@@ -387,9 +394,9 @@ module jfh_top_prove
     entry = '0;
     if ((line == 0) && (index == 0)) begin
       entry = '{1'b1, 1'b0, seq_t'(1)};
-    end else if ((line == 0) && (index == 1)) begin
+    end else if ((line == SKEW_LINE) && (index == 1 - SKEW_LINE)) begin
       entry = '{1'b1, 1'b0, seq_t'(3)};
-    end else if ((line == 0) && (index == 2) && (select == SCRIPT_SESSION)) begin
+    end else if ((line == 0) && (index == 2 - SKEW_LINE) && (select == SCRIPT_SESSION)) begin
       entry = '{1'b1, 1'b1, seq_t'(2)};
     end else if ((line == REC_LINE) && (index == 0) &&
                  ((select == SCRIPT_FIRST) || (select == SCRIPT_RETRY))) begin
@@ -680,9 +687,10 @@ module jfh_top_prove
   end
 
   // gap life cycle per feed
-  // the age runs from the gap's opening to its fill or its GAP record, and stops while a channel to
-  // jfh_req_tx or jfh_arb is held, while the head is locked, and after the loss while the output
-  // is valid; every record that goes out ahead of the GAP record adds its idle allowance
+  // the age runs from the gap's opening to its fill or its loss, and stops while a channel to
+  // jfh_req_tx or jfh_arb is held or while the head is locked; it then restarts and runs to the GAP
+  // record in the cycles in which the output is idle, and every record that goes out ahead of the
+  // GAP record adds its idle allowance
   logic channel_stall;
 
   // jfh_recover picks a request only while tx_rec_ready is high, so a low ready holds recovery off
@@ -714,8 +722,8 @@ module jfh_top_prove
     assign gap_record = g_order[0].record_end && (fh_app_tuser[0].kind == REC_GAP) &&
         (fh_app_tuser[0].feed == feed_t'(f)) &&
         (fh_app_tuser[0].seq + seq_t'(fh_app_tdata[0]) == life_end_q);
-    assign bound = (life_q == LIFE_RECORD) ?
-        LOSS_BOUND + RECORD_LATENCY + RECORD_GAP * int'(ahead_q) : LOSS_BOUND;
+    assign bound = (life_q == LIFE_RECORD) ? RECORD_LATENCY + RECORD_GAP * int'(ahead_q) :
+        LOSS_BOUND;
 
     always_ff @(posedge clk) begin
       if (!rst_n || !enable_q[f]) begin
@@ -729,7 +737,7 @@ module jfh_top_prove
           LIFE_OPEN: begin
             if ((loss_take && head_same) || (arb_feed_view[f].epoch != life_epoch_q)) begin
               life_q  <= LIFE_RECORD;
-              age_q   <= age_q + 1'b1;
+              age_q   <= AGE_W'(1);
               ahead_q <= '0;
             end else if (!head_same) begin
               life_q <= head_open ? LIFE_OPEN : LIFE_IDLE;

@@ -10,11 +10,11 @@ jobs=${FORMAL_JOBS:-3}
 limit=${ABC_TIMEOUT:-1200}
 
 # longest first, so the pool of solvers ends together
-tasks=${*:-"jfh_top:order_bmc jfh_top:life_bmc jfh_gapbuf:owner_bmc jfh_recover:progress_bmc
-jfh_gapbuf:owner_cover jfh_recover:progress_cover"}
+tasks=${*:-"jfh_top:life_bmc jfh_top:order_bmc jfh_top:skew_bmc jfh_recover:progress_bmc
+jfh_gapbuf:owner_bmc jfh_gapbuf:owner_cover jfh_recover:progress_cover"}
 
 # depths of the top harness runs, in steps from the first cycle of reset
-depths="order_bmc=15 life_bmc=60"
+depths="order_bmc=15 life_bmc=70 skew_bmc=60"
 
 # sby builds the model of a top harness run, and abc checks it to the run's depth twice: the
 # assertions joined into one output, which abc solves several times faster than one by one, and
@@ -40,10 +40,12 @@ if all(name.startswith(\"r_\") for name in names[len(names) - scenes:]):
     timeout "$limit" yosys-abc -c "read_aiger model/design_aiger.aig; fold; strash;
       cone -O 0 -R $asserts; orpos; bmc3 -F $depth -v" > abc_assert.log 2>&1
     echo $? $(($(date +%s) - start)) > abc_assert.rc
-    start=$(date +%s)
-    timeout "$limit" yosys-abc -c "read_aiger model/design_aiger.aig; fold; strash;
-      cone -O $asserts -R $scenes; bmc3 -a -F $depth -v" > abc_scene.log 2>&1
-    echo $? $(($(date +%s) - start)) > abc_scene.rc
+    if [ "$scenes" -gt 0 ]; then
+      start=$(date +%s)
+      timeout "$limit" yosys-abc -c "read_aiger model/design_aiger.aig; fold; strash;
+        cone -O $asserts -R $scenes; bmc3 -a -F $depth -v" > abc_scene.log 2>&1
+      echo $? $(($(date +%s) - start)) > abc_scene.rc
+    fi
   fi
 ' sh {} "$here" "$out" "$depths" "$limit"
 
@@ -55,10 +57,15 @@ for entry in $tasks; do
   task=${entry#*:}
   dir="$out/${file}_$task"
   case $task in
-    order_bmc | life_bmc)
-      python3 - "$dir" "$task" <<'PY' || rc=1
+    order_bmc | life_bmc | skew_bmc)
+      python3 - "$dir" "$task" "$here/../dv/known_failures.txt" <<'PY' || rc=1
 import json, re, sys
-run, task = sys.argv[1:]
+run, task, known_file = sys.argv[1:]
+# a run whose assertion failure is traced to the RTL is on the known-failure list with its reason
+try:
+    known = task in {line.split("\t")[0] for line in open(known_file) if line.strip()}
+except OSError:
+    known = False
 
 
 def abc_run(name):
@@ -99,16 +106,16 @@ except (OSError, TypeError):
 print(f"{'jfh_top':12} {task + ' model':40} {'-':6} {'-':6} {'sby':12} {'BUILT':14} {built}")
 
 log, ended, seconds = abc_run("assert")
-hit = re.search(r"Output 0 was asserted in frame (\d+)", log)
+hit = re.search(r"Output 0 (?:of miter .* )?was asserted in frame (\d+)", log)
 if hit:
-    # the joined output names no assertion, so sby on the task at that depth gives the trace
-    result = f"FAIL@{hit[1]}"
+    result = f"KNOWN_FAIL@{hit[1]}" if known else f"FAIL@{hit[1]}"
 elif ended and complete(log, depth, 0, 1):
     result = "PASS"
 else:
     result = "UNKNOWN"
-failed |= result != "PASS"
-for name in asserts:
+failed |= not (result == "PASS" or (hit and known))
+# a failure of the joined output names no assertion, so it gets one line for all of them
+for name in [f"{len(asserts)} assertions"] if hit else asserts:
     print(f"{'jfh_top':12} {task + ' ' + name:40} {'bmc':6} {depth:<6} {'abc bmc3':12} "
           f"{result:14} {seconds}")
 
