@@ -12,16 +12,27 @@ the checker ``jfh_formal_chk``, which is bound into ``jfh_top``, so every
 Verilator test runs them at the size it was built for.
 
 ``formal/run.sh <build folder>`` runs the tasks below, at most three solvers
-at once (``FORMAL_JOBS``), prints one line per task with its mode, depth,
-engine, result and wall time, and exits non-zero unless every assertion task
-ends in PASS and every scenario is reached. A scenario that the top harness
-cannot reach at its depth is listed with its reason in
-``formal/known_unreached.txt`` and reported as ``NOT_REACHED (known)``, the
-way a failing test is kept on the known-failure list, and the README lists
-it among the known issues. An undecided,
-unknown, timed-out or failed task fails ``make formal``. A bounded result is
-a pass only up to its stated depth. Depths are counted in clock cycles from
+at once (``FORMAL_JOBS``), and prints one line per task, and one per
+assertion and scenario of the top harness, with its mode, depth, engine,
+result and wall time. It exits non-zero unless every assertion holds to its
+depth, or fails in a run on the known-failure list, and every scenario is
+reached. An undecided, unknown or timed-out run also fails ``make formal``
+(abc is stopped after ``ABC_TIMEOUT``, 1,200 s), and so does a run of abc
+that stops short of its depth. A bounded result is a pass only up to its
+stated depth. Depths are counted in clock cycles from
 the first cycle of reset, and reset takes two cycles in every harness.
+
+For the top harness, sby only builds the model, and abc then checks it
+twice. The assertions are joined into one output, which abc solves several
+times faster than one output per assertion in the deep runs, and the
+scenarios are checked
+one by one, so that abc reports the step at which each is reached. A failure
+of the joined output names no assertion. To find it, the task is run under
+sby with its depth raised past the failing step and without the define that
+adds the scenarios (``JFH_SCENE_LIVE`` or ``JFH_SCENE_DEEP``), and sby gives
+the assertion and its trace. The scenario names start with ``r_`` and
+sort after the others, so they are the last outputs of the model, and
+``formal/run.sh`` checks that they are.
 
 Proof build registers
 ---------------------
@@ -35,7 +46,7 @@ register field         value         in cycles
 ``hold_ns``            2             1
 ``retries``            1
 ``recov_timeout_ns``   2             1
-``req_interval``       0             no rate limit
+``req_interval``       0             no rate limit, so no rate wait
 ``req_burst``          1
 ``quota_kib``          1             4 pages
 ``floor_pages``        1
@@ -45,56 +56,14 @@ register field         value         in cycles
 Both feeds are on pair 0, and every line is enabled. Request frames are
 always accepted by the MAC.
 
-Results
--------
-
-The figures below come from one run of ``make formal`` with the default
-``FORMAL_JOBS=3`` on a shared machine of 8 cores with a load average of
-about 25, so the times are wall times under that load, and the whole run
-took 27 minutes. The scenario run goes to depth 15 (``SCENE_DEPTH``), and
-three scenarios (a fill from the recovery line, a declared loss with its GAP
-record, and a session change) are not reached within it. Every assertion holds in
-every run.
-
-=====================  =======  =====  =================  ============  =======
-task                   mode     depth  engine             result        time, s
-=====================  =======  =====  =================  ============  =======
-``order_bmc``          bounded  14     abc bmc3           pass          1221
-``scenes``             bounded  15     abc bmc3 -a        4 of 7 hit    1310
-``owner_bmc``          bounded  16     abc bmc3           pass          1173
-``owner_cover``        cover    16     smtbmc yices       pass          67
-``progress_bmc``       bounded  60     smtbmc yices       pass          312
-``progress_cover``     cover    60     smtbmc yices       pass          17
-``order_prove``        prove    k = 4  smtbmc yices       undecided     573
-=====================  =======  =====  =================  ============  =======
-
-``order_bmc`` checks every assertion of the top harness with the full
-traffic. ``scenes`` checks them again with the narrow traffic, together with
-one failing assertion per scenario, and passes only when every scenario is
-reached and no other assertion fails. ``order_prove`` is run by hand
-(``formal/run.sh <build folder> jfh_top:order_prove``) and is not part of
-``make formal``.
-
-=====================  ===========================
-scenario               step reached in ``scenes``
-=====================  ===========================
-``c_heartbeat_gap``    11
-``c_disable_drain``    12
-``c_commit``           14
-``c_replay``           14
-``c_fill``             not reached
-``c_loss_gap``         not reached
-``c_session``          not reached
-=====================  ===========================
-
-Ordering and page ownership
----------------------------
+Top harness
+-----------
 
 ``jfh_top_prove`` contains the units of ``jfh_top`` and their wiring, with
 two changes. The configuration is a constant in place of ``jfh_csr``, and one
 frame generator per line drives the parser outputs in place of
 ``jfh_line_rx``. The register block and the parsers are therefore left out
-of this proof, and the wiring must be kept equal to that of ``jfh_top`` by
+of these proofs, and the wiring must be kept equal to that of ``jfh_top`` by
 hand.
 
 Each generator follows the parser-to-arbitration rules. It raises the early
@@ -107,9 +76,37 @@ of a heartbeat frame on the wire. Every frame has a free line, feed, session
 word). The application stream has a free ``tready``, and a feed may be
 cleared once.
 
-The narrow traffic (``JFH_NARROW``) adds three assumptions: at most four
-frames in all, sequences below 16, and a payload of zero bytes. The
-scenario run uses it.
+The harness is run three times, with different traffic.
+
+* ``order_bmc`` keeps the traffic free.
+* ``life_bmc`` runs one gap through its whole life. A script drives the
+  generators in place of the free variables. Feed 0 alone carries traffic,
+  payload bytes are zero, no word idles, the output is always ready and no
+  feed is cleared. Line A sends [1,2) and then [3,4), so gap [2,3) opens,
+  each frame as early as the generator allows and each with a free FCS
+  error. A free choice made during reset picks one of four endings: the
+  recovery line sends [2,3) right after the first request, right after the
+  second, or never, or line A sends [2,3) of session 2 instead. The last
+  frame of each ending also has a free FCS error, so the run holds fills,
+  aborted fills, retries, late responses, losses and a session change with a
+  gap open, 28 traces in all.
+* ``skew_bmc`` runs the same script with [3,4) on line B, in the same cycle
+  as [1,2) on line A, and the session-2 frame as line A's second frame. The
+  gap then opens four steps earlier, while B's frame is still on its way to
+  the gap buffer when the session changes. It has no scenarios.
+
+The traffic of ``life_bmc`` and ``skew_bmc`` is narrowed because each step
+of a free run takes several times as long as the one before. It only shapes
+the stimulus, so every assertion that holds in it holds for those traces,
+and every scenario reached in it is reachable with free traffic.
+
+The order monitor restarts a feed's expected sequence at every SES record,
+so it cannot see old-epoch sequences that are lost at a session change.
+``a_gap_progress`` covers that case for the head gap, because the gap must
+end in its own GAP record.
+
+Properties
+----------
 
 A monitor per pair tracks, per feed, the sequence expected next. The first
 END good or GAP record of a feed starts it, and an SES record sets it to 1.
@@ -136,13 +133,188 @@ property             statement
                      harness and bound checker)
 ``a_free_count``     the free count of ``jfh_gapbuf`` equals the number of
                      free pages, so no page leaks from the free list
+``a_free_bitmap``    the free pages of the page monitor are as many as its
+                     free count (an invariant for the induction)
 ``a_free_parts``     the free count equals the unused pages, the free ring,
                      the ring read in flight and the prefetch together (an
                      invariant for the induction)
 ``a_no_leak``        every page is free when no feed is busy, no lane has a
                      frame in flight and no release is pending (gap buffer
                      harness and bound checker)
+``a_gap_progress``   every head gap ends in a fill or its GAP record within
+                     the gap bound below
 ==================== ==========================================================
+
+Gap bound
+---------
+
+A head gap is the first hole of a feed in the view of ``jfh_arb``. Its life
+cycle is followed per feed, one gap at a time. The gap opens when the view
+shows a head gap with a new ``hole_end`` or epoch, and its age starts at 1.
+It ends in a fill when the view no longer shows it without a loss having been
+taken. When ``jfh_arb`` takes the feed's loss, or the epoch changes, the gap
+waits for its GAP record, the record of the feed whose range ends at the
+gap's ``hole_end``, and then ends. A feed that is disabled leaves the
+property, because its gaps are then declared lost by the disable and drained
+as part of it.
+
+Until the loss, the age advances in every cycle except while ``jfh_req_tx``
+is not ready for a request (``jfh_recover`` picks a request only while it is
+ready), while ``jfh_arb`` holds an offered loss, or while the feed's head is
+locked by a fill. At the loss it restarts at 1 and then advances in every
+cycle in which the pair's output is idle. ``a_gap_progress`` states that the
+age never passes
+
+.. code-block:: text
+
+   loss  = hold + 2 + (retries + 1) * round + 3    (until the loss)
+   round = timeout + 1 + NFEEDS * (interval + 5)
+   drain = record + 2 * ahead                      (from the loss to its GAP record)
+
+in cycles, so a gap ends within ``loss + drain`` cycles that count. The 5
+cycles of a round are the pick and the three staging stages ahead of the
+request, and NFEEDS requests of other feeds can come first, so
+``NFEEDS * interval`` is the rate-limit wait. ``record`` is 10 idle output
+cycles from the loss to its GAP record when nothing is ahead of it, and
+``ahead`` counts the records that the pair's output carries between the loss
+and the GAP record. Those records are the drain of the data ahead of the
+gap. Each costs its beats, which do not count, and at most 2 idle cycles,
+the drain figure of the requirements. The requirements give no figure for
+the path from the loss to the GAP record, so the 10 cycles are a design
+figure: a trace of ``life_bmc`` takes the loss in step 39 and hands the GAP
+record to the output in step 48.
+
+At the proof build registers the loss bound is 30 cycles. In ``life_bmc``
+gap [2,3) opens in step 14, and the two requests hold ``jfh_req_tx`` for 18
+cycles, so a gap that is never declared lost fails ``a_gap_progress`` by
+step 63 and a GAP record that never comes fails it by step 50. The run goes
+to step 69, past both. In ``skew_bmc`` the gap opens in step 10, so its run
+to step 59 is past the same limits.
+
+Scenarios
+---------
+
+The top harness covers one trace for each of these scenarios. Each flag is
+sticky and is stated as an assertion that must fail, because abc takes only
+assertions, and ``formal/run.sh`` fails unless abc reports every one of them
+failing within the run's depth.
+
+====================  ============  ==========================================
+scenario              run           statement
+====================  ============  ==========================================
+``r_commit``          order_bmc     an END good of a started feed
+``r_replay``          order_bmc     an END good at or below the first sequence
+                                    of an earlier END bad of the same feed,
+                                    which is the replay of the speculative
+                                    copy
+``r_heartbeat_gap``   order_bmc     a hole opens on a feed on which only
+                                    heartbeats have been seen
+``r_disable_drain``   order_bmc     a feed cleared while busy delivers an END
+                                    record and then shows idle
+``r_fill``            life_bmc      a buffered END good of a feed after a fill
+                                    from the recovery lane retired good
+``r_loss_gap``        life_bmc      a GAP record of a feed after ``jfh_arb``
+                                    took a loss from ``jfh_recover``
+``r_session``         life_bmc      an SES record
+====================  ============  ==========================================
+
+Results
+-------
+
+The figures below come from one run of ``formal/run.sh`` with the default
+``FORMAL_JOBS=3`` on a shared machine of 8 cores with a load average of
+about 23, so the times are wall times under that load. The whole run took
+1,698 s. ``skew_bmc`` was run on its own afterwards, at a load of about 15.
+Each top harness run costs the model build in sby (Yosys) and then two runs
+of abc, and the table gives each part.
+
+=====================  =======  =====  ============  ====================  =======
+run                    mode     depth  engine        result                time, s
+=====================  =======  =====  ============  ====================  =======
+``order_bmc`` model                    sby, Yosys    built                 483
+``order_bmc``          bounded  15     abc bmc3      13 assertions pass    465
+``order_bmc``          cover    15     abc bmc3 -a   4 scenarios reached   31
+``life_bmc`` model                     sby, Yosys    built                 546
+``life_bmc``           bounded  70     abc bmc3      13 assertions pass    936
+``life_bmc``           cover    70     abc bmc3 -a   3 scenarios reached   211
+``skew_bmc`` model                     sby, Yosys    built                 172
+``skew_bmc``           bounded  60     abc bmc3      fails in step 28      31
+``owner_bmc``          bounded  16     abc bmc3      pass                  432
+``owner_cover``        cover    16     smtbmc yices  pass                  240
+``progress_bmc``       bounded  60     smtbmc yices  pass                  760
+``progress_cover``     cover    60     smtbmc yices  pass                  32
+``order_prove``        prove    k = 4  smtbmc yices  undecided             1,113
+=====================  =======  =====  ============  ====================  =======
+
+``order_prove`` is not part of ``make formal`` and was run by hand.
+
+=====================  ============  =====
+scenario               run           step
+=====================  ============  =====
+``r_heartbeat_gap``    order_bmc     11
+``r_disable_drain``    order_bmc     12
+``r_commit``           order_bmc     14
+``r_replay``           order_bmc     14
+``r_session``          life_bmc      32
+``r_fill``             life_bmc      45
+``r_loss_gap``         life_bmc      49
+=====================  ============  =====
+
+``skew_bmc`` fails ``a_gap_progress`` of feed 0 in the session ending, with
+every frame good. The session-2 frame ends good and the epoch changes in
+step 14, while B's [3,4), which ``jfh_arb`` committed in step 10, has not yet
+joined its list in ``jfh_gapbuf``. The gap buffer then hands out the SES
+record in step 23 with no GAP record for the old hole [2,3) and without B's
+frame, which never leaves. The architecture (section Feed state and
+arbitration) has the old holes declared lost and the old epoch's buffered
+data drained ahead of the SES record, so this is data lost without a GAP
+record. The order assertions do not fire, because the SES record restarts
+the expected sequence. ``dv/known_failures.txt`` lists the run, and
+``formal/run.sh`` reports an assertion failure of a listed run as
+``KNOWN_FAIL`` without failing ``make formal``. Any other result of a listed
+run, and every failure of a run that is not listed, fails it.
+
+Induction
+---------
+
+Properties 1 to 3 of the requirements (ordering, skips and page ownership)
+were run as a proof by k-induction (``order_prove``: ``smtbmc yices``,
+k = 4) on the top harness with the free traffic. The base case passes and
+the induction step fails, so the result is undecided and the task is not
+part of ``make formal``. It is run by hand with
+``formal/run.sh <build folder> jfh_top:order_prove`` and took about 19
+minutes under the load of the results below.
+
+The first counterexample to induction fails ``a_release_held``. It starts in
+a state that reset cannot reach, in which page 4 is at once the head of the
+free list's prefetch and a page that the drain of pair 0 holds, and the page
+monitor marks five pages free while counting one. The drain releases page 4
+in the second step and again in the fifth, while the monitor holds it free.
+``a_free_bitmap`` now states the monitor's own consistency, and
+``a_free_parts`` ties the free count to the free list, but the induction
+still needs the partition of the pages: every page lies in exactly one of
+the unused range, the free ring, the ring read in flight, the prefetch, a
+write port, a list chain in the link RAM and a drain's row queues, and the
+page monitor marks it free exactly when it lies in one of the first four.
+The chains are pointer paths through the link RAM, so the invariant needs a
+ghost owner per page, set at every grant, link, drain take and release, and
+related to each list's head, tail and links. It has not been written.
+
+With ``a_free_bitmap`` added, the induction step fails ``a_msg_next``
+instead. The monitor's open frame starts with an arbitrary first sequence
+and message count, and ``jfh_out`` emits a MSG record that does not follow
+it. Closing it needs invariants that relate the monitor to the segment
+header and message index of ``jfh_out_walk``, its item queue and the beat
+stage. The commit and gap properties need, on top of both, the relation
+between each feed's expected sequence, its drain point and the records in
+flight in ``jfh_out``.
+
+Properties 1 to 3 are therefore bounded. ``order_bmc`` checks them with free
+traffic to step 14, and ``life_bmc`` checks them through the whole life of a
+gap, for every trace of its script, to step 69.
+
+Unit harnesses
+--------------
 
 ``jfh_gapbuf_prove`` drives ``jfh_gapbuf`` alone. Each lane keeps one frame
 in flight. It reserves the pages of the frame, then writes the header with
@@ -158,48 +330,6 @@ The proofs check that no page has two owners and that the count is
 conserved, but not which list holds a held page. A page that is held forever
 shows only through ``a_no_leak``.
 
-Gap progress
-------------
-
-A head gap is the first hole of a feed in the view of ``jfh_arb``. Its life
-cycle is followed per feed, one gap at a time:
-
-* The gap opens when the view shows a head gap with a new ``hole_end`` or
-  epoch, and its age starts at 1.
-* The age advances in every cycle, except while ``jfh_req_tx`` is not ready
-  for a request (``jfh_recover`` picks a request only while it is ready),
-  while ``jfh_arb`` holds an offered loss, or while the feed's head is
-  locked.
-* The gap ends in a fill when the view no longer shows it without a loss
-  having been taken.
-* When ``jfh_arb`` takes the feed's loss, or the epoch changes, the gap waits
-  for its GAP record, the record of the feed whose range ends at the gap's
-  ``hole_end``.
-* A feed that is disabled leaves the property, because its gaps are then
-  declared lost by the disable and drained as part of it.
-
-``a_gap_progress`` states that the age never passes
-
-.. code-block:: text
-
-   bound = hold + 2 + (retries + 1) * round + 3
-   round = timeout + 1 + NFEEDS * (interval + 5)
-
-in cycles, where the 5 cycles of a round are the pick and the three staging
-stages ahead of the request, and NFEEDS requests of other feeds can come
-first. At the proof build registers the bound is 30 cycles.
-
-``a_gap_record`` covers the drain of the data ahead of the gap. While a gap
-waits for its GAP record, the pair's output may stay idle for at most 8
-cycles in a row, so the record follows the data ahead of it, however much
-there is, with no wait longer than 8 cycles between records. Its count
-restarts at every cycle in which the output is valid, including stalled
-cycles. The requirements give no figure for the drain of the data ahead of
-a gap, so the 8 cycles are a design figure. They cover the path from the
-loss through the drain to the output, and the drain's idle time between
-records, which is above the drain target (see the known issues in the
-README).
-
 ``jfh_recover_prove`` drives ``jfh_recover`` alone with a hold of 2 ns
 (1 cycle), one retry, a timeout of 8 ns (4 cycles) and one request token
 every 4 cycles. The feed view, the hole events, the buffer pressure and both
@@ -209,89 +339,15 @@ cycle. A head lock that is released stays free for at least two cycles. Its
 ``a_gap_progress`` ends at the loss, with a bound of 52 cycles, and
 ``a_loss_open`` states that a loss is offered only for an open head gap.
 
-Scenarios
----------
-
-The top harness covers one trace for each of these scenarios. Each flag is
-sticky, so the cover at the last step of the run finds it.
-
-====================  =========================================================
-cover                 scenario
-====================  =========================================================
-``c_commit``          an END good of a started feed
-``c_replay``          an END good at or below the first sequence of an
-                      earlier END bad of the same feed, which is the replay
-                      of the speculative copy
-``c_fill``            a buffered END good of a feed after a fill from the
-                      recovery lane retired good
-``c_loss_gap``        a GAP record of a feed after ``jfh_arb`` took a loss
-                      from ``jfh_recover``
-``c_heartbeat_gap``   a hole opens on a feed on which only heartbeats have
-                      been seen
-``c_session``         an SES record
-``c_disable_drain``   a feed cleared while busy delivers an END record and
-                      then shows idle
-====================  =========================================================
-
-Induction
----------
-
-The ordering and page properties were run as a proof by k-induction
-(``order_prove``: ``smtbmc yices``, k = 4) on the top harness with the full
-traffic. The base case passed and the induction step failed, so the result is
-undecided and the task is not part of ``make formal``. It was run on the RTL
-before the loss declarations of ``jfh_recover`` carried their epoch and hole
-start, and took 573 s. The counterexample to induction starts in a state
-that reset cannot reach and fails ``a_release_held``, and a run on an older
-revision also failed ``a_msg_next``. The causes are these:
-
-* ``a_msg_next``: the monitor's open frame (first sequence and message count)
-  is not tied to the frame that ``jfh_out`` is splitting, so an arbitrary
-  start state emits a MSG record that does not follow the monitor. Closing it
-  needs invariants that relate the monitor to the segment header and message
-  index of ``jfh_out_walk``, its item queue and the beat stage.
-* ``a_release_held``: the page monitor is not tied to the gap buffer, so an
-  arbitrary start state has a list, a write port or a drain holding a page
-  that the monitor counts as free. Closing it needs an invariant that every
-  page lies in exactly one of the unused range, the free ring, the ring read
-  in flight, the prefetch, a write port, a list chain of the link RAM and a
-  drain's row queues, which is a partition over RAM contents.
-
-``a_free_parts`` is the first of these invariants, the free side of the
-partition, and it is checked as an assertion of its own by every run of the
-top harness. ``a_free_count`` needs no invariant, because the monitor and
-``jfh_gapbuf`` count the same grants and releases. The commit and gap
-properties would need, on top of both, the relation between each feed's
-expected sequence, its drain point and the records in flight in ``jfh_out``.
-Properties 1 to 3 of the requirements are therefore bounded checks.
-
 Limits
 ------
 
-The ordering and page properties hold with the full traffic only to depth
-14, and with the narrow traffic to the scenario depth. Each step past these
-depths takes the solver several times as long as the one before, because
-the line buffers, the gap-buffer rows and the link RAM start free and every
-frame adds their reads to the problem. At depth 14 a frame has been
-committed and replayed, but no gap has been filled, requested or declared
-lost.
-
-The gap progress bound at the proof build registers is 30 cycles. No frame
-ends before step 4, so no gap opens before it, and none can exceed the
-bound before step 35. ``a_gap_progress`` and ``a_gap_record``
-therefore cannot fail within the depth of the top harness runs, and
-requirement 4 is not proved at the top. It is checked for ``jfh_recover``
-alone up to the loss declaration (depth 60), and the bound checker runs it
-in every Verilator test, where no test has fired it.
-
-The scenarios of a fill from the recovery line, a declared loss with its GAP
-record and a session change lie past the scenario depth, so they are not
-reached and ``make formal`` fails on them. The Verilator tests ``recover``,
-``lost`` and ``session`` run them.
-
 Every run of the top harness leaves the parsers and the register block out.
-The narrow traffic limits the runs that use it to four frames and sequences
-below 16 with a fixed payload. A feed that is disabled leaves the progress
-properties. ``setundef -anyseq`` gives the bits that are undefined after
-memory mapping (reads past the end of an array) a free value, which can only
-add behaviour.
+``order_bmc`` holds only to step 14, before any gap can be filled, requested
+or declared lost. ``life_bmc`` covers those, but only for the 28 traces of
+its script, on one feed, with the output always ready and no feed cleared.
+The rate limiter is off at the top, so the rate-limit wait of the gap bound
+is zero there, and only ``jfh_recover_prove`` runs with a token interval.
+``setundef -anyseq`` gives the bits that are undefined after memory mapping
+(reads past the end of an array) a free value, which can only add
+behaviour.
