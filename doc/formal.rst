@@ -223,26 +223,26 @@ Results
 
 The figures below come from one run of ``formal/run.sh`` with the default
 ``FORMAL_JOBS=3`` on a shared machine of 8 cores with a load average of
-about 23, so the times are wall times under that load. The whole run took
-1,698 s. ``skew_bmc`` was run on its own afterwards, at a load of about 15.
-Each top harness run costs the model build in sby (Yosys) and then two runs
-of abc, and the table gives each part.
+about 20, so the times are wall times under that load. The whole run took
+1,048 s. Each top harness run costs the model build in sby (Yosys) and then
+two runs of abc, and the table gives each part.
 
 =====================  =======  =====  ============  ====================  =======
 run                    mode     depth  engine        result                time, s
 =====================  =======  =====  ============  ====================  =======
-``order_bmc`` model                    sby, Yosys    built                 483
-``order_bmc``          bounded  15     abc bmc3      13 assertions pass    465
-``order_bmc``          cover    15     abc bmc3 -a   4 scenarios reached   31
-``life_bmc`` model                     sby, Yosys    built                 546
-``life_bmc``           bounded  70     abc bmc3      13 assertions pass    936
-``life_bmc``           cover    70     abc bmc3 -a   3 scenarios reached   211
-``skew_bmc`` model                     sby, Yosys    built                 172
-``skew_bmc``           bounded  60     abc bmc3      fails in step 28      31
-``owner_bmc``          bounded  16     abc bmc3      pass                  432
-``owner_cover``        cover    16     smtbmc yices  pass                  240
-``progress_bmc``       bounded  60     smtbmc yices  pass                  760
-``progress_cover``     cover    60     smtbmc yices  pass                  32
+``life_bmc`` model                     sby, Yosys    built                 284
+``life_bmc``           bounded  70     abc bmc3      13 assertions pass    662
+``life_bmc``           cover    70     abc bmc3 -a   3 scenarios reached   97
+``order_bmc`` model                    sby, Yosys    built                 245
+``order_bmc``          bounded  15     abc bmc3      13 assertions pass    259
+``order_bmc``          cover    15     abc bmc3 -a   4 scenarios reached   24
+``skew_bmc`` model                     sby, Yosys    built                 239
+``skew_bmc``           bounded  60     abc bmc3      fails in step 28,     63
+                                                     known failure
+``progress_bmc``       bounded  60     smtbmc yices  pass                  456
+``owner_bmc``          bounded  16     abc bmc3      pass                  313
+``owner_cover``        cover    16     smtbmc yices  pass                  145
+``progress_cover``     cover    60     smtbmc yices  pass                  16
 ``order_prove``        prove    k = 4  smtbmc yices  undecided             1,113
 =====================  =======  =====  ============  ====================  =======
 
@@ -283,7 +283,7 @@ k = 4) on the top harness with the free traffic. The base case passes and
 the induction step fails, so the result is undecided and the task is not
 part of ``make formal``. It is run by hand with
 ``formal/run.sh <build folder> jfh_top:order_prove`` and took about 19
-minutes under the load of the results below.
+minutes at a load average of about 22.
 
 The first counterexample to induction fails ``a_release_held``. It starts in
 a state that reset cannot reach, in which page 4 is at once the head of the
