@@ -51,7 +51,7 @@ coverage:
 	$(MAKE) coverage-report
 
 coverage-report:
-	dv/coverage.sh $(BUILD)/coverage
+	BUILD=$(BUILD) dv/coverage.sh $(BUILD)/coverage
 
 model:
 	model/run.sh $(BUILD)/model
