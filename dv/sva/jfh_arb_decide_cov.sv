@@ -37,12 +37,14 @@ module jfh_arb_decide_cov
 
   logic retry_s2_q;
   logic retry_s3_q;
-  line_kind_e sample_line_kind;
-  jfh_arb_class_e sample_class;
-  outcome_e sample_outcome;
+
+  // the values go in as arguments, because a covergroup of a module with several instances
+  // otherwise reads the variables of one instance only
 
   // the live rules, by line of the pair
-  covergroup cg_live_rule;
+  covergroup cg_live_rule with function sample (
+      line_kind_e sample_line_kind, jfh_arb_class_e sample_class
+  );
     cp_line: coverpoint sample_line_kind {bins line_a = {KIND_LINE_A}; bins line_b = {KIND_LINE_B};}
     cp_rule: coverpoint sample_class {
       bins drop = {CLASS_DROP};
@@ -59,7 +61,7 @@ module jfh_arb_decide_cov
   endgroup
 
   // the recovery line takes fills of the head gap only
-  covergroup cg_recovery_rule;
+  covergroup cg_recovery_rule with function sample (jfh_arb_class_e sample_class);
     cp_rule: coverpoint sample_class {
       bins drop = {CLASS_DROP};
       bins defer = {CLASS_DEFER};
@@ -68,7 +70,9 @@ module jfh_arb_decide_cov
     }
   endgroup
 
-  covergroup cg_deferred;
+  covergroup cg_deferred with function sample (
+      line_kind_e sample_line_kind, outcome_e sample_outcome
+  );
     cp_line: coverpoint sample_line_kind {
       bins line_a = {KIND_LINE_A}; bins line_b = {KIND_LINE_B}; bins recovery = {KIND_RECOVERY};
     }
@@ -109,19 +113,16 @@ module jfh_arb_decide_cov
 
   always @(posedge clk) begin
     if (rst_n && valid_s2) begin
-      sample_line_kind = kind_of(line_s2);
-      sample_class = klass_s2;
       if (RECOVERY) begin
-        recovery_rule_cov.sample();
+        recovery_rule_cov.sample(klass_s2);
       end else begin
-        live_rule_cov.sample();
+        live_rule_cov.sample(kind_of(line_s2), klass_s2);
       end
     end
     if (rst_n && valid_s3 && (defer_s3 || (done_s3 && retry_s3_q))) begin
-      sample_line_kind = kind_of(line_s3);
-      sample_outcome = defer_s3 ? OUTCOME_DEFER :
-          (kind_s3 == KIND_DROP) ? OUTCOME_DISCARD : OUTCOME_REPLAY;
-      deferred_cov.sample();
+      deferred_cov.sample(
+          kind_of(line_s3),
+          defer_s3 ? OUTCOME_DEFER : (kind_s3 == KIND_DROP) ? OUTCOME_DISCARD : OUTCOME_REPLAY);
     end
   end
 

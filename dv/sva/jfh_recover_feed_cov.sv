@@ -54,20 +54,27 @@ module jfh_recover_feed_cov
   assign loss_session = (dropped_q != '0) && enable_prev_q && !clear_prev_q;
   assign loss_disable = (dropped_q != '0) && !enable_prev_q;
 
-  covergroup cg_gap_end;
-    cp_retry: coverpoint retry {bins retry = {1'b1};}
-    cp_loss_retries: coverpoint loss_retries {bins by_retries = {1'b1};}
-    cp_loss_pressure: coverpoint loss_pressure {bins by_pressure = {1'b1};}
-    cp_loss_session: coverpoint loss_session {bins by_session_change = {1'b1};}
-    cp_loss_disable: coverpoint loss_disable {bins by_disable = {1'b1};}
+  // the values go in as arguments: a covergroup of a module with several instances would
+  // otherwise read the signals of one instance only
+  covergroup cg_gap_end with function sample (
+      logic retry_seen,
+      logic retries_seen,
+      logic pressure_seen,
+      logic session_seen,
+      logic disable_seen
+  );
+    cp_retry: coverpoint retry_seen {bins retry = {1'b1};}
+    cp_loss_retries: coverpoint retries_seen {bins by_retries = {1'b1};}
+    cp_loss_pressure: coverpoint pressure_seen {bins by_pressure = {1'b1};}
+    cp_loss_session: coverpoint session_seen {bins by_session_change = {1'b1};}
+    cp_loss_disable: coverpoint disable_seen {bins by_disable = {1'b1};}
   endgroup
 
   cg_gap_end gap_end_cov = new;
 
-  // sampled from an always block, since a clocking event with iff samples nothing here
   always @(posedge clk) begin
     if (rst_n) begin
-      gap_end_cov.sample();
+      gap_end_cov.sample(retry, loss_retries, loss_pressure, loss_session, loss_disable);
     end
   end
 
