@@ -7,7 +7,8 @@ MACRO_MODELS = dv/models/fakeram7_256x256.sv dv/models/fakeregfile_128x64.sv
 LINT_BUILDS = large small
 ELAB_BUILDS = large small proof
 
-.PHONY: ci lint lint-format lint-verilator lint-slang elab test coverage coverage-report model synth pnr \
+.PHONY: ci lint lint-format lint-verilator lint-slang elab test coverage coverage-report coverage-toggle \
+        model synth pnr \
         mutants formal
 
 # the checks are independent, so they run side by side; the tests count coverage on the way
@@ -52,6 +53,11 @@ coverage:
 
 coverage-report:
 	BUILD=$(BUILD) dv/coverage.sh $(BUILD)/coverage
+
+# toggle coverage of rtl/ in the small top-level testbench, outside CI
+coverage-toggle:
+	$(MAKE) -C dv test-small COVERAGE=1 COVERAGE_TOGGLE=1 TB_BUILD=$(abspath $(BUILD))/tb_toggle
+	BUILD=$(BUILD) dv/coverage.sh $(BUILD)/coverage_toggle $(BUILD)/tb_toggle/cov
 
 model:
 	model/run.sh $(BUILD)/model

@@ -21,7 +21,7 @@ RULE_TESTS := review_sr6_96 review_sr6_512 review_sr6_stall session_afirst sessi
 DRAIN_TESTS := drain_alternate drain_trim drain_backlog drain_lists
 HAZARD_TESTS := hazard_latency hazard_tail hazard_quota hazard_quotabad hazard_epoch \
                 hazard_epochfill hazard_sessions
-COVER_TESTS := cover_reqvlan
+COVER_TESTS := cover_reqvlan cover_rules cover_withdraw
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
                $(COVER_TESTS)
 
@@ -30,6 +30,7 @@ TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
 TB_DEPS := $(TB_FILES) $(wildcard $(ROOT)/dv/tb/*.svh) $(wildcard $(RTL_ROOT)/rtl/*.sv) \
            $(wildcard $(RTL_ROOT)/rtl/*.f)
 EXTRA := $(wildcard $(RTL_ROOT)/dv/models/*.sv) $(wildcard $(RTL_ROOT)/dv/sva/*.sv)
+TB_DEPS += $(EXTRA)
 
 # mutant copies build at CXX_OPT=-O0, which compiles several times faster
 CXX_OPT ?= -O2
@@ -41,18 +42,24 @@ VERILATOR_FLAGS := --binary --timing --assert -O2 -j $(JOBS) --top-module jfh_tb
 # own database. Toggle coverage is left out because it makes the generated C++ eight times larger
 # (about 260 MB), which does not compile within the time of a CI run.
 COVERAGE ?= 0
+# COVERAGE_TOGGLE=1 adds toggle coverage of rtl/ to the coverage build (make coverage-toggle)
+COVERAGE_TOGGLE ?= 0
 ifeq ($(COVERAGE),1)
 COV_FLAGS := --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt -CFLAGS -O0
 COV_RUN = +verilator+coverage+file+$(TB_BUILD)/cov/$(1).dat
 # the coverage build has its own folder, so a plain build is never taken for it
 SMALL := small_cov
+ifeq ($(COVERAGE_TOGGLE),1)
+COV_FLAGS += --coverage-toggle
+SMALL := small_cov_toggle
+endif
 else
 SMALL := small
 endif
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000 \
              +seed=$(SEED) +cases=$(ROOT)/dv/tests/cases
 
-.PHONY: all test gen build clean pcap-check $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS))
+.PHONY: all test test-small gen build clean pcap-check $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS))
 
 all: test
 
@@ -90,6 +97,14 @@ endef
 
 $(foreach t,$(SMALL_TESTS),$(eval $(call run_test,$(t),$(SMALL))))
 $(foreach t,$(LARGE_TESTS),$(eval $(call run_test,$(t),large)))
+
+# the small build only, for toggle coverage outside CI
+test-small:
+	rm -rf $(TB_BUILD)/logs/passed $(TB_BUILD)/logs/failed $(TB_BUILD)/cov
+	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target $(addprefix run-,$(SMALL_TESTS))
+	@passed=$$(cat $(TB_BUILD)/logs/passed 2>/dev/null | wc -l); \
+	failed=$$(cat $(TB_BUILD)/logs/failed 2>/dev/null | wc -l); \
+	echo "$$passed passed, $$failed failed"
 
 test:
 	rm -rf $(TB_BUILD)/logs/passed $(TB_BUILD)/logs/failed $(TB_BUILD)/cov
