@@ -1595,8 +1595,93 @@ def case_cover_reqvlan():
     return case
 
 
+def case_cover_rules():
+    case = Case("cover_rules", 83,
+                "recovery copies deferred behind line B's fills, feeds that start with a "
+                "heartbeat, trims of one-byte messages and short tagged frames")
+    rng = case.rng
+    lines = Lines(case)
+
+    # pair 0: A loses two frames that B brings 200 cycles later, and a recovery copy of each
+    # arrives while B's fill holds the head lock; the second copy ends bad
+    feed = case.feed(0, 0, hold=20000, retries=1)
+    time = 0
+    for index in range(12):
+        seq = feed.next
+        messages = feed.messages(rng, 5, 80, 100)
+        data = frame(feed, seq, messages)
+        feed.next += len(messages)
+        if index not in (4, 8):
+            lines.put(0, time, data)
+        start = lines.put(1, time + 200, data)
+        if index in (4, 8):
+            fill = recovery(case, feed, seq, messages, ident=index)
+            lines.put(REVIEW_REC_LINE, start + 10, fill, 1 if index == 8 else 0)
+        time += beats(data) + 20
+
+    # pair 1: one feed starts with a heartbeat on line A, another on line B
+    first_a = case.feed(1, 1)
+    first_b = case.feed(2, 1)
+    time = 0
+    for feed, lead, lag in ((first_a, 2, 3), (first_b, 3, 2)):
+        beat = frame(feed, feed.next, [], flags=HEARTBEAT)
+        start = lines.put(lead, time, beat)
+        lines.put(lag, start + 30, beat)
+        time = start + 100
+        for _ in range(4):
+            messages = feed.messages(rng, rng.randint(1, 4), 1, 30)
+            data = frame(feed, feed.next, messages)
+            feed.next += len(messages)
+            start = lines.put(lead, time, data)
+            lines.put(lag, start + 12, data)
+            time = start + beats(data) + 40
+
+    # B's copies straddle the expected sequence, so its first ten one-byte messages are trimmed
+    trims = case.feed(3, 1)
+    for _ in range(4):
+        seq = trims.next
+        messages = trims.messages(rng, 30, 1, 1)
+        trims.next += 30
+        start = lines.put(2, time, frame(trims, seq, messages[:20]))
+        lines.put(3, start + 60, frame(trims, seq + 10, messages[10:]))
+        time = start + 150
+
+    # tagged frames that end in the word of the UDP port, each followed by good copies
+    for length in (44, 46, 48, 52):
+        seq = trims.next
+        messages = trims.messages(rng, 3, 1, 20)
+        trims.next += 3
+        good = frame(trims, seq, messages, vlan=11)
+        start = lines.put(2, time, good[:length])
+        start = lines.put(3, start + 20, good)
+        lines.put(2, start + beats(good) + 20, good)
+        time = start + beats(good) + 100
+    return case
+
+
+def case_cover_withdraw():
+    case = Case("cover_withdraw", 84,
+                "line A loses frames that line B brings 30 to 90 cycles later, with no hold time")
+    rng = case.rng
+    feed = case.feed(0, 0, hold=0, retries=2)
+    lines = Lines(case)
+    time = 0
+    for block in range(10):
+        skew = 30 + 7 * block
+        for index in range(5):
+            messages = feed.messages(rng, 4, 1, 30)
+            data = frame(feed, feed.next, messages)
+            feed.next += len(messages)
+            if index != 2:
+                lines.put(0, time, data)
+            lines.put(1, time + skew, data)
+            time += beats(data) + 20
+        time += 200
+    return case
+
+
 def cover_cases():
-    return [case_cover_reqvlan()]
+    return [case_cover_reqvlan(), case_cover_rules(), case_cover_withdraw()]
 
 
 def main():
