@@ -1680,8 +1680,30 @@ def case_cover_withdraw():
     return case
 
 
+def case_cover_pressure():
+    case = Case("cover_pressure", 85,
+                "quota refusals while one feed's gap waits out its hold time and another's "
+                "request cannot leave")
+    case.globals["RECOV_TIMEOUT"] = 60000
+    # line B of pair 0 lags far behind after the loss, so the gap stays in its hold time
+    held = case.feed(0, 0, quota=1, hold=10000, retries=0)
+    ready = case.feed(1, 1, quota=1, hold=0, retries=0)
+    lines = Lines(case)
+    for feed, lag in ((held, 2500), (ready, 4)):
+        time = 0
+        a, b = 2 * feed.pair, 2 * feed.pair + 1
+        for index in range(70):
+            data = frame96(case, feed)
+            if index != 10:
+                start = lines.put(a, time, data)
+                lines.put(b, start + (4 if index < 10 else lag), data)
+            time += beats(data) + 30
+    return case
+
+
 def cover_cases():
-    return [case_cover_reqvlan(), case_cover_rules(), case_cover_withdraw()]
+    return [case_cover_reqvlan(), case_cover_rules(), case_cover_withdraw(),
+            case_cover_pressure()]
 
 
 def main():

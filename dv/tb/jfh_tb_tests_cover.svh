@@ -43,12 +43,63 @@
       fail($sformatf("cover_withdraw: %0d gaps, expected at least 6", env.model.feed_gaps[0]));
   endtask
 
+  // quota refusals while feed 0's gap is in its hold time and feed 1's request is held by a
+  // request port that never takes it; the server answers once the traffic has ended
+  task automatic test_cover_pressure();
+    setup("cover_pressure");
+    env.commit_delay = 24;
+    env.server.answer = 1'b0;
+    env.req.ready_percent = 0;
+    monitor_recovery();
+    poll_overflows('{0, 1, 2, 3});
+    start_traffic();
+    repeat (6500) @(negedge env.vif.clk);
+    env.req.ready_percent = 100;
+    env.server.answer = 1'b1;
+    env.drain(20000, 2000000);
+    monitor_on = 1'b0;
+    overflow_polling = 1'b0;
+    repeat (40) @(negedge env.vif.clk);
+    final_phase = 1'b1;
+    env.board.final_check(1'b1);
+    check_counters();
+    for (int f = 0; f < 2; f++) begin
+      longint lost;
+      env.read_counter(env.feed_reg(f, FEED_LOST), lost);
+      note($sformatf(
+           "cover_pressure: feed %0d %0d GAP records, %0d lost, next %0d, model N %0d",
+           f,
+           env.board.gap_records[f],
+           lost,
+           env.board.next[f],
+           env.model.state[f].expected
+           ));
+      if (lost == 0) fail($sformatf("cover_pressure: feed %0d lost nothing to pressure", f));
+      if (!gap_at.exists(f) || gap_at[f].size() == 0)
+        fail($sformatf("cover_pressure: feed %0d has no GAP record", f));
+      else if (f == 0 &&
+               gap_at[f][0] - gap_hole_at[f][0] >= ns_cycles(env.model.feed_setup[0].hold_ns))
+        fail($sformatf(
+             "cover_pressure: feed 0 GAP %0d cycles after its gap, not within the hold time",
+             gap_at[f][0] - gap_hole_at[f][0]
+             ));
+      if (env.board.next[f] != env.model.state[f].expected)
+        fail($sformatf(
+             "cover_pressure: feed %0d delivery ends before %0d, model N %0d",
+             f,
+             env.board.next[f],
+             env.model.state[f].expected
+             ));
+    end
+  endtask
+
   task automatic run_cover(string name, output bit handled);
     handled = 1'b1;
     case (name)
       "cover_reqvlan": test_cover_reqvlan();
       "cover_rules": test_cover_rules();
       "cover_withdraw": test_cover_withdraw();
+      "cover_pressure": test_cover_pressure();
       default: handled = 1'b0;
     endcase
   endtask
