@@ -1701,9 +1701,76 @@ def case_cover_pressure():
     return case
 
 
+def case_cover_lines():
+    case = Case("cover_lines", 86,
+                "line A fills, a heartbeat and a session change first seen on line B, and "
+                "recovery copies held behind line A's aborted appends")
+    rng = case.rng
+    lines = Lines(case)
+
+    # pair 0: B leads and loses a frame that A brings 300 cycles later
+    feed = case.feed(0, 0, hold=20000, retries=1)
+    time = 0
+    for index in range(8):
+        data = frame(feed, *numbered(case, feed, 4, 1, 30))
+        if index != 3:
+            lines.put(1, time, data)
+        lines.put(0, time + 300, data)
+        time += beats(data) + 20
+    time += 600
+
+    # a heartbeat on B reveals [N, N+5), A fills it before its own copy of the heartbeat
+    seq, messages = numbered(case, feed, 5, 1, 30)
+    beat = frame(feed, feed.next, [], flags=HEARTBEAT)
+    data = frame(feed, seq, messages)
+    lines.put(1, time, beat)
+    lines.put(0, time + 20, data)
+    lines.put(0, time + 60, beat)
+    lines.put(1, time + 80, data)
+    time += 300
+    for _ in range(2):
+        data = frame(feed, *numbered(case, feed, 3, 1, 30))
+        start = lines.put(0, time, data)
+        lines.put(1, start + 10, data)
+        time = start + beats(data) + 40
+
+    # B brings the next session first
+    feed.session += 0x100
+    feed.next = 1
+    for _ in range(3):
+        data = frame(feed, *numbered(case, feed, 3, 1, 30))
+        start = lines.put(1, time, data)
+        lines.put(0, start + 20, data)
+        time = start + beats(data) + 60
+
+    # pair 1: A drops a frame and its next copy ends bad; a shorter recovery copy reaching into
+    # that copy's range comes while it holds the tail lock, once good and once bad itself
+    other = case.feed(1, 1, hold=20000, retries=1)
+    time = 0
+    for round_index in range(2):
+        frames = []
+        for index in range(8):
+            seq, messages = numbered(case, other, 5, 60 if index == 5 else 1,
+                                     100 if index == 5 else 30)
+            frames.append((seq, messages, frame(other, seq, messages)))
+        for index, (seq, messages, data) in enumerate(frames):
+            if index == 4:
+                continue
+            start = lines.put(2, time, data, 1 if index == 5 else 0)
+            if index == 5:
+                fill = recovery(case, other, frames[4][0], frames[4][1] + messages[:2],
+                                ident=round_index)
+                lines.put(REVIEW_REC_LINE, start + 10, fill, round_index)
+            time = start + beats(data) + 20
+        for index, (seq, messages, data) in enumerate(frames):
+            lines.put(3, time + 300 + 40 * index, data)
+        time += 1200
+    return case
+
+
 def cover_cases():
     return [case_cover_reqvlan(), case_cover_rules(), case_cover_withdraw(),
-            case_cover_pressure()]
+            case_cover_pressure(), case_cover_lines()]
 
 
 def main():

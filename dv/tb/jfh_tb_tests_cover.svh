@@ -93,6 +93,26 @@
     end
   endtask
 
+  // line A fills, a heartbeat and a session change first seen on line B, and recovery copies
+  // held behind line A's aborted appends
+  task automatic test_cover_lines();
+    test_arbitration("cover_lines", 100);
+    if (env.board.ses_records[0] != 1)
+      fail($sformatf(
+           "cover_lines: %0d SES records for feed 0, expected 1", env.board.ses_records[0]));
+    if (env.model.line_duplicates[REC_LINE] != 2)
+      fail($sformatf(
+           "cover_lines: %0d recovery copies were duplicates, expected 2",
+           env.model.line_duplicates[REC_LINE]
+           ));
+    if (env.model.line_fcs_aborts[2] != 2 || env.model.line_fcs_aborts[REC_LINE] != 1)
+      fail($sformatf(
+           "cover_lines: %0d aborts on line 2 and %0d on the recovery line, expected 2 and 1",
+           env.model.line_fcs_aborts[2],
+           env.model.line_fcs_aborts[REC_LINE]
+           ));
+  endtask
+
   task automatic run_cover(string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -100,6 +120,7 @@
       "cover_rules": test_cover_rules();
       "cover_withdraw": test_cover_withdraw();
       "cover_pressure": test_cover_pressure();
+      "cover_lines": test_cover_lines();
       default: handled = 1'b0;
     endcase
   endtask
