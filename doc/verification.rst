@@ -329,20 +329,43 @@ Coverage
 small top-level testbench and both unit testbenches are then built with
 Verilator line and user coverage, and ``dv/coverage.vlt`` turns coverage off
 outside ``rtl/``. Every test writes its own database. ``dv/coverage.sh``
-merges them with ``verilator_coverage``, converts line and branch points to
-lcov, reports each unit's figures and lists every line and branch point that
-no test reached in ``build/coverage/uncovered.txt``. It then lists every cover
-bin with its count. It fails when a suite left no database or a figure
-cannot be read, and it reports a line or branch figure of ``rtl/`` below the
-target of 90 % as missed. The proof-build runs of the unit testbenches are
-left out of the merge, because their sizes give other branch points.
+merges them with ``verilator_coverage``, reports each unit's figures, lists
+every line and branch point that no test reached in
+``build/coverage/uncovered.txt`` and lists every cover bin with its count. It
+fails when a suite left no database or a figure cannot be read, and it
+reports a line or branch figure of ``rtl/`` below the target of 90 % as
+missed. The proof-build runs of the unit testbenches are left out of the
+merge, because their sizes give other branch points. The large build, which
+runs ``throughput`` only, is not counted. The top-level coverage build is
+compiled at ``-O0`` to keep its compile time down.
 
-Toggle coverage is not measured. It makes the generated C++ of the top-level
-testbench about eight times larger (260 MB against 31 MB), which does not
-compile within a CI run. The coverage build is compiled at ``-O0`` for the
-same reason. The large build, which runs ``throughput`` only, is not counted.
+Verilator keeps its coverage points per generated copy of a module, that is
+per parameter set and often per instance, and the unit and top-level builds
+copy the modules differently. The report therefore counts points of the
+source, each once across all copies and builds:
 
-The cover modules are bound like the checkers and sample only.
+=======  ====================================================================
+kind     one point per
+=======  ====================================================================
+line     source line, hit when any copy executed it
+branch   file, line, column and arm (``if``, ``else``, ``cond_then`` or
+         ``cond_else``), hit when any copy in any build took that arm
+toggle   file, signal bit and direction, hit when any copy toggled it
+=======  ====================================================================
+
+A branch figure of 100 % therefore means that every arm of the source was
+taken somewhere, not that every lane or feed took it.
+
+Toggle coverage is measured by ``make coverage-toggle``, outside CI. It
+builds the small top-level testbench with line, user and toggle coverage of
+``rtl/`` in ``build/tb_toggle``, runs every small top-level test and reports
+as above with a toggle column. The unit testbenches are not part of it.
+
+The cover modules are bound like the checkers and sample only. Each passes
+its values to ``sample()`` as arguments, because Verilator resolves the
+signals that a covergroup reads in one instance of its module only, so a
+covergroup of a module with several instances of one parameter set would
+count the values of that one instance for all of them.
 
 =========================  =====================  ==================================================
 module                     bound into             bins
@@ -371,97 +394,150 @@ within its floor, and as from the pool otherwise. A deferred copy is replayed
 when its later decision takes it, and discarded when that decision drops it or
 finds it a duplicate.
 
-The coverage test adds one case for logic that the other tests leave
-unreached.
+The coverage tests add cases for logic that the other tests leave unreached.
+Each is checked against the reference model like every other test.
 
-=============  ==============================================================  ==================
-test           what it checks                                                  covers
-=============  ==============================================================  ==================
-cover_reqvlan  losses on both lines filled by the server with ``REQ_VLAN``     request VLAN tag,
-               enabled, so every request carries the tag, and two fills that   VLAN on the
-               arrive tagged on the recovery line before the hold time ends;   recovery line
-               four gaps counted
-=============  ==============================================================  ==================
+==============  ==============================================================  ==================
+test            what it checks                                                  covers
+==============  ==============================================================  ==================
+cover_reqvlan   losses on both lines filled by the server with ``REQ_VLAN``     request VLAN tag,
+                enabled, so every request carries the tag, and two fills that   VLAN on the
+                arrive tagged on the recovery line before the hold time ends;   recovery line
+                four gaps counted
+cover_rules     recovery copies of two ranges that line B is filling, one with  heartbeat starts,
+                an FCS error, are duplicates; one feed starts with a heartbeat  trimmed one-byte
+                on line A and one on line B; line B's frames straddle N, so     messages, short
+                ten one-byte messages of each are trimmed; tagged frames cut    tagged frames
+                at 44, 46, 48 and 52 bytes are malformed and followed by good
+                copies
+cover_withdraw  line A drops one frame in five and line B brings it 30 to 93    requests whose
+                cycles later, with a hold time of zero and ``req_fh_tready``    gap closes before
+                high 10 % of the time; requests and counters against the        they leave
+                model (known failure, see the known-failure list)
+cover_pressure  a 1 KiB quota on two feeds: feed 0's gap waits out its 10 us    loss by pressure
+                hold while line B lags 2,500 cycles, feed 1's request cannot    in the hold and
+                leave because ``req_fh_tready`` stays low; appends past the     ready phases
+                quota declare both losses, the first within the hold time
+cover_lines     line B leads and line A fills its loss; a heartbeat and a       line A fill, line
+                session change are seen first on line B; a recovery copy        B heartbeat and
+                reaching into line A's aborted append waits for its tail lock   session, recovery
+                and is then discarded, or dropped when it ended bad itself      defer, discard
+                                                                                and drop
+==============  ==============================================================  ==================
 
 Coverage results
 ----------------
 
-The figures below come from one ``make ci`` run on a clean clone, which ran
-``make test COVERAGE=1`` (68 top-level tests, 31 unit tests of
-``jfh_gapbuf`` and 38 of ``jfh_arb`` wrote databases) and then
-``make coverage-report``. The only failing tests were those of the
-known-failure list.
+The figures below were merged by ``dv/coverage.sh`` from one database per
+test: the 72 small top-level tests (46 of them from the toggle build of
+``make coverage-toggle`` and the others from the coverage build of
+``make coverage``, both of the same RTL), 30 unit tests of ``jfh_gapbuf``
+and 38 of ``jfh_arb``. The tests that failed were ``cover_withdraw``,
+``review_sr6_stall``, ``gapbuf_dr12`` and ``arb_abort_cut_stalled``, all on
+the known-failure list. A failing test still writes its database.
 
 ======================  ======================  ======================
 unit                    lines                   branches
 ======================  ======================  ======================
-``jfh_line_rx``         98.7 % (155 of 157)     95.7 % (1011 of 1056)
-``jfh_arb``             99.0 % (378 of 382)     64.5 % (3701 of 5742)
-``jfh_gapbuf``          98.6 % (628 of 637)     97.8 % (1813 of 1854)
-``jfh_recover``         90.1 % (73 of 81)       95.4 % (62 of 65)
+``jfh_line_rx``         100 % (157 of 157)      98.6 % (138 of 140)
+``jfh_arb``             99.0 % (378 of 382)     97.0 % (320 of 330)
+``jfh_gapbuf``          98.6 % (628 of 637)     97.7 % (424 of 434)
+``jfh_recover``         95.1 % (77 of 81)       95.3 % (61 of 64)
 ``jfh_req_tx``          100 % (20 of 20)        100 % (20 of 20)
-``jfh_out``             100 % (155 of 155)      98.8 % (83 of 84)
-``jfh_csr``             99.4 % (154 of 155)     100 % (68 of 68)
-``rtl/`` as a whole     98.5 % (1570 of 1594)   77.1 % (7179 of 9311)
+``jfh_out``             100 % (155 of 155)      100 % (84 of 84)
+``jfh_csr``             99.4 % (154 of 155)     100 % (56 of 56)
+``rtl/`` as a whole     98.9 % (1576 of 1594)   97.8 % (1123 of 1148)
 ======================  ======================  ======================
 
-The branch points of ``jfh_arb`` are enumerated differently by the unit
-testbench build and the top-level build, because Verilator counts them per
-unrolled loop iteration and lane, so the merge holds both sets and the
-figure counts a branch once per build. Without the arbiter's unit tests the
-top-level suite and the gap-buffer unit tests give 86.9 % of branches for
-``rtl/`` (measured by hand from the same databases).
+Both targets of 90 % are met. Toggle coverage of ``rtl/`` in the top-level
+testbench was measured over the first 46 small top-level tests of the list
+(up to ``buffer_alldrain``).
 
-The line target of 90 % is met for ``rtl/`` as a whole and the branch target
-is missed. Most missed branch points are in ``jfh_arb`` and are counted per
-loop iteration and per lane.
+======================  ==========================
+unit                    toggles
+======================  ==========================
+``jfh_line_rx``         95.8 % (5782 of 6038)
+``jfh_arb``             78.9 % (16416 of 20804)
+``jfh_gapbuf``          89.5 % (20737 of 23168)
+``jfh_recover``         73.5 % (2076 of 2826)
+``jfh_req_tx``          81.5 % (1214 of 1490)
+``jfh_out``             91.7 % (7935 of 8654)
+``jfh_csr``             80.4 % (2812 of 3496)
+``rtl/`` as a whole     85.7 % (64210 of 74944)
+======================  ==========================
 
-These blocks of the units whose RTL is stable were not reached.
+The toggle build generates 53 MB of C++ against 30 MB for the line and user
+coverage build, and both compiled in about ten minutes with two jobs on the
+shared machine (566 s and 642 s). Simulation is the cost: ``basic`` and
+``pairs`` ran at about 280 ns of simulated time per second against 500 to
+600 in the coverage build under the same load, so the top-level suite takes
+about twice as long. It stays outside CI for that reason.
 
-======================================  ==================================================
-block                                   reason
-======================================  ==================================================
-``jfh_csr``, default arm of the         unreachable: a write to an address outside the
-global register write                   global map is refused before the decode
-``jfh_recover_feed``, loss by pressure  reachable, no test yet: pressure arrives in these
-in the hold, ready and send phases      tests only when the gap opens or while it waits
-``jfh_recover_feed``, default arm of    unreachable: the idle and done phases last one
-the phase update                        cycle, and a new head gap is handled first
-``jfh_recover``, ``REQ_BURST`` of zero  reachable, no test yet: no test writes 0 to
-                                        ``REQ_BURST``
-``jfh_recover``, request offer          reachable, no test yet: the offer is taken back
-withdrawn before it is accepted         when the feed leaves its send phase first
-``jfh_out_walk``, three fields skipped  reachable, no test yet: no message layout of
-with the next past the word             the tests skips three fields in one word
-``jfh_line_rx``, beat count saturated   unreachable: a frame of the longest allowed size
-                                        ends before the count saturates
-``jfh_line_rx``, short malformed        reachable, no test yet: no test ends a tagged
-tagged frame ending at beat 5           frame at that beat
-======================================  ==================================================
+These lines and branch points were not reached.
 
-Of the 99 cover bins, 84 were hit. These were not.
+=========================================  ==================================================
+point                                      reason
+=========================================  ==================================================
+``jfh_csr`` line 221, default arm of the   unreachable: a write outside the global map is
+global register write                      refused before the decode
+``jfh_gapbuf`` line 612, default arm of    unreachable: every close kind has its own arm
+the close kinds
+``jfh_gapbuf_drain`` lines 489 and 1220,   unreachable: the issuer and emitter states are
+default arms                               all decoded
+``jfh_gapbuf_write`` line 339, default     unreachable: the write port states are all
+arm                                        decoded
+``jfh_gapbuf_rsv`` line 109                unreachable: a release never exceeds the pages
+                                           the feed holds, and the guard only keeps the count
+                                           from wrapping
+``jfh_gapbuf_rsv`` line 139, else          unreachable in the small build: its 8 feeds fill
+                                           every group of the floor sum
+``jfh_line_rx`` line 183, beat count       unreachable: a frame of the longest allowed size
+saturated                                  ends before the count saturates
+``jfh_recover`` line 122, ``REQ_BURST``    not specified: the interface does not say what a
+of zero                                    bucket depth of zero means, so no test can check
+                                           it against the model
+``jfh_recover`` line 234, offer held       unreachable: a request is picked only when
+                                           ``jfh_req_tx`` is ready, and nothing else can
+                                           take it before the offer three cycles later
+``jfh_recover_feed`` lines 153 and 154,    unreachable: the idle and done phases last one
+default arm of the phase update            cycle, and a new head gap is handled first
+``jfh_recover_feed`` line 108, pressure    reachable, no test: a refusal in the cycle in
+as a gap opens                             which a new head gap is seen
+``jfh_recover_feed`` lines 128 and 129,    reachable, no test: the send phase lasts four
+pressure in the send phase                 cycles, and no refusal has fallen into it
+``jfh_arb_decide`` line 249                reachable, no test: a heartbeat that ends bad
+``jfh_arb_decide`` line 294                reachable, no test: an append that starts between
+                                           F and N and ends past N, so it is trimmed by N
+``jfh_arb_feed`` line 329                  reachable, no test: a fill closes the last hole
+                                           while a tail-lock frame is in flight
+``jfh_arb_feed`` lines 344 and 347         reachable, no test: a drain report of a hole past
+                                           the FIFO while the FIFO is empty (the same case as
+                                           ``cg_hole_fifo.report_opens_gap``)
+``jfh_arb_lane`` line 247                  reachable, no test: retried candidates of both
+                                           lines ready in the same cycle
+``jfh_arb_linebuf`` lines 334 to 383 and   reachable, no test: a candidate header fetched
+460                                        again from the header RAM, with three or more
+                                           frames queued on a line behind a deferred one
+``jfh_gapbuf`` lines 672 to 674 and 680    not analysed: the silent flush of a feed's lists
+``jfh_gapbuf_store`` line 160              not analysed: a bank write held back by reads
+                                           for several cycles
+``jfh_gapbuf_write`` lines 222 and 318     not analysed: the release and handoff states
+to 335                                     with a spare page still held
+``jfh_line_rx`` line 520                   not analysed: the last beat of the message area
+                                           without the frame end
+=========================================  ==================================================
 
-=====================================================  ==================================================
-bin                                                    reason
-=====================================================  ==================================================
-``cg_gap_end``, every bin                              not measured: the bins read zero in every run, also
-                                                       when sampled from an always block, although the
-                                                       lines of the retry and of each loss are reached;
-                                                       the cause is not found
-``cg_hole_fifo.report_opens_gap``                      not reached: the one drain report of the tests
-                                                       (``review_sr2``) opened no gap
-``cg_deferred``, recovery line with discard            reachable, no test yet
-``cg_recovery_rule.drop``                              reachable, no test yet: no response ends bad or
-                                                       arrives for a disabled feed
-``cg_live_rule.adopt_beat`` on both lines              reachable, no test yet: no feed starts with a
-                                                       heartbeat
-``cg_live_rule`` line A with beat and fill             not explained yet: line A leads in most tests, but
-                                                       ``opposite`` and ``skew`` let line B lead
-``cg_live_rule`` line B with session                   not explained yet: ``session_bfirst`` passes, so
-                                                       its change is decided on another rule or line
-``cg_reservation`` refusal by pool from the floor      unreachable: pages within the floor are reserved
-                                                       out of the pool, so such a request needs no pool
-=====================================================  ==================================================
+Of the 99 cover bins, 97 were hit. These were not.
+
+=========================================================  ==================================================
+bin                                                        reason
+=========================================================  ==================================================
+``cg_hole_fifo.report_opens_gap``                          reachable, no test: the drain reports of the tests
+                                                           came while the FIFO still held a hole
+``cg_reservation.cx_cause_source.pool_x_floor``            unreachable: a request that stays within the
+                                                           feed's floor takes floor pages, so the pool cannot
+                                                           refuse it
+=========================================================  ==================================================
 
 Mutants
 -------

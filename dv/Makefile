@@ -39,8 +39,7 @@ VERILATOR_FLAGS := --binary --timing --assert -O2 -j $(JOBS) --top-module jfh_tb
                    --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
                    -I$(ROOT)/dv/tb -CFLAGS $(CXX_OPT) --build-jobs $(JOBS) -Wno-TIMESCALEMOD
 # with COVERAGE=1 the small build counts line and user coverage of rtl/ and every test writes its
-# own database. Toggle coverage is left out because it makes the generated C++ eight times larger
-# (about 260 MB), which does not compile within the time of a CI run.
+# own database. Toggle coverage is left out of CI because it halves the simulation speed.
 COVERAGE ?= 0
 # COVERAGE_TOGGLE=1 adds toggle coverage of rtl/ to the coverage build (make coverage-toggle)
 COVERAGE_TOGGLE ?= 0
