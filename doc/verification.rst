@@ -423,13 +423,17 @@ cover_lines     line B leads and line A fills its loss; a heartbeat and a       
                 reaching into line A's aborted append waits for its tail lock   session, recovery
                 and is then discarded, or dropped when it ended bad itself      defer, discard
                                                                                 and drop
+cover_holes     line B fills the last hole while line A's long frame holds the  heartbeat ending
+                tail lock; line B's frame starts between F and N and ends past  bad, append
+                N, so five messages are trimmed; line A's heartbeat ends bad    trimmed by N
+                and line B's copy opens the gap
 ==============  ==============================================================  ==================
 
 Coverage results
 ----------------
 
 The figures below were merged by ``dv/coverage.sh`` from one database per
-test: the 72 small top-level tests (46 of them from the toggle build of
+test: the 73 small top-level tests (46 of them from the toggle build of
 ``make coverage-toggle`` and the others from the coverage build of
 ``make coverage``, both of the same RTL), 30 unit tests of ``jfh_gapbuf``
 and 38 of ``jfh_arb``. The tests that failed were ``cover_withdraw``,
@@ -440,13 +444,13 @@ the known-failure list. A failing test still writes its database.
 unit                    lines                   branches
 ======================  ======================  ======================
 ``jfh_line_rx``         100 % (157 of 157)      98.6 % (138 of 140)
-``jfh_arb``             99.0 % (378 of 382)     97.0 % (320 of 330)
+``jfh_arb``             99.0 % (378 of 382)     97.6 % (322 of 330)
 ``jfh_gapbuf``          98.6 % (628 of 637)     97.7 % (424 of 434)
 ``jfh_recover``         95.1 % (77 of 81)       95.3 % (61 of 64)
 ``jfh_req_tx``          100 % (20 of 20)        100 % (20 of 20)
 ``jfh_out``             100 % (155 of 155)      100 % (84 of 84)
 ``jfh_csr``             99.4 % (154 of 155)     100 % (56 of 56)
-``rtl/`` as a whole     98.9 % (1576 of 1594)   97.8 % (1123 of 1148)
+``rtl/`` as a whole     98.9 % (1576 of 1594)   98.0 % (1125 of 1148)
 ======================  ======================  ======================
 
 Both targets of 90 % are met. Toggle coverage of ``rtl/`` in the top-level
@@ -505,11 +509,9 @@ default arm of the phase update            cycle, and a new head gap is handled 
 as a gap opens                             which a new head gap is seen
 ``jfh_recover_feed`` lines 128 and 129,    reachable, no test: the send phase lasts four
 pressure in the send phase                 cycles, and no refusal has fallen into it
-``jfh_arb_decide`` line 249                reachable, no test: a heartbeat that ends bad
-``jfh_arb_decide`` line 294                reachable, no test: an append that starts between
-                                           F and N and ends past N, so it is trimmed by N
-``jfh_arb_feed`` line 329                  reachable, no test: a fill closes the last hole
-                                           while a tail-lock frame is in flight
+``jfh_arb_feed`` line 329                  reachable, not reached: ``cover_holes`` closes
+                                           the last hole with a fill sent during a long
+                                           tail-lock frame, and still does not reach it
 ``jfh_arb_feed`` lines 344 and 347         reachable, no test: a drain report of a hole past
                                            the FIFO while the FIFO is empty (the same case as
                                            ``cg_hole_fifo.report_opens_gap``)

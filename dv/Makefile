@@ -21,7 +21,7 @@ RULE_TESTS := review_sr6_96 review_sr6_512 review_sr6_stall session_afirst sessi
 DRAIN_TESTS := drain_alternate drain_trim drain_backlog drain_lists
 HAZARD_TESTS := hazard_latency hazard_tail hazard_quota hazard_quotabad hazard_epoch \
                 hazard_epochfill hazard_sessions
-COVER_TESTS := cover_reqvlan cover_rules cover_withdraw cover_pressure cover_lines
+COVER_TESTS := cover_reqvlan cover_rules cover_withdraw cover_pressure cover_lines cover_holes
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
                $(COVER_TESTS)
 

@@ -1768,9 +1768,49 @@ def case_cover_lines():
     return case
 
 
+def case_cover_holes():
+    case = Case("cover_holes", 87,
+                "a fill that closes the last hole under a tail lock, an append trimmed by N and "
+                "a heartbeat that ends bad")
+    feed = case.feed(0, 0, hold=20000, retries=1)
+    lines = Lines(case)
+
+    def both(start, data, skew=10):
+        lines.put(0, start, data)
+        lines.put(1, start + skew, data)
+
+    both(0, frame(feed, *numbered(case, feed, 10, 1, 30)))
+
+    # A loses [10,20); B fills it while A's long [30,40) holds the tail lock
+    lost = frame(feed, *numbered(case, feed, 10, 1, 30))
+    lines.put(0, 100, frame(feed, *numbered(case, feed, 10, 1, 30)))
+    long_frame = frame(feed, *numbered(case, feed, 10, 80, 100))
+    lines.put(0, 200, long_frame)
+    lines.put(1, 230, lost)
+    lines.put(1, 400, long_frame)
+
+    # A loses [40,50) and sends [50,60); B's [55,65) straddles N, then B fills [40,50)
+    lost = frame(feed, *numbered(case, feed, 10, 1, 30))
+    seq, messages = numbered(case, feed, 10, 1, 30)
+    lines.put(0, 600, frame(feed, seq, messages))
+    seq_next, more = numbered(case, feed, 5, 1, 30)
+    lines.put(1, 660, frame(feed, seq + 5, messages[5:] + more))
+    lines.put(1, 760, lost)
+    lines.put(0, 800, frame(feed, seq_next, more))
+
+    # A's heartbeat of N+5 ends bad, B's copy reveals [N, N+5), A fills it
+    seq, messages = numbered(case, feed, 5, 1, 30)
+    beat = frame(feed, feed.next, [], flags=HEARTBEAT)
+    lines.put(0, 1000, beat, 1)
+    lines.put(1, 1030, beat)
+    both(1100, frame(feed, seq, messages), 30)
+    both(1300, frame(feed, *numbered(case, feed, 4, 1, 30)))
+    return case
+
+
 def cover_cases():
     return [case_cover_reqvlan(), case_cover_rules(), case_cover_withdraw(),
-            case_cover_pressure(), case_cover_lines()]
+            case_cover_pressure(), case_cover_lines(), case_cover_holes()]
 
 
 def main():

@@ -113,6 +113,20 @@
            ));
   endtask
 
+  // a fill closes the last hole under a tail lock, an append is trimmed by N and a heartbeat
+  // ends bad
+  task automatic test_cover_holes();
+    test_arbitration("cover_holes", 100);
+    if (env.model.feed_gaps[0] != 3)
+      fail($sformatf("cover_holes: %0d gaps, expected 3", env.model.feed_gaps[0]));
+    if (env.model.line_trimmed[1] != 5)
+      fail($sformatf(
+           "cover_holes: %0d messages trimmed on line 1, expected 5", env.model.line_trimmed[1]));
+    if (env.model.line_fcs_aborts[0] != 1)
+      fail($sformatf(
+           "cover_holes: %0d aborts on line 0, expected 1", env.model.line_fcs_aborts[0]));
+  endtask
+
   task automatic run_cover(string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -121,6 +135,7 @@
       "cover_withdraw": test_cover_withdraw();
       "cover_pressure": test_cover_pressure();
       "cover_lines": test_cover_lines();
+      "cover_holes": test_cover_holes();
       default: handled = 1'b0;
     endcase
   endtask
