@@ -37,7 +37,10 @@ module                     function
 ``jfh_gapbuf_free``        free list
 ``jfh_gapbuf_rsv``         reservations, quotas, floors and the pool
 ``jfh_gapbuf_write``       one write port per lane
-``jfh_gapbuf_drain``       one drain engine per pair
+``jfh_gapbuf_drain``       one drain engine per pair, with its row queues
+                           and merger
+``jfh_gapbuf_issue``       the drain's pick stage and row issuer
+``jfh_gapbuf_emit``        the drain's token ring, output rows and emitter
 =========================  ==================================================
 
 Lists

@@ -484,56 +484,52 @@ module jfh_gapbuf
 
   assign manager_take = manager_valid && free_release_ready[MANAGER];
 
-  // list state
+  // list state, decoded per list so each list has its own write enables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_q <= '0;
       orphan_valid_q <= '0;
       orphan_page_q <= '0;
     end else begin
-      for (int pair = 0; pair < NPAIRS; pair++) begin
+      for (int f = 0; f < NFEEDS; f++) begin
         for (int l = 0; l < 2; l++) begin
-          if (drain_list_update_valid[pair][l]) begin
-            list_q[drain_list_update_feed[pair]][l].head  <= drain_list_update_pos[pair][l];
-            list_q[drain_list_update_feed[pair]][l].known <= drain_list_update_known[pair][l];
-            list_q[drain_list_update_feed[pair]][l].cache <= drain_list_update_cache[pair][l];
-          end
-        end
-      end
-
-      if (manager_take) begin
-        if (manager_orphan) begin
-          orphan_valid_q[manager_feed][manager_list] <= 1'b0;
-        end else begin
-          list_q[manager_feed][manager_list].has_page <= 1'b0;
-        end
-      end
-
-      for (int lane = 0; lane < NLANES; lane++) begin
-        if (write_list_commit[lane]) begin
-          logic now_has_page;
-          pos_t now_tail;
           pos_t head_now;
-          logic empty_now;
-          now_has_page = list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].has_page;
-          now_tail = list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].tail;
-          head_now = list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].head;
+          head_now = list_q[f][l].head;
           for (int pair = 0; pair < NPAIRS; pair++) begin
-            if (drain_list_update_valid[pair][write_list_commit_list[lane]] &&
-                (drain_list_update_feed[pair] == write_list_commit_feed[lane])) begin
-              head_now = drain_list_update_pos[pair][write_list_commit_list[lane]];
+            if (drain_list_update_valid[pair][l] &&
+                (drain_list_update_feed[pair] == feed_t'(f))) begin
+              list_q[f][l].head  <= drain_list_update_pos[pair][l];
+              list_q[f][l].known <= drain_list_update_known[pair][l];
+              list_q[f][l].cache <= drain_list_update_cache[pair][l];
+              head_now = drain_list_update_pos[pair][l];
             end
           end
-          empty_now = !now_has_page || (head_now == now_tail);
-          list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].has_page <= 1'b1;
-          list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].tail <= write_list_end[lane];
-          if (empty_now) begin
-            list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].head  <= write_list_start[lane];
-            list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].known <= 1'b1;
-            list_q[write_list_commit_feed[lane]][write_list_commit_list[lane]].cache <= write_list_head[lane];
-            if (now_has_page && (write_list_start[lane].page != now_tail.page)) begin
-              orphan_valid_q[write_list_commit_feed[lane]][write_list_commit_list[lane]] <= 1'b1;
-              orphan_page_q[write_list_commit_feed[lane]][write_list_commit_list[lane]]  <= now_tail.page;
+
+          if (manager_take && (manager_feed == feed_t'(f)) && (manager_list == l[0])) begin
+            if (manager_orphan) begin
+              orphan_valid_q[f][l] <= 1'b0;
+            end else begin
+              list_q[f][l].has_page <= 1'b0;
+            end
+          end
+
+          for (int lane = 0; lane < NLANES; lane++) begin
+            if (write_list_commit[lane] && (write_list_commit_feed[lane] == feed_t'(f)) &&
+                (write_list_commit_list[lane] == jfh_list_e'(l))) begin
+              logic empty_now;
+              empty_now = !list_q[f][l].has_page || (head_now == list_q[f][l].tail);
+              list_q[f][l].has_page <= 1'b1;
+              list_q[f][l].tail <= write_list_end[lane];
+              if (empty_now) begin
+                list_q[f][l].head  <= write_list_start[lane];
+                list_q[f][l].known <= 1'b1;
+                list_q[f][l].cache <= write_list_head[lane];
+                if (list_q[f][l].has_page &&
+                    (write_list_start[lane].page != list_q[f][l].tail.page)) begin
+                  orphan_valid_q[f][l] <= 1'b1;
+                  orphan_page_q[f][l]  <= list_q[f][l].tail.page;
+                end
+              end
             end
           end
         end

@@ -66,95 +66,17 @@ module jfh_gapbuf_drain
 
   localparam int LISTQ_COUNT_W = $clog2(DR_LIST_ROWS + 1);
   localparam int LISTQ_PTR_W = $clog2(DR_LIST_ROWS);
-  localparam int OUTQ_COUNT_W = $clog2(DR_OUT_ROWS + 1);
-  localparam int TOKEN_PTR_W = $clog2(DR_TOKENS);
   localparam int RELQ_DEPTH = 4;
   localparam int RELQ_COUNT_W = $clog2(RELQ_DEPTH + 1);
   localparam int RELQ_W = PAGE_W + FEED_W + 1;
-  localparam int SKIPQ_DEPTH = 4;
-  localparam int SKIPQ_COUNT_W = $clog2(SKIPQ_DEPTH + 1);
   localparam int ENTRY_W = ROW_W + DR_TAG_W;
 
-  typedef logic [STREAM_ROWS_W-1:0] rows_t;
-  typedef logic [STREAM_ID_W-1:0] id_t;
-
-  typedef enum logic [1:0] {
-    I_IDLE,
-    I_RUN,
-    I_CLOSE
-  } issuer_e;
-
-  typedef enum logic {
-    E_HDR,
-    E_WORDS
-  } emitter_e;
-
-  // stream handed from the issuer to the merger
-  typedef struct packed {
-    feed_t feed;
-    id_t   id;
-    act_t  act;
-  } stream_t;
-
-  // issuer's last word on a stream that it has left
-  typedef struct packed {
-    rows_t [1:0] issued;
-    pos_t [1:0]  cursor;
-  } stream_end_t;
-
-  // pick stage
-  logic pick_valid_q;
-  feed_t pick_feed_q;
-  act_t pick_act_q;
-  logic [FEED_W-1:0] rr_q;
-  logic [NFEEDS-1:0] service;
-  logic [NFEEDS-1:0] service_d1_q;
-  logic [NFEEDS-1:0] service_d2_q;
-  logic [NFEEDS-1:0] candidates;
-  logic pick_found;
-  feed_t pick_next;
-
   // issuer
-  issuer_e issuer_q;
-  feed_t issue_feed_q;
-  id_t issue_id_q;
-  logic [1:0] issue_active_q;
-  pos_t [1:0] cursor_q;
-  pos_t [1:0] tail_q;
-  rows_t [1:0] issued_q;
-  logic [1:0] link_have_q;
-  logic [1:0][PAGE_W-1:0] link_page_q;
-  logic [1:0][PAGE_W-1:0] link_next_q;
-  logic [1:0] link_wait_q;
-  logic [1:0][LISTQ_COUNT_W-1:0] credit_q;
-  logic [2:0] open_streams_q;
-  logic take;
-  logic take_run;
-  pos_t [1:0] view_cursor;
-  logic [1:0] view_more;
-  logic [1:0] can_issue;
-  logic [1:0] row_grant;
-  logic [1:0] at_page_end;
-  logic [1:0] cross_now;
-  logic [1:0] link_need;
-  logic [1:0] more_to_issue;
-  logic [1:0] owe_rows;
-  rows_t [1:0] owe_diff;
-  logic issue_open_q;
-  logic share_used;
-  logic want_close;
-  logic close_done;
-  logic issue_abandon;
-
-  // stream handoff
-  logic stream_push;
-  stream_t stream_in;
-  logic stream_ready;
   logic stream_valid;
-  stream_t stream_out;
+  dr_stream_t stream_out;
   logic stream_pop;
-  logic [1:0] stream_count;
-  stream_end_t [STREAMS-1:0] end_q;
+  dr_id_t issue_id;
+  logic [1:0] issue_more;
 
   // per-list row queues
   logic [1:0] listq_push;
@@ -175,7 +97,7 @@ module jfh_gapbuf_drain
 
   // merger
   logic cur_valid_q;
-  stream_t cur_q;
+  dr_stream_t cur_q;
   logic cur_loaded_q;
   seq_t point_q;
   logic epoch_q;
@@ -184,17 +106,16 @@ module jfh_gapbuf_drain
   seq_t loss_end_q;
   logic loss_sent_q;
   session_t session_q;
-  rows_t [1:0] consumed_q;
-  rows_t [1:0] accepted_q;
+  dr_rows_t [1:0] consumed_q;
+  dr_rows_t [1:0] accepted_q;
   logic progress_q;
   logic [1:0] touched_q;
   pos_t [1:0] next_pos_q;
   logic [1:0][PAGE_W-1:0] held_page_q;
   logic [1:0][FRAME_ROWS_W-1:0] rows_left_q;
   logic [1:0] emit_q;
-  logic issuer_on_cur;
   logic issuer_free_issue;
-  rows_t [1:0] cur_issued;
+  dr_rows_t [1:0] cur_issued;
   pos_t [1:0] cur_cursor;
   list_t [1:0] cur_list;
   logic [1:0] rows_owed;
@@ -231,7 +152,7 @@ module jfh_gapbuf_drain
   logic [COUNT_W-1:0] walk_left_q;
   logic [FRAME_ROWS_W-1:0] walk_row_q;
   logic [AREA_LEN_W-1:0] walk_area_q;
-  logic [TOKEN_PTR_W-1:0] walk_token_q;
+  logic [DR_TOKEN_PTR_W-1:0] walk_token_q;
   logic [7:0] walk_prev_q;
   logic [10:0] walk_field_row;
   logic walk_ready;
@@ -241,6 +162,7 @@ module jfh_gapbuf_drain
   logic walk_read;
   logic [15:0] walk_len;
   logic [AREA_LEN_W:0] walk_start_word;
+  logic [2:0] walk_start_byte;
   logic ready_sel;
   logic [1:0] hint_lower;
   logic [1:0] hint_valid_q;
@@ -253,26 +175,10 @@ module jfh_gapbuf_drain
   // emitter side
   logic outq_push;
   logic outq_ready;
-  logic outq_valid;
-  logic [ROW_W-1:0] outq_out;
-  logic outq_pop;
-  logic [OUTQ_COUNT_W-1:0] outq_count;
-  token_t [DR_TOKENS-1:0] token_entry_q;
-  logic [DR_TOKENS-1:0] token_entry_valid_q;
-  logic [TOKEN_PTR_W-1:0] token_head_q;
-  logic [TOKEN_PTR_W-1:0] token_tail_q;
   logic token_push;
   token_t token_in;
   logic token_ready;
-  logic token_valid;
-  token_t token_out;
-  logic token_pop;
-  emitter_e emitter_q;
-  logic [AREA_LEN_W:0] word_index_q;
-  logic [1:0] slot_q;
-  logic eos_q;
-  logic hdr_take;
-  logic [AREA_LEN_W:0] frame_words;
+  logic [DR_TOKEN_PTR_W-1:0] token_tail;
   logic release_push;
   logic release_ready;
   logic [RELQ_W-1:0] release_in;
@@ -280,277 +186,44 @@ module jfh_gapbuf_drain
   logic [RELQ_COUNT_W-1:0] release_count;
   logic skip_push;
   logic skip_ready;
-  logic skip_valid;
-  feed_t skip_feed;
-  logic skip_pop;
-  logic [SKIPQ_COUNT_W-1:0] skip_count;
-  logic emit_drained;
-  logic drained_valid_q;
-  feed_t drained_feed_q;
   logic unused_counts;
 
   // queue levels are kept by the issuer's credit, and the release queue's feed and flag bits
   // were used at the push
-  assign unused_counts = ^{release_count, skip_count, outq_count, stream_count, listq_ready,
-      listq_count, release_out[FEED_W:0], peek_tag_unused};
+  assign unused_counts = ^{release_count, listq_ready, listq_count, release_out[FEED_W:0],
+      peek_tag_unused};
 
-  // feeds held by the issuer or the merger, and for two cycles after, so
-  // their registered actions have caught up before they are picked again
-  always_comb begin
-    service = '0;
-    if (issue_open_q) begin
-      service[issue_feed_q] = 1'b1;
-    end
-    if (cur_valid_q) begin
-      service[cur_q.feed] = 1'b1;
-    end
-    if (stream_valid) begin
-      service[stream_out.feed] = 1'b1;
-    end
-    if (pick_valid_q) begin
-      service[pick_feed_q] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      service_d1_q <= '0;
-      service_d2_q <= '0;
-    end else begin
-      service_d1_q <= service;
-      service_d2_q <= service_d1_q;
-    end
-  end
-
-  assign drain_feed_busy = service | service_d1_q | service_d2_q;
-
-  // pick stage, a registered round robin over the feeds of the pair
-  always_comb begin
-    for (int f = 0; f < NFEEDS; f++) begin
-      candidates[f] = (feed_drain_act[f].kind != ACT_NONE) && !service[f] && !service_d1_q[f] &&
-          !service_d2_q[f];
-    end
-    pick_found = 1'b0;
-    pick_next  = '0;
-    for (int k = 0; k < NFEEDS; k++) begin
-      logic [FEED_W-1:0] f;
-      f = rr_q + FEED_W'(k);
-      if (!pick_found && candidates[f]) begin
-        pick_found = 1'b1;
-        pick_next  = feed_t'(f);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_valid_q <= 1'b0;
-      rr_q <= '0;
-    end else begin
-      if (take) begin
-        pick_valid_q <= 1'b0;
-        rr_q <= (32'(pick_feed_q) == NFEEDS - 1) ? '0 : FEED_W'(pick_feed_q + 1'b1);
-      end else if (!pick_valid_q) begin
-        pick_valid_q <= pick_found;
-      end else begin
-        pick_valid_q <= (feed_drain_act[pick_feed_q].kind != ACT_NONE);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!pick_valid_q) begin
-      pick_feed_q <= pick_next;
-      pick_act_q  <= feed_drain_act[pick_next];
-    end else begin
-      pick_act_q <= feed_drain_act[pick_feed_q];
-    end
-  end
-
-  // issuer
-  assign take = pick_valid_q && (issuer_q == I_IDLE) && stream_ready && (open_streams_q < 3'd2);
-  assign take_run = take && (pick_act_q.kind == ACT_RUN);
-
-  assign stream_push = take;
-  assign stream_in = '{feed: pick_feed_q, id: issue_id_q + 1'b1, act: pick_act_q};
-
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      at_page_end[l] = (cursor_q[l].row == POS_ROW_W'(PAGE_ROWS));
-      more_to_issue[l] = issue_active_q[l] && (cursor_q[l] != tail_q[l]);
-      // a stream's first rows are requested in the cycle it is taken
-      view_cursor[l] = take_run ? list_drain_state[pick_feed_q][l].head : cursor_q[l];
-      view_more[l] = take_run ? (list_drain_state[pick_feed_q][l].has_page &&
-          (view_cursor[l] != list_drain_state[pick_feed_q][l].tail)) : more_to_issue[l];
-      owe_diff[l] = accepted_q[l] - issued_q[l];
-      owe_rows[l] = cur_valid_q && (cur_q.id == issue_id_q) && (owe_diff[l] != '0) &&
-          !owe_diff[l][STREAM_ROWS_W-1];
-      can_issue[l] = view_more[l] && (view_cursor[l].row != POS_ROW_W'(PAGE_ROWS)) &&
-          (32'(credit_q[l]) < DR_LIST_ROWS) &&
-          (take_run || (issuer_q == I_RUN) || ((issuer_q == I_CLOSE) && owe_rows[l]));
-      link_need[l] = issue_active_q[l] && (cursor_q[l].page != tail_q[l].page) &&
-          !(link_have_q[l] && (link_page_q[l] == cursor_q[l].page));
-      cross_now[l] = issue_active_q[l] && at_page_end[l] && link_have_q[l] &&
-          (link_page_q[l] == cursor_q[l].page) && (cursor_q[l] != tail_q[l]);
-    end
-  end
-
-  // each list has its own read and link port
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      drain_store_read_valid[l] = ((issuer_q != I_IDLE) || take_run) && can_issue[l];
-      drain_store_read_row[l] = row_addr(view_cursor[l]);
-      drain_store_read_tag[l] = {
-        take_run ? issue_id_q + 1'b1 : issue_id_q,
-        l[0],
-        view_cursor[l].page,
-        view_cursor[l].row[ROW_IDX_W-1:0]
-      };
-      row_grant[l] = drain_store_read_valid[l] && store_drain_read_grant[l];
-      drain_link_valid[l] = (issuer_q != I_IDLE) && !link_wait_q[l] && link_need[l];
-      drain_link_page[l] = cursor_q[l].page;
-    end
-  end
-
-  // a ready feed keeps the pair for a share of rows once it has made progress
-  assign share_used = (32'(issued_q[0]) + 32'(issued_q[1]) >= DR_SHARE_ROWS) && progress_q &&
-      cur_valid_q && (cur_q.id == issue_id_q);
-  assign want_close = (issuer_q == I_RUN) && pick_valid_q && (share_used || (more_to_issue == '0));
-  assign close_done = (issuer_q == I_CLOSE) && (owe_rows == '0);
-  assign issue_abandon = do_finish && (cur_q.id == issue_id_q) && (issuer_q != I_IDLE);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issuer_q <= I_IDLE;
-      issue_id_q <= '0;
-      issue_active_q <= '0;
-      issued_q <= '0;
-      link_have_q <= '0;
-      link_wait_q <= '0;
-      credit_q <= '0;
-      open_streams_q <= '0;
-      issue_open_q <= 1'b0;
-    end else begin
-      for (int l = 0; l < 2; l++) begin
-        if (row_grant[l] != listq_pop[l]) begin
-          credit_q[l] <= row_grant[l] ? credit_q[l] + 1'b1 : credit_q[l] - 1'b1;
-        end
-        if (row_grant[l]) begin
-          issued_q[l] <= issued_q[l] + 1'b1;
-        end
-        if (cross_now[l]) begin
-          link_have_q[l] <= 1'b0;
-        end
-        if (drain_link_valid[l] && link_drain_grant[l]) begin
-          link_wait_q[l] <= 1'b1;
-          link_have_q[l] <= 1'b0;
-        end
-        if (link_wait_q[l] && link_drain_data_valid[l]) begin
-          link_wait_q[l] <= 1'b0;
-          link_have_q[l] <= 1'b1;
-        end
-      end
-      if (take != do_finish) begin
-        open_streams_q <= take ? open_streams_q + 1'b1 : open_streams_q - 1'b1;
-      end
-
-      case (issuer_q)
-        I_IDLE: begin
-          if (take) begin
-            issue_id_q <= issue_id_q + 1'b1;
-            for (int l = 0; l < 2; l++) begin
-              issued_q[l] <= rows_t'(row_grant[l]);
-            end
-            link_have_q <= '0;
-            if (pick_act_q.kind == ACT_RUN) begin
-              issuer_q <= I_RUN;
-              for (int l = 0; l < 2; l++) begin
-                issue_active_q[l] <= list_drain_state[pick_feed_q][l].has_page;
-              end
-            end else begin
-              issue_active_q <= '0;
-            end
-          end
-        end
-        I_RUN: begin
-          if (issue_abandon) begin
-            issuer_q <= I_IDLE;
-          end else if (want_close) begin
-            issuer_q <= I_CLOSE;
-          end
-        end
-        I_CLOSE: begin
-          if (issue_abandon) begin
-            issuer_q <= I_IDLE;
-          end else if (close_done) begin
-            issuer_q <= I_IDLE;
-          end
-        end
-        default: issuer_q <= I_IDLE;
-      endcase
-
-      if (take) begin
-        issue_open_q <= 1'b1;
-      end else if (do_finish && (cur_q.id == issue_id_q)) begin
-        issue_open_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      issue_feed_q <= pick_feed_q;
-      for (int l = 0; l < 2; l++) begin
-        cursor_q[l] <= view_cursor[l];
-        if (row_grant[l]) begin
-          cursor_q[l].row <= view_cursor[l].row + 1'b1;
-        end
-      end
-    end else begin
-      for (int l = 0; l < 2; l++) begin
-        if (row_grant[l]) begin
-          cursor_q[l].row <= cursor_q[l].row + 1'b1;
-        end
-        if (cross_now[l]) begin
-          cursor_q[l] <= '{page: link_next_q[l], row: '0};
-        end
-      end
-    end
-    for (int l = 0; l < 2; l++) begin
-      tail_q[l] <= take ? list_drain_state[pick_feed_q][l].tail :
-          list_drain_state[issue_feed_q][l].tail;
-    end
-    for (int l = 0; l < 2; l++) begin
-      if (drain_link_valid[l] && link_drain_grant[l]) begin
-        link_page_q[l] <= cursor_q[l].page;
-      end
-      if (link_wait_q[l] && link_drain_data_valid[l]) begin
-        link_next_q[l] <= link_drain_next;
-      end
-    end
-    if (take && (pick_act_q.kind != ACT_RUN)) begin
-      end_q[issue_id_q+1'b1].issued <= '0;
-      end_q[issue_id_q+1'b1].cursor <= '0;
-    end
-    if (close_done) begin
-      end_q[issue_id_q].issued <= issued_q;
-      end_q[issue_id_q].cursor <= cursor_q;
-    end
-  end
-
-  jfh_fifo #(
-      .WIDTH($bits(stream_t)),
-      .DEPTH(2)
-  ) u_stream (
+  // stream issuer
+  jfh_gapbuf_issue u_issue (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(stream_push),
-      .in_ready(stream_ready),
-      .in_data(stream_in),
-      .out_valid(stream_valid),
-      .out_ready(stream_pop),
-      .out_data(stream_out),
-      .count(stream_count)
+      .feed_drain_act(feed_drain_act),
+      .list_drain_state(list_drain_state),
+      .drain_feed_busy(drain_feed_busy),
+      .drain_store_read_valid(drain_store_read_valid),
+      .drain_store_read_row(drain_store_read_row),
+      .drain_store_read_tag(drain_store_read_tag),
+      .store_drain_read_grant(store_drain_read_grant),
+      .drain_link_valid(drain_link_valid),
+      .drain_link_page(drain_link_page),
+      .link_drain_grant(link_drain_grant),
+      .link_drain_data_valid(link_drain_data_valid),
+      .link_drain_next(link_drain_next),
+      .issue_merge_stream_valid(stream_valid),
+      .issue_merge_stream(stream_out),
+      .merge_issue_stream_pop(stream_pop),
+      .merge_issue_cur_valid(cur_valid_q),
+      .merge_issue_cur_id(cur_q.id),
+      .merge_issue_cur_feed(cur_q.feed),
+      .merge_issue_finish(do_finish),
+      .merge_issue_accepted(accepted_q),
+      .merge_issue_progress(progress_q),
+      .merge_issue_row_pop(listq_pop),
+      .issue_merge_id(issue_id),
+      .issue_merge_free(issuer_free_issue),
+      .issue_merge_more(issue_more),
+      .issue_merge_issued(cur_issued),
+      .issue_merge_cursor(cur_cursor)
   );
 
   // returned rows, one queue per list, passed straight to the merger when the queue is empty
@@ -601,7 +274,7 @@ module jfh_gapbuf_drain
     end
 
     always_comb begin
-      id_t tag_id;
+      dr_id_t tag_id;
       tag_id = listq_out[l][ENTRY_W-1-:STREAM_ID_W];
       head_row[l] = listq_out[l][ROW_W-1:0];
       head_pos[l] = '{
@@ -610,8 +283,8 @@ module jfh_gapbuf_drain
       };
       head_id_is_cur[l] = listq_valid[l] && cur_valid_q && (tag_id == cur_q.id);
       head_id_dead[l] = listq_valid[l] && !(cur_valid_q && (tag_id == cur_q.id)) &&
-          !(tag_id == (cur_valid_q ? cur_q.id + 1'b1 : issue_id_q)) &&
-          !(!cur_valid_q && (tag_id == issue_id_q + 1'b1));
+          !(tag_id == (cur_valid_q ? cur_q.id + 1'b1 : issue_id)) &&
+          !(!cur_valid_q && (tag_id == issue_id + 1'b1));
       head_hdr[l] = row_head(head_row[l]);
       head_end[l] = head_hdr[l].seq + seq_t'(head_hdr[l].count);
     end
@@ -619,17 +292,13 @@ module jfh_gapbuf_drain
 
   // merger: stream state seen from the issuer
   always_comb begin
-    issuer_on_cur = cur_valid_q && (issuer_q != I_IDLE) && (issue_id_q == cur_q.id);
-    issuer_free_issue = issuer_on_cur && (issuer_q == I_RUN);
     for (int l = 0; l < 2; l++) begin
-      cur_issued[l] = issuer_on_cur ? issued_q[l] : end_q[cur_q.id].issued[l];
-      cur_cursor[l] = issuer_on_cur ? cursor_q[l] : end_q[cur_q.id].cursor[l];
       cur_list[l] = list_drain_state[cur_q.feed][l];
       rows_owed[l] = (cur_issued[l] != consumed_q[l]);
       avail[l] = cur_loaded_q && head_id_is_cur[l] && (rows_left_q[l] == '0);
       // nothing of this list in hand yet, but the issuer will fetch more
       pending[l] = !avail[l] && ((rows_left_q[l] != '0) || rows_owed[l] ||
-          (issuer_free_issue && issue_active_q[l] && (cursor_q[l] != tail_q[l])));
+          (issuer_free_issue && issue_more[l]));
       // the list holds frames this stream has not fetched
       blocked[l] = !avail[l] && !pending[l] && touched_q[l] && cur_list[l].has_page &&
           (cur_cursor[l] != cur_list[l].tail);
@@ -652,8 +321,8 @@ module jfh_gapbuf_drain
                                              seq_at_or_before(head_end[l], point_q))));
       ready[l] = avail[l] && !cur_q.act.silent && epoch_ok && !marker &&
           seq_at_or_before(head_hdr[l].seq, point_q);
-      complete[l] = rows_t'(cur_issued[l] - consumed_q[l]) >=
-          rows_t'(frame_rows(head_hdr[l].count, head_hdr[l].area_len));
+      complete[l] = dr_rows_t'(cur_issued[l] - consumed_q[l]) >=
+          dr_rows_t'(frame_rows(head_hdr[l].count, head_hdr[l].area_len));
       acceptable[l] = complete[l] || issuer_free_issue;
       page_cross[l] = head_pos[l].page != held_page_q[l];
     end
@@ -684,8 +353,8 @@ module jfh_gapbuf_drain
       emit_busy[l] = (rows_left_q[l] != '0) && emit_q[l];
       // the moving frame is the last one the list holds
       drained_after[l] = emit_busy[l] &&
-          (rows_t'(cur_issued[l] - consumed_q[l]) == rows_t'(rows_left_q[l])) &&
-          !(issuer_free_issue && issue_active_q[l] && (cursor_q[l] != tail_q[l])) &&
+          (dr_rows_t'(cur_issued[l] - consumed_q[l]) == dr_rows_t'(rows_left_q[l])) &&
+          !(issuer_free_issue && issue_more[l]) &&
           (cur_cursor[l] == cur_list[l].tail);
     end
   end
@@ -822,7 +491,7 @@ module jfh_gapbuf_drain
       walk_left_q  <= COUNT_W'(point_q - head_hdr[sel].seq);
       walk_row_q   <= '0;
       walk_area_q  <= head_hdr[sel].area_len;
-      walk_token_q <= token_tail_q;
+      walk_token_q <= token_tail;
     end
     if (walk_drop && consume[walk_list_q]) begin
       walk_row_q  <= walk_row_q + 1'b1;
@@ -869,7 +538,7 @@ module jfh_gapbuf_drain
           progress_q  <= 1'b1;
         end
         if (do_skip || do_emit) begin
-          accepted_q[sel] <= consumed_q[sel] + rows_t'(sel_rows);
+          accepted_q[sel] <= consumed_q[sel] + dr_rows_t'(sel_rows);
           progress_q <= 1'b1;
         end
         // the list whose frame entered the output queue first keeps it
@@ -1061,195 +730,40 @@ module jfh_gapbuf_drain
     end
   end
 
-  assign token_ready = !token_entry_valid_q[token_tail_q];
-  assign token_valid = token_entry_valid_q[token_head_q];
-  assign token_out   = token_entry_q[token_head_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      token_entry_valid_q <= '0;
-      token_head_q <= '0;
-      token_tail_q <= '0;
-    end else begin
-      if (token_push) begin
-        token_entry_valid_q[token_tail_q] <= 1'b1;
-        token_tail_q <= token_tail_q + 1'b1;
-      end
-      if (token_pop) begin
-        token_entry_valid_q[token_head_q] <= 1'b0;
-        token_head_q <= token_head_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (token_push) begin
-      token_entry_q[token_tail_q] <= token_in;
-    end
-    if (walk_done) begin
-      token_entry_q[walk_token_q].walked <= 1'b1;
-      token_entry_q[walk_token_q].start_word <= walk_start_word;
-      token_entry_q[walk_token_q].start_byte <= 3'(walk_pos_q + 16'd6);
-    end
-  end
-
-  // records of a feed not yet handed over keep the feed busy
-  always_comb begin
-    drain_feed_output = '0;
-    for (int t = 0; t < DR_TOKENS; t++) begin
-      if (token_entry_valid_q[t]) begin
-        drain_feed_output[token_entry_q[t].feed] = 1'b1;
-      end
-    end
-  end
-
-  jfh_fifo #(
-      .WIDTH(ROW_W),
-      .DEPTH(DR_OUT_ROWS)
-  ) u_out_rows (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(outq_push),
-      .in_ready(outq_ready),
-      .in_data(head_row[outq_list]),
-      .out_valid(outq_valid),
-      .out_ready(outq_pop),
-      .out_data(outq_out),
-      .count(outq_count)
-  );
-
-  // the drain point moves as each record is handed over
-  assign drain_feed_dset_valid = hdr_take && token_out.set_point;
-  assign drain_feed_dset = '{
-          feed: token_out.feed,
-          epoch: token_out.point_epoch,
-          seq: token_out.point
-      };
-
-  // skipped frames are reported between handovers
+  // output records
+  assign walk_start_byte = 3'(walk_pos_q + 16'd6);
   assign skip_push = do_skip && !cur_q.act.silent;
 
-  jfh_fifo #(
-      .WIDTH(FEED_W),
-      .DEPTH(SKIPQ_DEPTH)
-  ) u_skip (
+  jfh_gapbuf_emit u_emit (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(skip_push),
-      .in_ready(skip_ready),
-      .in_data(cur_q.feed),
-      .out_valid(skip_valid),
-      .out_ready(skip_pop),
-      .out_data(skip_feed),
-      .count(skip_count)
+      .merge_emit_token_valid(token_push),
+      .merge_emit_token(token_in),
+      .emit_merge_token_ready(token_ready),
+      .emit_merge_token_tail(token_tail),
+      .merge_emit_walk_done(walk_done),
+      .merge_emit_walk_token(walk_token_q),
+      .merge_emit_walk_start_word(walk_start_word),
+      .merge_emit_walk_start_byte(walk_start_byte),
+      .merge_emit_row_valid(outq_push),
+      .merge_emit_row(head_row[outq_list]),
+      .emit_merge_row_ready(outq_ready),
+      .merge_emit_skip_valid(skip_push),
+      .merge_emit_skip_feed(cur_q.feed),
+      .emit_merge_skip_ready(skip_ready),
+      .drain_feed_output(drain_feed_output),
+      .drain_feed_dset_valid(drain_feed_dset_valid),
+      .drain_feed_dset(drain_feed_dset),
+      .drain_feed_loss_done(drain_feed_loss_done),
+      .drain_feed_loss_done_feed(drain_feed_loss_done_feed),
+      .gb_arb_drained_valid(gb_arb_drained_valid),
+      .gb_arb_drained_feed(gb_arb_drained_feed),
+      .gb_out_hdr_valid(gb_out_hdr_valid),
+      .gb_out_hdr(gb_out_hdr),
+      .out_gb_hdr_ready(out_gb_hdr_ready),
+      .gb_out_word_valid(gb_out_word_valid),
+      .gb_out_word(gb_out_word),
+      .out_gb_word_ready(out_gb_word_ready)
   );
-
-  // emitter
-  assign frame_words = area_words(token_out.area_len);
-
-  always_comb begin
-    gb_out_hdr_valid = 1'b0;
-    gb_out_hdr = '0;
-    gb_out_hdr.kind = token_out.kind;
-    gb_out_hdr.feed = token_out.feed;
-    gb_out_hdr.seq = token_out.seq;
-    gb_out_hdr.value = token_out.value;
-    gb_out_hdr.buffered = 1'b1;
-    if (token_out.kind == SEG_FRAME) begin
-      gb_out_hdr.count = token_out.count;
-      gb_out_hdr.trim = token_out.trim;
-      gb_out_hdr.area_len = token_out.area_len;
-      gb_out_hdr.timestamp = token_out.timestamp;
-      gb_out_hdr.value = '0;
-      gb_out_hdr.value[0+:AREA_LEN_W+1] = token_out.start_word;
-      gb_out_hdr.value[START_BYTE_LSB+:3] = token_out.start_byte;
-    end
-    if (emitter_q == E_HDR && token_valid) begin
-      gb_out_hdr_valid = (token_out.kind != SEG_FRAME) || (outq_valid && token_out.walked);
-    end
-  end
-
-  assign hdr_take = gb_out_hdr_valid && out_gb_hdr_ready;
-
-  always_comb begin
-    gb_out_word_valid  = (emitter_q == E_WORDS) && outq_valid;
-    gb_out_word.data   = outq_out[slot_q*WORD_W+:WORD_W];
-    gb_out_word.last   = (word_index_q == frame_words - 1'b1);
-    gb_out_word.status = '{fcs_error: 1'b0, framing_error: 1'b0, end_of_session: eos_q};
-  end
-
-  always_comb begin
-    token_pop = 1'b0;
-    outq_pop  = 1'b0;
-    if (emitter_q == E_HDR && hdr_take && token_out.kind != SEG_FRAME) begin
-      token_pop = 1'b1;
-    end
-    if (gb_out_word_valid && out_gb_word_ready) begin
-      outq_pop  = (slot_q == 2'd3) || gb_out_word.last;
-      token_pop = gb_out_word.last;
-    end
-  end
-
-  assign drain_feed_loss_done = (emitter_q == E_HDR) && hdr_take &&
-      (token_out.kind == SEG_GAP) && token_out.loss;
-  assign drain_feed_loss_done_feed = token_out.feed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      emitter_q <= E_HDR;
-      word_index_q <= '0;
-      slot_q <= 2'd2;
-    end else begin
-      case (emitter_q)
-        E_HDR: begin
-          if (hdr_take && token_out.kind == SEG_FRAME) begin
-            emitter_q <= E_WORDS;
-            word_index_q <= token_out.start_word;
-            slot_q <= 2'(token_out.start_word + 2'd2);
-          end
-        end
-        E_WORDS: begin
-          if (gb_out_word_valid && out_gb_word_ready) begin
-            word_index_q <= word_index_q + 1'b1;
-            slot_q <= slot_q + 2'd1;
-            if (gb_out_word.last) begin
-              emitter_q <= E_HDR;
-            end
-          end
-        end
-        default: emitter_q <= E_HDR;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emitter_q == E_HDR && hdr_take && token_out.kind == SEG_FRAME) begin
-      eos_q <= token_out.end_of_session;
-    end
-  end
-
-  // drained reports, one a cycle
-  assign emit_drained = (emitter_q == E_HDR) && hdr_take && (token_out.kind == SEG_FRAME);
-  assign skip_pop = skip_valid && !emit_drained;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drained_valid_q <= 1'b0;
-    end else begin
-      drained_valid_q <= emit_drained || skip_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emit_drained) begin
-      drained_feed_q <= token_out.feed;
-    end else if (skip_valid) begin
-      drained_feed_q <= skip_feed;
-    end
-  end
-
-  assign gb_arb_drained_valid = drained_valid_q;
-  assign gb_arb_drained_feed  = drained_feed_q;
-
 
 endmodule

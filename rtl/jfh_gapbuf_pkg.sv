@@ -18,6 +18,7 @@ package jfh_gapbuf_pkg;
   localparam int DR_LIST_ROWS = 8;
   localparam int DR_OUT_ROWS = 4;
   localparam int DR_TOKENS = 8;
+  localparam int DR_TOKEN_PTR_W = $clog2(DR_TOKENS);
   localparam int DR_SHARE_ROWS = 2 * PAGE_ROWS;
 
   // drain streams and their read tags
@@ -25,6 +26,9 @@ package jfh_gapbuf_pkg;
   localparam int STREAMS = 1 << STREAM_ID_W;
   localparam int STREAM_ROWS_W = 16;
   localparam int DR_TAG_W = STREAM_ID_W + 1 + PAGE_W + ROW_IDX_W;
+
+  typedef logic [STREAM_ROWS_W-1:0] dr_rows_t;
+  typedef logic [STREAM_ID_W-1:0] dr_id_t;
 
   // the first area byte of a frame lies at byte 22 of its header row, and the
   // drain channel carries the first area word and byte it sends in the
@@ -71,6 +75,13 @@ package jfh_gapbuf_pkg;
     seq_t first;
     seq_t target;
   } act_t;
+
+  // stream handed from the issuer to the merger
+  typedef struct packed {
+    feed_t  feed;
+    dr_id_t id;
+    act_t   act;
+  } dr_stream_t;
 
   // header fields of a stored frame's first row
   function automatic head_t row_head(input logic [ROW_W-1:0] row);

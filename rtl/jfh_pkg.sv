@@ -70,14 +70,16 @@ package jfh_pkg;
   typedef logic [PAIR_W-1:0] pair_t;
 
   // serial-number order over SEQ_W bits
-  function automatic logic seq_before(input seq_t a, input seq_t b);
+  // Only the sign bit of the difference is read, so synthesis keeps the borrow chain alone
+  // instead of a full subtractor and a zero test of its result.
+  function automatic logic seq_at_or_before(input seq_t a, input seq_t b);
     seq_t diff;
     diff = b - a;
-    return (diff != '0) && !diff[SEQ_W-1];
+    return !diff[SEQ_W-1];
   endfunction
 
-  function automatic logic seq_at_or_before(input seq_t a, input seq_t b);
-    return (a == b) || seq_before(a, b);
+  function automatic logic seq_before(input seq_t a, input seq_t b);
+    return (a != b) && seq_at_or_before(a, b);
   endfunction
 
   // ingress to arbitration

@@ -22,6 +22,8 @@ rtl/jfh_gapbuf_link.sv
 rtl/jfh_gapbuf_free.sv
 rtl/jfh_gapbuf_rsv.sv
 rtl/jfh_gapbuf_write.sv
+rtl/jfh_gapbuf_issue.sv
+rtl/jfh_gapbuf_emit.sv
 rtl/jfh_gapbuf_drain.sv
 rtl/jfh_gapbuf.sv
 rtl/jfh_out_pkg.sv
