@@ -49,9 +49,17 @@ foreach pin [all_registers -data_pins] {
 }
 dict set endpoints ports [all_outputs]
 
+set flops [dict create]
+foreach inst [all_registers -cells] {
+  dict incr flops [unit_of [get_full_name $inst]]
+}
+
 set out [open $reports/units.txt w]
 dict for {unit count} $cells {
   puts $out "cells $unit $count"
+}
+dict for {unit count} $flops {
+  puts $out "flops $unit $count"
 }
 close $out
 dict for {unit pins} $endpoints {

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prints cell counts, area, worst setup slack per unit and the worst paths from the reports."""
+"""Prints cell and flop counts, area, worst setup slack per unit and the worst paths from the reports."""
 import re
 import sys
 from pathlib import Path
@@ -7,9 +7,10 @@ from pathlib import Path
 reports = Path(sys.argv[1])
 synth_stat = Path(sys.argv[2])
 cells = {}
+flops = {}
 for line in (reports / "units.txt").read_text().splitlines():
-    _, unit, count = line.split()
-    cells[unit] = int(count)
+    kind, unit, count = line.split()
+    (cells if kind == "cells" else flops)[unit] = int(count)
 
 slack = {}
 for path in reports.glob("slack_*.txt"):
@@ -17,12 +18,12 @@ for path in reports.glob("slack_*.txt"):
     slack[path.stem[len("slack_"):]] = min(float(v) for v in values) if values else None
 
 units = sorted(set(cells) | set(slack), key=lambda unit: -cells.get(unit, 0))
-print(f"{'unit':<20} {'cells':>9} {'worst setup slack (ps)':>24}")
+print(f"{'unit':<20} {'cells':>9} {'flops':>8} {'worst setup slack (ps)':>24}")
 for unit in units:
     value = slack.get(unit)
     text = "unconstrained" if value is None else f"{value:.1f}"
-    print(f"{unit:<20} {cells.get(unit, 0):>9} {text:>24}")
-print(f"{'total':<20} {sum(cells.values()):>9}")
+    print(f"{unit:<20} {cells.get(unit, 0):>9} {flops.get(unit, 0):>8} {text:>24}")
+print(f"{'total':<20} {sum(cells.values()):>9} {sum(flops.values()):>8}")
 area = re.findall(r"Chip area for (?:top )?module '\\\S+': ([0-9.]+)", synth_stat.read_text())
 if not area:
     sys.exit(f"no chip area in {synth_stat}")
