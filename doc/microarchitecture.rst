@@ -203,7 +203,8 @@ for the same range, so ``jfh_arb`` ignores a report that ends at or before F.
 Feed view and recovery
 ----------------------
 
-``arb_feed_view`` shows every feed's committed state, registered. A field
+``arb_feed_view`` shows every feed's committed state as held in the feed
+table's registers, and ``enabled`` and ``frontier`` are registered. A field
 moved by a decision whose frame has not yet ended shows the value the lock
 saved, so an aborted frame never appears in the view. ``frontier`` is
 F = max(F_fill, D) in serial order when D is of the current epoch, else

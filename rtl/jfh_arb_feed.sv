@@ -425,40 +425,52 @@ module jfh_arb_feed
   end
 
   // committed view, a lock's saved values hide its frame
-  jfh_feed_view_t view;
+  // The fields that follow the feed's own registers are formed from them, which gives the same
+  // values as registering them from the next state. Only the enable and the frontier, which
+  // follow inputs, are registered.
+  logic view_enabled_q;
+  seq_t view_frontier_q;
   seq_t committed_fill;
   logic [HOLE_COUNT_W-1:0] view_count;
+
   always_comb begin
     committed_fill = nx.head.valid ? nx.head.saved_fill :
         (nx.tail.valid && nx.tail.moved_fill) ? nx.tail.saved_fill : nx.fill;
-    view_count = nx.hole_count - HOLE_COUNT_W'(nx.tail.valid && nx.tail.pushed);
-    view = '0;
-    view.enabled = csr_feed_cfg.enable;
-    view.busy = nx.head.valid || nx.tail.valid || (nx.backlog != '0) || (nx.fill_pending != '0);
-    view.started = nx.started && !(nx.tail.valid && nx.tail.first_frame);
-    view.epoch = nx.epoch;
-    view.session = nx.session;
-    view.expected = nx.tail.valid ? nx.tail.saved_expected : nx.expected;
-    view.frontier = ((gb_arb_drain_epoch == nx.epoch) && seq_before(
-                     committed_fill, gb_arb_drain_seq)) ? gb_arb_drain_seq : committed_fill;
-    view.hole_valid = view_count != '0;
-    view.hole_end = nx.holes[nx.hole_head].last_end;
-    view.gap_hi = nx.tail.valid ? nx.tail.saved_gap_hi : nx.gap_hi;
-    view.hole_overflow = nx.tail.valid ? nx.tail.saved_overflow : nx.overflow;
-    view.head_locked = nx.head.valid;
-    view.tail_locked = nx.tail.valid;
-    view.progress_valid = nx.progress_valid;
-    view.progress = nx.progress;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arb_feed_view <= '0;
+      view_enabled_q   <= 1'b0;
+      view_frontier_q  <= '0;
       arb_rec_hole_evt <= '0;
     end else begin
-      arb_feed_view <= view;
+      view_enabled_q <= csr_feed_cfg.enable;
+      view_frontier_q <= ((gb_arb_drain_epoch == nx.epoch) && seq_before(
+          committed_fill, gb_arb_drain_seq
+      )) ? gb_arb_drain_seq : committed_fill;
       arb_rec_hole_evt <= evt;
     end
+  end
+
+  always_comb begin
+    view_count = cur_q.hole_count - HOLE_COUNT_W'(cur_q.tail.valid && cur_q.tail.pushed);
+    arb_feed_view = '0;
+    arb_feed_view.enabled = view_enabled_q;
+    arb_feed_view.busy = cur_q.head.valid || cur_q.tail.valid || (cur_q.backlog != '0) ||
+        (cur_q.fill_pending != '0);
+    arb_feed_view.started = cur_q.started && !(cur_q.tail.valid && cur_q.tail.first_frame);
+    arb_feed_view.epoch = cur_q.epoch;
+    arb_feed_view.session = cur_q.session;
+    arb_feed_view.expected = cur_q.tail.valid ? cur_q.tail.saved_expected : cur_q.expected;
+    arb_feed_view.frontier = view_frontier_q;
+    arb_feed_view.hole_valid = view_count != '0;
+    arb_feed_view.hole_end = cur_q.holes[cur_q.hole_head].last_end;
+    arb_feed_view.gap_hi = cur_q.tail.valid ? cur_q.tail.saved_gap_hi : cur_q.gap_hi;
+    arb_feed_view.hole_overflow = cur_q.tail.valid ? cur_q.tail.saved_overflow : cur_q.overflow;
+    arb_feed_view.head_locked = cur_q.head.valid;
+    arb_feed_view.tail_locked = cur_q.tail.valid;
+    arb_feed_view.progress_valid = cur_q.progress_valid;
+    arb_feed_view.progress = cur_q.progress;
   end
 
 endmodule
