@@ -375,8 +375,11 @@ module jfh_arb_feed
       end
     end
 
-    // disable once the locks are free
-    if (!csr_feed_cfg.enable && nx.started && !nx.closed && !nx.head.valid && !nx.tail.valid) begin
+    // disable once the locks are free and no fill is still on its way to the buffer
+    // A fill that ended good but has not reached its list yet would otherwise be covered by the
+    // GAP that the disable drains ahead of the buffered list.
+    if (!csr_feed_cfg.enable && nx.started && !nx.closed && !nx.head.valid && !nx.tail.valid &&
+        (nx.fill_pending == '0)) begin
       nx.closed = 1'b1;
       evt.dropped = HOLE_CNT_W'(nx.hole_count);
       nx.hole_count = '0;
