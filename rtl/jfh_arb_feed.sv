@@ -428,34 +428,32 @@ module jfh_arb_feed
   end
 
   // committed view, a lock's saved values hide its frame
-  // The fields that follow the feed's own registers are formed from them, which gives the same
-  // values as registering them from the next state. Only the enable and the frontier, which
-  // follow inputs, are registered.
+  // The view is formed from the feed's registers and from the drain point registered here, which
+  // gives the same values as registering the view from the next state. This keeps the frame end
+  // events, which reach the next state late, off the view's serial compare.
   logic view_enabled_q;
-  seq_t view_frontier_q;
+  seq_t view_drain_seq_q;
+  logic view_drain_epoch_q;
   seq_t committed_fill;
   logic [HOLE_COUNT_W-1:0] view_count;
 
-  always_comb begin
-    committed_fill = nx.head.valid ? nx.head.saved_fill :
-        (nx.tail.valid && nx.tail.moved_fill) ? nx.tail.saved_fill : nx.fill;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      view_enabled_q   <= 1'b0;
-      view_frontier_q  <= '0;
+      view_enabled_q <= 1'b0;
+      view_drain_seq_q <= '0;
+      view_drain_epoch_q <= 1'b0;
       arb_rec_hole_evt <= '0;
     end else begin
       view_enabled_q <= csr_feed_cfg.enable;
-      view_frontier_q <= ((gb_arb_drain_epoch == nx.epoch) && seq_before(
-          committed_fill, gb_arb_drain_seq
-      )) ? gb_arb_drain_seq : committed_fill;
+      view_drain_seq_q <= gb_arb_drain_seq;
+      view_drain_epoch_q <= gb_arb_drain_epoch;
       arb_rec_hole_evt <= evt;
     end
   end
 
   always_comb begin
+    committed_fill = cur_q.head.valid ? cur_q.head.saved_fill :
+        (cur_q.tail.valid && cur_q.tail.moved_fill) ? cur_q.tail.saved_fill : cur_q.fill;
     view_count = cur_q.hole_count - HOLE_COUNT_W'(cur_q.tail.valid && cur_q.tail.pushed);
     arb_feed_view = '0;
     arb_feed_view.enabled = view_enabled_q;
@@ -465,7 +463,9 @@ module jfh_arb_feed
     arb_feed_view.epoch = cur_q.epoch;
     arb_feed_view.session = cur_q.session;
     arb_feed_view.expected = cur_q.tail.valid ? cur_q.tail.saved_expected : cur_q.expected;
-    arb_feed_view.frontier = view_frontier_q;
+    arb_feed_view.frontier = ((view_drain_epoch_q == cur_q.epoch) &&
+                              seq_before(committed_fill, view_drain_seq_q)) ? view_drain_seq_q :
+        committed_fill;
     arb_feed_view.hole_valid = view_count != '0;
     arb_feed_view.hole_end = cur_q.holes[cur_q.hole_head].last_end;
     arb_feed_view.gap_hi = cur_q.tail.valid ? cur_q.tail.saved_gap_hi : cur_q.gap_hi;
