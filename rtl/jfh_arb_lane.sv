@@ -77,10 +77,13 @@ module jfh_arb_lane
   logic [NL-1:0] cand_ended;
   logic [NL-1:0] cand_good;
   logic [NL-1:0] cand_retry;
-  // entry indices serve only the output engine, absent from the recovery lane
+  // head entry fields serve only the output engine, absent from the recovery lane
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NL-1:0][HDRQ_W-1:0] cand_entry;
   logic [NL-1:0][HDRQ_W-1:0] head_entry;
+  jfh_status_t [NL-1:0] head_status;
+  logic [NL-1:0][AREA_WORDS_W-1:0] head_words;
+  logic [NL-1:0][AREA_WORDS_W-1:0] head_avail;
   /* verilator lint_on UNUSEDSIGNAL */
   feed_t [NL-1:0] early_feed;
   logic [NL-1:0] early_read;
@@ -88,15 +91,21 @@ module jfh_arb_lane
   logic [NL-1:0] lb_defer;
   logic [NL-1:0] head_valid;
   jfh_arb_kind_e [NL-1:0] head_kind;
-  logic [NL-1:0] head_marker;
-  logic [NL-1:0] head_wr_hdr_valid;
-  jfh_wr_hdr_t [NL-1:0] head_wr_hdr;
-  logic [NL-1:0] head_wr_hdr_taken;
+  logic [NL-1:0] head_sent;
   logic [NL-1:0] head_ended;
-  jfh_status_t [NL-1:0] head_status;
-  logic [NL-1:0][AREA_WORDS_W-1:0] head_words;
-  logic [NL-1:0][AREA_WORDS_W-1:0] head_avail;
+  logic [NL-1:0] lb_wr_hdr_valid;
+  logic [NL-1:0][HDRQ_W-1:0] lb_wr_hdr_entry;
+  jfh_wr_hdr_t [NL-1:0] lb_wr_hdr;
+  logic [NL-1:0] lb_wr_hdr_taken;
+  logic [HDRQ_W-1:0] buf_entry_q;
+  logic [NL-1:0] lb_buf_done;
+  logic [NL-1:0] lb_buf_marker;
+  logic [NL-1:0] lb_buf_ended;
+  jfh_status_t [NL-1:0] lb_buf_status;
+  logic [NL-1:0][AREA_WORDS_W-1:0] lb_buf_words;
+  logic [NL-1:0][AREA_WORDS_W-1:0] lb_buf_avail;
   logic [NL-1:0] lb_read;
+  logic [NL-1:0] lb_read_buffered;
   logic [NL-1:0][AREA_WORDS_W-1:0] lb_index;
   logic [NL-1:0][WORD_W-1:0] lb_data;
   logic [NL-1:0] lb_retire;
@@ -153,15 +162,24 @@ module jfh_arb_lane
         .head_valid(head_valid[i]),
         .head_entry(head_entry[i]),
         .head_kind(head_kind[i]),
-        .head_marker(head_marker[i]),
-        .head_wr_hdr_valid(head_wr_hdr_valid[i]),
-        .head_wr_hdr(head_wr_hdr[i]),
-        .head_wr_hdr_taken(head_wr_hdr_taken[i]),
+        .head_sent(head_sent[i]),
         .head_ended(head_ended[i]),
         .head_status(head_status[i]),
         .head_words(head_words[i]),
         .head_avail(head_avail[i]),
+        .buf_wr_hdr_valid(lb_wr_hdr_valid[i]),
+        .buf_wr_hdr_entry(lb_wr_hdr_entry[i]),
+        .buf_wr_hdr(lb_wr_hdr[i]),
+        .buf_wr_hdr_taken(lb_wr_hdr_taken[i]),
+        .buf_entry(buf_entry_q),
+        .buf_done(lb_buf_done[i]),
+        .buf_marker(lb_buf_marker[i]),
+        .buf_ended(lb_buf_ended[i]),
+        .buf_status(lb_buf_status[i]),
+        .buf_words(lb_buf_words[i]),
+        .buf_avail(lb_buf_avail[i]),
         .read(lb_read[i]),
+        .read_buffered(lb_read_buffered[i]),
         .read_index(lb_index[i]),
         .read_data(lb_data[i]),
         .retire(lb_retire[i]),
@@ -417,33 +435,41 @@ module jfh_arb_lane
 
   // buffer engine
   logic buf_words_q;
-  logic buf_at_head;
   logic buf_active;
   logic buf_read;
   logic [AREA_WORDS_W-1:0] buf_index;
   logic buf_done;
   logic buf_marker_done;
   logic bl;
+  logic ct_read;
+  logic ct_line;
 
+  // The engine takes the frame at its own entry rather than at the line buffer's head, because a
+  // cut-through frame held there by a stalled output would otherwise block the other line's frames.
   assign bl = (NL > 1) ? bufq_line : 1'b0;
-  assign buf_at_head = bufq_valid && head_valid[bl] && (head_kind[bl] == KIND_BUF);
-  assign arb_gb_wr_hdr_valid = buf_at_head && !buf_words_q && head_wr_hdr_valid[bl];
-  assign arb_gb_wr_hdr = head_wr_hdr[bl];
+  assign arb_gb_wr_hdr_valid = bufq_valid && !buf_words_q && lb_wr_hdr_valid[bl];
+  assign arb_gb_wr_hdr = lb_wr_hdr[bl];
   always_comb begin
     for (int i = 0; i < NL; i++) begin
-      head_wr_hdr_taken[i] = arb_gb_wr_hdr_valid && gb_arb_wr_hdr_ready && (bl == 1'(i));
+      lb_wr_hdr_taken[i] = arb_gb_wr_hdr_valid && gb_arb_wr_hdr_ready && (bl == 1'(i));
+      lb_buf_done[i] = bufq_pop && (bl == 1'(i));
     end
   end
-  assign buf_active = buf_at_head && buf_words_q && !head_marker[bl];
-  assign buf_marker_done = buf_at_head && buf_words_q && head_marker[bl] && head_ended[bl];
+
+  // the output engine keeps the read port of a shared line
+  assign buf_active = bufq_valid && buf_words_q && !lb_buf_marker[bl] &&
+      !(ct_read && (ct_line == bl));
+  assign buf_marker_done = bufq_valid && buf_words_q && lb_buf_marker[bl] && lb_buf_ended[bl];
   assign bufq_pop = buf_done || buf_marker_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_words_q <= 1'b0;
+      buf_entry_q <= '0;
     end else begin
       if (arb_gb_wr_hdr_valid && gb_arb_wr_hdr_ready) begin
         buf_words_q <= 1'b1;
+        buf_entry_q <= lb_wr_hdr_entry[bl];
       end else if (bufq_pop) begin
         buf_words_q <= 1'b0;
       end
@@ -456,10 +482,10 @@ module jfh_arb_lane
       .clk(clk),
       .rst_n(rst_n),
       .lane_reader_active(buf_active),
-      .line_reader_avail(head_avail[bl]),
-      .line_reader_ended(head_ended[bl]),
-      .line_reader_words(head_words[bl]),
-      .line_reader_status(head_status[bl]),
+      .line_reader_avail(lb_buf_avail[bl]),
+      .line_reader_ended(lb_buf_ended[bl]),
+      .line_reader_words(lb_buf_words[bl]),
+      .line_reader_status(lb_buf_status[bl]),
       .reader_line_read(buf_read),
       .reader_line_index(buf_index),
       .line_reader_data(lb_data[bl]),
@@ -470,8 +496,6 @@ module jfh_arb_lane
   );
 
   // output engine for cut-through frames
-  logic ct_line;
-  logic ct_read;
   logic [AREA_WORDS_W-1:0] ct_index;
   logic ct_done;
 
@@ -532,20 +556,29 @@ module jfh_arb_lane
     end
   end
 
-  // line buffer reads and retirement
+  // line buffer reads, the output engine first
   always_comb begin
     for (int i = 0; i < NL; i++) begin
-      lb_read[i]  = 1'b0;
+      lb_read[i] = 1'b0;
+      lb_read_buffered[i] = 1'b0;
       lb_index[i] = '0;
       if (ct_read && (ct_line == 1'(i))) begin
         lb_read[i]  = 1'b1;
         lb_index[i] = ct_index;
       end else if (buf_read && (bl == 1'(i))) begin
-        lb_read[i]  = 1'b1;
+        lb_read[i] = 1'b1;
+        lb_read_buffered[i] = 1'b1;
         lb_index[i] = buf_index;
       end
+    end
+  end
+
+  // retirement stays in arrival order, a buffered frame once the engine has sent it
+  always_comb begin
+    for (int i = 0; i < NL; i++) begin
       lb_retire[i] = (head_valid[i] && (head_kind[i] == KIND_DROP) && head_ended[i]) ||
-          (ct_done && (ct_line == 1'(i))) || (bufq_pop && (bl == 1'(i)));
+          (ct_done && (ct_line == 1'(i))) ||
+          (head_valid[i] && (head_kind[i] == KIND_BUF) && head_sent[i]);
     end
   end
 

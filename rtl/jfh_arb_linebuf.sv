@@ -34,21 +34,32 @@ module jfh_arb_linebuf
     output logic                             head_valid,
     output logic          [      HDRQ_W-1:0] head_entry,
     output jfh_arb_kind_e                    head_kind,
-    output logic                             head_marker,
-    output logic                             head_wr_hdr_valid,
-    output jfh_wr_hdr_t                      head_wr_hdr,
-    input  logic                             head_wr_hdr_taken,
+    output logic                             head_sent,
     output logic                             head_ended,
     output jfh_status_t                      head_status,
     output logic          [AREA_WORDS_W-1:0] head_words,
     output logic          [AREA_WORDS_W-1:0] head_avail,
-    input  logic                             read,
+
+    output logic                           buf_wr_hdr_valid,
+    output logic        [      HDRQ_W-1:0] buf_wr_hdr_entry,
+    output jfh_wr_hdr_t                    buf_wr_hdr,
+    input  logic                           buf_wr_hdr_taken,
+    input  logic        [      HDRQ_W-1:0] buf_entry,
+    input  logic                           buf_done,
+    output logic                           buf_marker,
+    output logic                           buf_ended,
+    output jfh_status_t                    buf_status,
+    output logic        [AREA_WORDS_W-1:0] buf_words,
+    output logic        [AREA_WORDS_W-1:0] buf_avail,
+
+    input  logic                    read,
+    input  logic                    read_buffered,
     // the proof build's buffer is shorter than a full area, whose frames are dropped at the header
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic          [AREA_WORDS_W-1:0] read_index,
+    input  logic [AREA_WORDS_W-1:0] read_index,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          [      WORD_W-1:0] read_data,
-    input  logic                             retire,
+    output logic [      WORD_W-1:0] read_data,
+    input  logic                    retire,
 
     output logic         end_valid,
     output jfh_arb_end_t end_info
@@ -93,6 +104,7 @@ module jfh_arb_linebuf
   logic [HDRQ_DEPTH-1:0] retry_q;
   logic [HDRQ_DEPTH-1:0] epoch_q;
   logic [HDRQ_DEPTH-1:0] marker_q;
+  logic [HDRQ_DEPTH-1:0] sent_q;
 
   logic [PTR_W-1:0] tail_q;
   logic [PTR_W-1:0] decide_q;
@@ -125,6 +137,7 @@ module jfh_arb_linebuf
   logic [AREA_WORDS_W-1:0] word_count;
   logic [LB_ADDR_W-1:0] write_addr;
   logic [PTR_W-1:0] decide_next;
+  logic [LB_ADDR_W-1:0] read_start;
 
   // header RAM writes, candidate and write-header fields, fetch sequencer
   wide_t last_wide_q;
@@ -243,21 +256,30 @@ module jfh_arb_linebuf
   assign head_entry = head_index;
   assign head_valid = head_q != decide_q;
   assign head_kind = kind_q[head_index];
-  assign head_marker = marker_q[head_index];
+  assign head_sent = sent_q[head_index] || (buf_done && (buf_entry == head_index));
   assign head_ended = ended_q[head_index];
   assign head_status = status_q[head_index];
   assign head_words = words_q[head_index];
   assign head_avail = (recv_active_q && (recv_entry_q == head_index)) ? recv_count_q :
       words_q[head_index];
-  assign head_wr_hdr_valid = write_wide_valid_q && (write_ptr_q == head_q);
-  assign head_wr_hdr.feed = feed_q[head_index];
-  assign head_wr_hdr.list = list_q[head_index];
-  assign head_wr_hdr.epoch = epoch_q[head_index];
-  assign head_wr_hdr.seq = write_wide_q.seq;
-  assign head_wr_hdr.count = marker_q[head_index] ? '0 : count_q[head_index];
-  assign head_wr_hdr.area_len = marker_q[head_index] ? '0 : area_len_q[head_index];
-  assign head_wr_hdr.timestamp = write_wide_q.timestamp;
-  assign head_wr_hdr.pages = pages_q[head_index];
+
+  // buffered frame at its own entry
+  assign buf_wr_hdr_valid = write_wide_valid_q;
+  assign buf_wr_hdr_entry = write_index;
+  assign buf_wr_hdr.feed = feed_q[write_index];
+  assign buf_wr_hdr.list = list_q[write_index];
+  assign buf_wr_hdr.epoch = epoch_q[write_index];
+  assign buf_wr_hdr.seq = write_wide_q.seq;
+  assign buf_wr_hdr.count = marker_q[write_index] ? '0 : count_q[write_index];
+  assign buf_wr_hdr.area_len = marker_q[write_index] ? '0 : area_len_q[write_index];
+  assign buf_wr_hdr.timestamp = write_wide_q.timestamp;
+  assign buf_wr_hdr.pages = pages_q[write_index];
+  assign buf_marker = marker_q[buf_entry];
+  assign buf_ended = ended_q[buf_entry];
+  assign buf_status = status_q[buf_entry];
+  assign buf_words = words_q[buf_entry];
+  assign buf_avail = (recv_active_q && (recv_entry_q == buf_entry)) ? recv_count_q :
+      words_q[buf_entry];
 
   // header RAM writes, the session with the header and the other rows after it
   always_comb begin
@@ -305,7 +327,7 @@ module jfh_arb_linebuf
   assign write_decided = write_ptr_q != decide_q;
   assign write_wanted = write_decided && (kind_q[write_index] == KIND_BUF);
   assign write_skip = write_decided && (kind_q[write_index] != KIND_BUF);
-  assign write_advance = write_skip || (write_wide_valid_q && head_wr_hdr_taken) ||
+  assign write_advance = write_skip || (write_wide_valid_q && buf_wr_hdr_taken) ||
       (retire && (write_ptr_q == head_q));
 
   // fetch sequencer, one row a cycle, candidate first
@@ -410,6 +432,8 @@ module jfh_arb_linebuf
       .read_data(hdr_read_data)
   );
 
+  assign read_start = read_buffered ? start_q[buf_entry] : start_q[head_index];
+
   jfh_ram_1r1w #(
       .DEPTH(LB_WORDS),
       .WIDTH(WORD_W)
@@ -420,7 +444,7 @@ module jfh_arb_linebuf
       .write_data(rx_arb_word.data),
       .write_mask({WORD_W{1'b1}}),
       .read(read),
-      .read_addr(start_q[head_index] + LB_ADDR_W'(read_index)),
+      .read_addr(read_start + LB_ADDR_W'(read_index)),
       .read_data(read_data)
   );
 
@@ -438,18 +462,23 @@ module jfh_arb_linebuf
       recv_count_q <= '0;
       ended_q <= '0;
       retry_q <= '0;
+      sent_q <= '0;
     end else begin
       if (accept) begin
         tail_q <= tail_q + 1'b1;
         alloc_ptr_q <= alloc_ptr_q + FILL_W'(need_words);
         ended_q[tail_index] <= word_new && word_last;
         retry_q[tail_index] <= 1'b0;
+        sent_q[tail_index] <= 1'b0;
       end
       if (decide_done) begin
         decide_q <= decide_q + 1'b1;
       end
       if (decide_defer) begin
         retry_q[decide_index] <= 1'b1;
+      end
+      if (buf_done) begin
+        sent_q[buf_entry] <= 1'b1;
       end
       if (retire) begin
         head_q <= head_q + 1'b1;

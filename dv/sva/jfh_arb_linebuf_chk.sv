@@ -5,27 +5,32 @@ module jfh_arb_linebuf_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                      accept,
-    input logic                      store_pending_q,
-    input logic           [HDRQ_W:0] tail_q,
-    input logic           [HDRQ_W:0] decide_q,
-    input logic           [HDRQ_W:0] head_q,
-    input logic           [HDRQ_W:0] write_ptr_q,
-    input logic                      write_wide_valid_q,
-    input logic                      write_fetch_busy_q,
-    input logic                      cand_fetch_q,
-    input logic                      fetch_busy_q,
-    input logic                      fetch_for_write_q,
-    input logic                      decide_done,
-    input logic                      retire,
-    input logic                      head_valid,
-    input jfh_arb_kind_e             head_kind,
-    input logic                      head_wr_hdr_taken,
-    input logic                      head_wr_hdr_valid,
-    input logic                      cand_valid,
-    input jfh_frame_hdr_t            cand_hdr,
-    input jfh_wr_hdr_t               head_wr_hdr,
-    input jfh_frame_hdr_t            rx_arb_hdr
+    input logic                            accept,
+    input logic                            store_pending_q,
+    input logic           [      HDRQ_W:0] tail_q,
+    input logic           [      HDRQ_W:0] decide_q,
+    input logic           [      HDRQ_W:0] head_q,
+    input logic           [      HDRQ_W:0] write_ptr_q,
+    input logic                            write_wide_valid_q,
+    input logic                            write_fetch_busy_q,
+    input logic                            cand_fetch_q,
+    input logic                            fetch_busy_q,
+    input logic                            fetch_for_write_q,
+    input logic                            decide_done,
+    input logic                            retire,
+    input logic                            head_valid,
+    input jfh_arb_kind_e                   head_kind,
+    input logic                            head_sent,
+    input logic                            buf_wr_hdr_taken,
+    input logic                            buf_wr_hdr_valid,
+    input logic           [    HDRQ_W-1:0] buf_wr_hdr_entry,
+    input logic           [    HDRQ_W-1:0] buf_entry,
+    input logic                            buf_done,
+    input logic           [HDRQ_DEPTH-1:0] sent_q,
+    input logic                            cand_valid,
+    input jfh_frame_hdr_t                  cand_hdr,
+    input jfh_wr_hdr_t                     buf_wr_hdr,
+    input jfh_frame_hdr_t                  rx_arb_hdr
 );
 
   // every accepted header, to compare what the header RAM gives back
@@ -68,16 +73,29 @@ module jfh_arb_linebuf_chk
 
   a_write_header_from_ram :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_wr_hdr_valid |-> (head_wr_hdr.seq == shadow_q[head_q[HDRQ_W-1:0]].seq) &&
-      (head_wr_hdr.timestamp == shadow_q[head_q[HDRQ_W-1:0]].timestamp) &&
-      (head_wr_hdr.feed == shadow_q[head_q[HDRQ_W-1:0]].feed));
+      buf_wr_hdr_valid |-> (buf_wr_hdr.seq == shadow_q[buf_wr_hdr_entry].seq) &&
+      (buf_wr_hdr.timestamp == shadow_q[buf_wr_hdr_entry].timestamp) &&
+      (buf_wr_hdr.feed == shadow_q[buf_wr_hdr_entry].feed));
 
   a_buffered_head_not_retired_unsent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (retire && head_valid && (head_kind == KIND_BUF)) |-> (write_ptr_q != head_q));
+      (retire && head_valid && (head_kind == KIND_BUF)) |-> (write_ptr_q != head_q) && head_sent);
 
   a_taken_only_when_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) head_wr_hdr_taken |-> head_wr_hdr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) buf_wr_hdr_taken |-> buf_wr_hdr_valid);
+
+  // a buffered frame ends once, after its header and ahead of its retirement
+  logic [HDRQ_W-1:0] buf_offset;
+  logic [  HDRQ_W:0] header_span;
+  assign buf_offset  = buf_entry - head_q[HDRQ_W-1:0];
+  assign header_span = write_ptr_q - head_q;
+
+  a_buffer_done_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_done |-> ((HDRQ_W + 1)'(buf_offset) < header_span));
+
+  a_buffer_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_done |-> !sent_q[buf_entry]);
 
 endmodule
 
@@ -99,10 +117,15 @@ bind jfh_arb_linebuf jfh_arb_linebuf_chk u_linebuf_chk (
     .retire(retire),
     .head_valid(head_valid),
     .head_kind(head_kind),
-    .head_wr_hdr_taken(head_wr_hdr_taken),
-    .head_wr_hdr_valid(head_wr_hdr_valid),
+    .head_sent(head_sent),
+    .buf_wr_hdr_taken(buf_wr_hdr_taken),
+    .buf_wr_hdr_valid(buf_wr_hdr_valid),
+    .buf_wr_hdr_entry(buf_wr_hdr_entry),
+    .buf_entry(buf_entry),
+    .buf_done(buf_done),
+    .sent_q(sent_q),
     .cand_valid(cand_valid),
     .cand_hdr(cand_hdr),
-    .head_wr_hdr(head_wr_hdr),
+    .buf_wr_hdr(buf_wr_hdr),
     .rx_arb_hdr(rx_arb_hdr)
 );
