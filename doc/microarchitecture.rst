@@ -290,20 +290,20 @@ Each lane's buffer engine copies buffered frames and markers from its line
 buffers to the lane's write port. A queue in the lane records the line of
 every buffered decision, so the engine serves the frames of both lines in
 decision order. It reads each frame at the frame's own queue entry, which
-may lie behind the line buffer's head. A line's buffered frames are
-therefore read as soon as they are decided and their words have arrived,
-whatever waits at the head of either line buffer. In particular, a
-cut-through frame that a stalled output holds at the head of line A blocks
-neither line A's buffered frames behind it nor line B's frames decided after
-them.
+may lie behind the line buffer's head. A buffered frame therefore waits only
+for the buffered frames decided before it and for its own words, and not for
+what sits at the head of either line buffer. In particular, a cut-through
+frame that a stalled output holds at the head of line A blocks neither line
+A's buffered frames behind it nor line B's frames decided after them.
 
 The output engine reads only the head entry. When both engines want the
 same line buffer in one cycle, the output engine takes the read port, so the
 cut-through path keeps its latency and the buffer engine waits a cycle.
 
 Entries retire in arrival order. A sent flag per entry is set when the
-engine has passed the frame's last word (or a marker's END) to the write
-port, and a buffered entry retires when it is at the head with its flag set.
+engine has passed the frame's last word to the write port, or for a marker
+when its header has gone and the heartbeat has ended. A buffered entry
+retires when it is at the head with its flag set.
 A dropped entry retires at its END and a cut-through entry when the output
 engine has sent its last word. The space of a buffered frame read ahead of a
 stalled cut-through frame stays allocated until that frame has gone, so a
