@@ -17,8 +17,9 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
-# toggle coverage makes the generated model about eight times larger, too large for a CI run
-VFLAGS += --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt -CFLAGS -O1
+# the coverage model has one generated file of several MB that takes over half an hour at -O1
+# toggle coverage is taken from the top-level testbench alone (make coverage-toggle)
+VFLAGS += --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt -CFLAGS -O0
 RUN_FLAGS += +verilator+coverage+file+$(OUT)/cov/$$name.dat
 endif
 

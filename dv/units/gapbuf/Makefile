@@ -13,7 +13,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
-# toggle coverage makes the generated model about eight times larger, too large for a CI run
+# toggle coverage is taken from the top-level testbench alone (make coverage-toggle)
 VFLAGS += --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt -CFLAGS -O1
 RUN_FLAGS += +verilator+coverage+file+$(OUT)/cov/$$name.dat
 endif
