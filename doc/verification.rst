@@ -296,6 +296,118 @@ duplicates. The same sum is checked in ``buffer_quota``, because a frame held
 behind the fill's lock and a fresh copy from the other line may be decided in
 either order.
 
+The drain and hazard tests measure the drain run-ahead and the decision
+hazards of the amended rules.
+
+=================  ==============================================================  =================
+test               what it checks                                                  covers
+=================  ==============================================================  =================
+drain_alternate    two feeds of a pair, each filled by line B while the other      AR-2
+                   drains; three fills per feed and at least six feed switches,
+                   idle cycles at most 2
+drain_trim         fills that cover the long first messages of buffered frames,    DR-13
+                   so three drained frames are trimmed by D; idle at most 2
+drain_backlog      500 one-row frames drained after a fill while the other ports   AR-2
+                   load the banks; idle at most 2
+drain_lists        fill and buffered list heads that alternate in sequence after   DR-1, AR-2
+                   a stall; at least 39 list switches, idle at most 2
+hazard_latency     B 0 to 15 cycles behind A with 65- to 1,514-byte frames;        AR-1
+                   latency at most 6 cycles at every skew, no in-order frame
+                   buffered
+hazard_tail        B's copy of an aborted cut-through frame decided while A's      AR-3
+                   next append, which opened the hole, is still arriving; each
+                   range comes from B
+hazard_quota       a quota refusal while a recovery fill holds the head lock;      AR-4
+                   the fill lands and nothing is declared lost
+hazard_quotabad    the same with the fill ending bad; GAP first=100 count=10       AR-4
+hazard_epoch       an old-epoch loss falls due while the session change is in      AR-4
+                   flight; it is dropped, the old hole goes out as a GAP before
+                   SES
+hazard_epochfill   the same with the old hole filled by the server                 AR-4
+hazard_sessions    S2 and then S3 arrive while S1 is buffered behind a stalled     AR-5
+                   output; two SES records, S3's first sequences recovered
+=================  ==============================================================  =================
+
+The edge tests drive the limits of the frame format, the sequence space and
+the registers, and load every path at once. Each compares the delivered
+streams and every counter with the model, and checks the exact figures named
+below.
+
+==============  ==============================================================  =================
+test            what it checks                                                  covers
+==============  ==============================================================  =================
+edge_wrap       holes, fills and B-first straddles across the 64-bit wrap and   serial order
+                across 2\ :sup:`63`; each stream in order, the request for the
+                hole across the wrap is first=2\ :sup:`64`-2 count=3, two
+                messages trimmed per pair
+edge_bigjump    a jump of 100,000 sequences and a heartbeat 60,000 ahead with   request count
+                a silent server; every request counts 65,535 and 60,000, the
+                GAP records count 100,000 and 60,000, ``retries`` 0 and 1
+edge_sizes      1-byte messages tagged and untagged, lengths 1 to 17, 1,514-    frame limits
+                and 1,518-byte frames with one 1,450-byte message, 484 1-byte
+                messages in one frame, IP total length 1,501 (malformed),
+                padding after the IP total length, end of session, 12 1-byte
+                messages trimmed; cut through on pair 0, drained on pair 1
+edge_match      two feeds of a pair with one group and port (the lower index    matching
+                wins until it is disabled), the same address on the other
+                pair, another pair's group, recovery frames to a wrong address,
+                outside the port range, for a disabled or unstarted feed, of
+                an older session, past N and tagged; four recovery-line
+                duplicates
+edge_recfcs     half of the responses end with an FCS error; no trace of them,  recovery abort
+                the retries fill the gaps
+edge_dr1        output held inside a cut-through frame, [1000,1010) buffered,   DR-1
+                [1010,1020) filled by line B on pair 0 and by the server on
+                pair 1; each stream 990 to 1039, [1000,1010) drained
+edge_dr2        cut-through frames, a backlog behind a stall, a loss that       DR-2, loss
+                falls due while the backlog drains at 30 % ``tready``; GAP      during drain
+                first=100 count=5 after 99, the next frame cut through
+edge_reset      reset with buffered data, a request held by ``req_fh_tready``   reset rules
+                and an APB read set up in reset, which completes 2 or 3
+                cycles after ``rst_n`` rises; registers and ``BUF_STATUS`` at
+                reset values, request identification from 0, new traffic
+                end to end
+edge_lineoff    the recovery line off for the first response and line A off     LINE_CTRL
+                while line B loses a frame, both written during traffic; the
+                hold ends on line B alone, both gaps recovered
+edge_heartbeat  feeds started by a heartbeat on line A and on line B,           corner case 4
+                heartbeats at and before N dropped uncounted, a heartbeat with
+                an FCS error and one with a stray byte, a third hole revealed
+                by a heartbeat; three gaps, every sequence once
+edge_stress     both pairs, three feeds each, losses on one or both lines,      all paths
+                aborts, B-first straddles, tags and heartbeats at random,
+                70 % ``tready``, a lossy server
+edge_storm      two feeds per pair, 10 % of frames lost on both lines,          loss bound,
+                heartbeats that reveal gaps, aborts on either line, one retry,  all paths
+                a server that drops 35 % of its responses, 55 % ``tready``
+                and stalls; each gap ends in a fill or a GAP
+edge_disable    a feed disabled inside a response that fills its gap, with      DR-7, disable
+                data behind the gap and a busy feed beside it; ``BUSY`` set
+                and writes refused, GAP for the rest of the gap, nothing after
+                idle, enabled again with only new traffic
+edge_timers     ``hold_ns`` 16383, ``retries`` 15, ``RECOV_TIMEOUT`` 12345 with  timers
+                line B enabled and silent; first request no earlier than the
+                hold, 16 requests one timeout apart, then one GAP
+edge_apb        misaligned addresses, unmapped and read-only writes, field      register
+                widths, PAIR out of range with ENABLE 0, strobed writes to an   reference
+                enabled feed (clearing ENABLE alone is taken), ``FLOOR``
+                refused in the busy window after a disable, three enables in
+                a row with a pool for two floors, a ``FLOOR`` above the buffer
+proof_wrap      proof build: the 8-bit sequence across its wrap and across      serial order
+                128 on two feeds, a hole filled by the server and B-first
+                straddles
+proof_dr2       proof build: cut-through frames, frames buffered behind a       DR-2
+                stalled one, a loss across the 8-bit wrap; GAP first=0
+                count=4, the next frame cut through
+==============  ==============================================================  =================
+
+The edge tests whose pair is stalled or held behind a lock (``edge_dr2``,
+``edge_reset``, ``edge_stress``, ``edge_storm`` and ``proof_dr2``) check the
+duplicates and overflows of each such pair as one sum, for the reason given
+above for ``stall``. The proof-build tests run on their own testbench build
+(2 lines, 2 feeds, 8 pages of 64 bytes), in which the retransmit server keys
+its messages by the low 8 bits of session and sequence.
+
 Cover points
 ------------
 
@@ -319,8 +431,11 @@ test. ``make -C dv gen`` rebuilds the case files with scapy.
 Not yet covered
 ---------------
 
-No top-level test runs the proof build, so the 8-bit sequence is covered only
-by the unit testbenches and the formal proofs. Every test runs with one seed.
+Only ``proof_wrap`` and ``proof_dr2`` run the proof build at the top level.
+Every test runs with one seed. No test reaches a counter's wrap at 2\ :sup:`48`,
+and none places a counter read in the same cycle as one of its events. A
+framing-error frame that ends early is checked by its END record only, not by
+the zero bytes that complete its last MSG record.
 
 Coverage
 --------

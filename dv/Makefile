@@ -22,8 +22,12 @@ DRAIN_TESTS := drain_alternate drain_trim drain_backlog drain_lists
 HAZARD_TESTS := hazard_latency hazard_tail hazard_quota hazard_quotabad hazard_epoch \
                 hazard_epochfill hazard_sessions
 COVER_TESTS := cover_reqvlan
+EDGE_TESTS := edge_wrap edge_bigjump edge_sizes edge_match edge_recfcs edge_dr1 edge_dr2 edge_reset \
+              edge_lineoff edge_heartbeat edge_stress edge_apb edge_disable edge_timers edge_storm
+# the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
+PROOF_TESTS := proof_dr2 proof_wrap
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
-               $(COVER_TESTS)
+               $(COVER_TESTS) $(EDGE_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv
@@ -52,7 +56,7 @@ endif
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000 \
              +seed=$(SEED) +cases=$(ROOT)/dv/tests/cases
 
-.PHONY: all test gen build clean pcap-check $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS))
+.PHONY: all test gen build clean pcap-check $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS) $(PROOF_TESTS))
 
 all: test
 
@@ -70,7 +74,12 @@ $(TB_BUILD)/large/Vjfh_tb_top: $(TB_DEPS)
 	cd $(RTL_ROOT) && verilator $(VERILATOR_FLAGS) -CFLAGS -O1 -f rtl/jfh_large.f $(EXTRA) $(TB_FILES) \
 	  --Mdir $(TB_BUILD)/large > $(TB_BUILD)/large/build.log 2>&1 || (tail -40 $(TB_BUILD)/large/build.log; false)
 
-build: $(TB_BUILD)/$(SMALL)/Vjfh_tb_top $(TB_BUILD)/large/Vjfh_tb_top
+$(TB_BUILD)/proof/Vjfh_tb_top: $(TB_DEPS)
+	mkdir -p $(TB_BUILD)/proof
+	cd $(RTL_ROOT) && verilator $(VERILATOR_FLAGS) -f rtl/jfh_proof.f $(EXTRA) $(TB_FILES) \
+	  --Mdir $(TB_BUILD)/proof > $(TB_BUILD)/proof/build.log 2>&1 || (tail -40 $(TB_BUILD)/proof/build.log; false)
+
+build: $(TB_BUILD)/$(SMALL)/Vjfh_tb_top $(TB_BUILD)/large/Vjfh_tb_top $(TB_BUILD)/proof/Vjfh_tb_top
 
 # a test passes when it says so, no assertion fired and its capture passes tshark
 define run_test
@@ -90,10 +99,11 @@ endef
 
 $(foreach t,$(SMALL_TESTS),$(eval $(call run_test,$(t),$(SMALL))))
 $(foreach t,$(LARGE_TESTS),$(eval $(call run_test,$(t),large)))
+$(foreach t,$(PROOF_TESTS),$(eval $(call run_test,$(t),proof)))
 
 test:
 	rm -rf $(TB_BUILD)/logs/passed $(TB_BUILD)/logs/failed $(TB_BUILD)/cov
-	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS))
+	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS) $(PROOF_TESTS))
 	@passed=$$(cat $(TB_BUILD)/logs/passed 2>/dev/null | wc -l); \
 	failed=$$(cat $(TB_BUILD)/logs/failed 2>/dev/null | wc -l); \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0

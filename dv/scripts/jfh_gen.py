@@ -29,6 +29,7 @@ GLOBALS = {
 
 HEARTBEAT = 1
 END_OF_SESSION = 2
+SEQ_MOD = 1 << 64
 
 
 def ip_text(value):
@@ -59,7 +60,7 @@ class Feed:
 
 
 def payload(session, seq, messages, flags=0, count=None, lengths=None):
-    data = struct.pack(">QQHH", session, seq,
+    data = struct.pack(">QQHH", session, seq % SEQ_MOD,
                        len(messages) if count is None else count, flags)
     for i, body in enumerate(messages):
         length = len(body) if lengths is None else lengths[i]
@@ -118,7 +119,8 @@ class Case:
                 out.write("F %d %d %d %s\n" % (line, gap, fcs, data.hex()))
             for feed in self.feeds:
                 for (session, seq), body in sorted(feed.store.items()):
-                    out.write("M %d %x %d %s\n" % (feed.index, session, seq, body.hex()))
+                    out.write("M %d %x %x %s\n" % (feed.index, session, seq % SEQ_MOD,
+                                                    body.hex()))
 
 
 def beats(data):
@@ -1599,6 +1601,540 @@ def cover_cases():
     return [case_cover_reqvlan()]
 
 
+# edge cases: sequence wrap, frame sizes, matching, heartbeats, resets and writes during traffic
+
+
+def pair_lines(feed):
+    return 2 * feed.pair, 2 * feed.pair + 1
+
+
+def wrap_feed(case, feed, boundary, hole_across):
+    """Frames around a sequence boundary, with a lost frame and a B-first straddle."""
+    lines = Lines(case)
+    a, b = pair_lines(feed)
+    feed.next = boundary - 20
+    lost_index, straddle_index = (5, 9) if hole_across else (9, 5)
+    previous = None
+    time = 0
+    for index, count in enumerate((4, 3, 5, 3, 4, 3, 2, 4, 3, 5, 3, 4, 2, 3)):
+        seq, m = numbered(case, feed, count)
+        data = frame(feed, seq, m)
+        if index == straddle_index:
+            lines.put(b, time, frame(feed, seq - 2, previous[-2:] + m))
+            lines.put(a, time + 40, data)
+        elif index != lost_index:
+            start = lines.put(a, time, data)
+            lines.put(b, start + 12, data, 1 if index == 7 else 0)
+        previous = m
+        time += 90
+
+
+def case_edge_wrap():
+    case = Case("edge_wrap", 91, "holes, fills and trims across the 64-bit sequence wrap and 2**63")
+    wrap_feed(case, case.feed(0, 0, hold=400, retries=3), SEQ_MOD - 1, True)
+    wrap_feed(case, case.feed(1, 1, hold=400, retries=3), 1 << 63, False)
+    return case
+
+
+def case_edge_bigjump():
+    case = Case("edge_bigjump", 92, "a jump of 100,000 sequences and a heartbeat 60,000 ahead, "
+                "server silent")
+    case.globals["RECOV_TIMEOUT"] = 3000
+    jump = case.feed(0, 0, hold=0, retries=1)
+    beat = case.feed(1, 1, hold=0, retries=0)
+    for feed, skip, heartbeat in ((jump, 100000, False), (beat, 60000, True)):
+        lines = Lines(case)
+        a, b = pair_lines(feed)
+        time = 0
+        for index in range(10):
+            if index == 4:
+                feed.next += skip
+                if heartbeat:
+                    data = frame(feed, feed.next, [], flags=HEARTBEAT)
+                    start = lines.put(a, time, data)
+                    lines.put(b, start + 8, data)
+                    time += 80
+                    continue
+            seq, m = numbered(case, feed, case.rng.randint(1, 4))
+            data = frame(feed, seq, m)
+            start = lines.put(a, time, data)
+            lines.put(b, start + 8, data)
+            time += 80
+    return case
+
+
+def size_frames(case, feed):
+    """Smallest and largest frames, padding, every short length, and a straddle of 1-byte messages."""
+    result = []
+    for vlan in (None, 5):
+        seq, m = numbered(case, feed, 1, 1, 1)
+        result.append((frame(feed, seq, m, vlan=vlan), None, "both"))
+    seq = feed.next
+    m = [bytes(case.rng.randrange(256) for _ in range(length)) for length in range(1, 18)]
+    for i, body in enumerate(m):
+        feed.store[(feed.session, seq + i)] = body
+    feed.next += len(m)
+    result.append((frame(feed, seq, m), None, "both"))
+    for vlan in (None, 7):
+        seq, m = numbered(case, feed, 1, 1450, 1450)
+        data = frame(feed, seq, m, vlan=vlan)
+        assert len(data) == (1514 if vlan is None else 1518)
+        result.append((data, None, "both"))
+    seq, m = numbered(case, feed, 484, 1, 1)
+    data = frame(feed, seq, m)
+    assert len(data) == 1514
+    result.append((data, None, "both"))
+
+    # an IP total length of 1,501 on line A only; line B carries the range at 1,500
+    seq, m = numbered(case, feed, 1, 1450, 1450)
+    longer = frame(feed, seq, [m[0] + b"\x55"])
+    assert len(longer) == 1515
+    result.append((frame(feed, seq, m), longer, "a_bad"))
+
+    # twelve bytes of padding after the IP total length
+    seq, m = numbered(case, feed, 3, 1, 20)
+    result.append((frame(feed, seq, m) + bytes(range(12)), None, "both"))
+    seq, m = numbered(case, feed, 2, 1, 20)
+    result.append((frame(feed, seq, m, flags=END_OF_SESSION), None, "both"))
+    seq = feed.next
+    m = [bytes(case.rng.randrange(256) for _ in range(length)) for length in (8, 16, 24, 8)]
+    for i, body in enumerate(m):
+        feed.store[(feed.session, seq + i)] = body
+    feed.next += len(m)
+    result.append((frame(feed, seq, m), None, "both"))
+    seq, m = numbered(case, feed, 20, 1, 1)
+    result.append((frame(feed, seq, m), None, "both"))
+    previous = m
+    seq, m = numbered(case, feed, 30, 1, 1)
+    result.append((frame(feed, seq, m), frame(feed, seq - 12, previous[-12:] + m), "b_first"))
+    return result
+
+
+def case_edge_sizes():
+    case = Case("edge_sizes", 93, "smallest and largest frames, tagged and untagged, padding, "
+                "IP length 1,501, every short length and 1-byte straddles, cut through on pair 0 "
+                "and buffered on pair 1")
+    for index in range(2):
+        feed = case.feed(index, index)
+        lines = Lines(case)
+        a, b = pair_lines(feed)
+        time = 0
+        for data, other, kind in size_frames(case, feed):
+            if kind == "both":
+                start = lines.put(a, time, data)
+                lines.put(b, start + 20, data)
+            elif kind == "a_bad":
+                start = lines.put(a, time, other)
+                lines.put(b, start + beats(other) + 10, data)
+            else:
+                start = lines.put(b, time, other)
+                lines.put(a, start + beats(other) + 20, data)
+            time = start + 2 * beats(data) + 80
+    return case
+
+
+def case_edge_match():
+    case = Case("edge_match", 94, "two feeds of a pair on one group and port, the same on the "
+                "other pair, and recovery frames for no feed or for no gap")
+    low = case.feed(2, 0)
+    high = case.feed(5, 0)
+    other = case.feed(6, 1)
+    elsewhere = case.feed(4, 1)
+    for feed in (high, other):
+        feed.group = low.group
+        feed.port = low.port
+    rng = case.rng
+    g = case.globals
+    for feed, count in ((low, 32), (other, 20)):
+        lines = Lines(case)
+        a, b = pair_lines(feed)
+        time = 0
+        for index in range(count):
+            seq, m = numbered(case, feed, rng.randint(1, 5))
+            data = frame(feed, seq, m)
+            start = lines.put(a, time, data)
+            lines.put(b, start + rng.randint(2, 30), data)
+            time = start + beats(data) + 60
+            if index == 15 and feed is low:
+                time += 1500
+            if index % 5 == 2 and feed is low:
+                # another pair's feed and the recovery address on a live line
+                strange = frame(elsewhere, seq, m) if index % 10 == 2 else \
+                    frame(feed, seq, m, group=g["LOCAL_IP"], port=g["RECOV_PORT_BASE"] + feed.index)
+                lines.put(a, time, strange)
+                time += beats(strange) + 30
+    # stored messages of feed 2 are those that feed 5 takes over after the disable
+    for key, body in low.store.items():
+        high.store[(high.session, key[1])] = body
+
+    rec = Lines(case)
+    time = 100
+    seq, m = 1000, [low.store[(low.session, 1000 + i)] for i in range(3)]
+    candidates = [
+        ("wrong ip", dict(ip=0x0A000009, port=g["RECOV_PORT_BASE"] + 2)),
+        ("below base", dict(port=g["RECOV_PORT_BASE"] - 1)),
+        ("past last feed", dict(port=g["RECOV_PORT_BASE"] + 8)),
+        ("feed not enabled", dict(port=g["RECOV_PORT_BASE"] + 7)),
+        ("no gap", dict(port=g["RECOV_PORT_BASE"] + 2)),
+        ("older session", dict(port=g["RECOV_PORT_BASE"] + 6, session=other.session - 1)),
+        ("past N, tagged", dict(port=g["RECOV_PORT_BASE"] + 6, seq=5000, vlan=11)),
+        ("not started", dict(port=g["RECOV_PORT_BASE"] + 5)),
+    ]
+    for name, fields in candidates:
+        feed = other if fields["port"] == g["RECOV_PORT_BASE"] + 6 else low
+        body = payload(fields.get("session", feed.session), fields.get("seq", seq), m)
+        packet = Ether(src=mac_text(g["SERVER_MAC"]), dst=mac_text(g["LOCAL_MAC"]))
+        if "vlan" in fields:
+            packet = packet / Dot1Q(vlan=fields["vlan"])
+        packet = (packet /
+                  IP(src=ip_text(g["SERVER_IP"]), dst=ip_text(fields.get("ip", g["LOCAL_IP"])),
+                     flags="DF", ttl=64) /
+                  UDP(sport=g["SERVER_PORT"], dport=fields["port"], chksum=0) / Raw(body))
+        start = rec.put(REVIEW_REC_LINE, time, bytes(packet))
+        time = start + 100
+    return case
+
+
+def case_edge_recfcs():
+    case = Case("edge_recfcs", 95, "losses on both lines of both pairs, answered by responses "
+                "that often end with an FCS error")
+    case.globals["RECOV_TIMEOUT"] = 3000
+    for index in range(2):
+        feed = case.feed(index, index, hold=400, retries=4)
+        lines = Lines(case)
+        a, b = pair_lines(feed)
+        time = 0
+        for step in range(60):
+            seq, m = numbered(case, feed, case.rng.randint(1, 6), 1, 40)
+            data = frame(feed, seq, m)
+            if step % 9 != 4:
+                start = lines.put(a, time, data)
+                lines.put(b, start + case.rng.randint(5, 25), data)
+            time += beats(data) + 90
+    return case
+
+
+def case_edge_dr1():
+    case = Case("edge_dr1", 96, "a stalled cut-through frame, [1000,1010) buffered behind it, then "
+                "[1010,1020) filled by line B on pair 0 and by the server on pair 1")
+    for index in range(2):
+        feed = case.feed(index, index, first=990, hold=2000 if index == 0 else 0, retries=3)
+        lines = Lines(case)
+        a, b = pair_lines(feed)
+        data = [frame(feed, *numbered(case, feed, 10)) for _ in range(5)]
+        lines.put(a, 0, data[0])
+        lines.put(b, 10, data[0])
+        lines.put(a, 100, data[1])
+        lines.put(b, 120, data[1])
+        lines.put(a, 250, data[3])
+        lines.put(a, 400, data[4])
+        if index == 0:
+            lines.put(b, 550, data[2])
+        lines.put(b, 600, data[3])
+        lines.put(b, 650, data[4])
+    return case
+
+
+def case_edge_dr2():
+    case = Case("edge_dr2", 97, "cut-through frames, then buffered frames behind a stall, and a "
+                "loss that falls due while the backlog drains")
+    case.globals["RECOV_TIMEOUT"] = 3000
+    feed = review_feed(case, hold=0, retries=0)
+    lines = Lines(case)
+    seq, m = numbered(case, feed, 9)
+    data = frame(feed, seq, m)
+    lines.put(0, 0, data)
+    lines.put(1, 6, data)
+    time = 300
+    while feed.next < 100:
+        seq, m = numbered(case, feed, 10, 40, 120)
+        data = frame(feed, seq, m)
+        start = lines.put(0, time, data)
+        lines.put(1, start + 6, data)
+        time = start + beats(data) + 20
+    numbered(case, feed, 5)
+    seq, m = numbered(case, feed, 5)
+    data = frame(feed, seq, m)
+    start = lines.put(0, time, data)
+    lines.put(1, start + 6, data)
+    time = 6000
+    seq, m = numbered(case, feed, 10)
+    data = frame(feed, seq, m)
+    lines.put(0, time, data)
+    lines.put(1, time + 6, data)
+    return case
+
+
+def case_edge_reset():
+    case = Case("edge_reset", 98, "losses on both pairs with buffered data and held requests when "
+                "reset comes, then the same feeds again")
+    for index in range(2):
+        feed = case.feed(index, index, hold=400, retries=3)
+        lines = Lines(case)
+        a, b = pair_lines(feed)
+        time = 0
+        for step in range(90):
+            seq, m = numbered(case, feed, case.rng.randint(1, 6), 1, 60)
+            data = frame(feed, seq, m)
+            if step % 10 != 6:
+                start = lines.put(a, time, data)
+                lines.put(b, start + case.rng.randint(1, 20), data)
+            time += beats(data) + 60
+    return case
+
+
+def case_edge_lineoff():
+    case = Case("edge_lineoff", 99, "the recovery line off for the first response, then line A "
+                "off while line B loses a frame")
+    case.globals["RECOV_TIMEOUT"] = 3000
+    feed = case.feed(0, 0, hold=2000, retries=3)
+    lines = Lines(case)
+    time = 0
+    for step in range(30):
+        seq, m = numbered(case, feed, case.rng.randint(1, 5), 1, 40)
+        data = frame(feed, seq, m)
+        if step != 5:
+            start = lines.put(0, time, data)
+            if step != 14:
+                lines.put(1, start + 15, data)
+        time += beats(data) + 100
+        if step in (9, 19):
+            time += 3000
+    return case
+
+
+def case_edge_heartbeat():
+    case = Case("edge_heartbeat", 100, "feeds that start with a heartbeat, stale and bad "
+                "heartbeats, and a third hole revealed by a heartbeat")
+    feed = case.feed(0, 0, first=500, hold=800, retries=2)
+    lines = Lines(case)
+    time = 0
+
+    def both(data, fcs_a=0, b_data=None):
+        nonlocal time
+        start = lines.put(0, time, data, fcs_a)
+        lines.put(1, start + 6, data if b_data is None else b_data)
+        time = start + beats(data) + 80
+
+    both(frame(feed, 500, [], flags=HEARTBEAT))
+    both(frame(feed, *numbered(case, feed, 3)))
+    both(frame(feed, 503, [], flags=HEARTBEAT))
+    both(frame(feed, 501, [], flags=HEARTBEAT))
+    # line A's heartbeat ends with an FCS error and line B's carries a stray byte
+    both(frame(feed, 510, [], flags=HEARTBEAT), 1,
+         frame(feed, 510, [b"\x07"], flags=HEARTBEAT, count=0))
+    both(frame(feed, *numbered(case, feed, 3)))
+    both(frame(feed, 506, [], flags=HEARTBEAT | END_OF_SESSION))
+    both(frame(feed, *numbered(case, feed, 3)))
+    numbered(case, feed, 3)
+    both(frame(feed, *numbered(case, feed, 3)))
+    numbered(case, feed, 5)
+    both(frame(feed, feed.next, [], flags=HEARTBEAT))
+    numbered(case, feed, 10)
+    both(frame(feed, feed.next, [], flags=HEARTBEAT))
+    for _ in range(4):
+        both(frame(feed, *numbered(case, feed, 3)))
+
+    # pair 1 starts with line B's heartbeat at sequence 1
+    other = review_feed(case, 1, 1, hold=800, retries=2)
+    lines = Lines(case)
+    hb = frame(other, 1, [], flags=HEARTBEAT)
+    lines.put(3, 0, hb)
+    lines.put(2, 30, hb)
+    time = 200
+    for _ in range(6):
+        data = frame(other, *numbered(case, other, 2))
+        start = lines.put(2, time, data)
+        lines.put(3, start + 10, data)
+        time = start + 100
+    return case
+
+
+def case_edge_stress():
+    case = Case("edge_stress", 101, "both pairs, three feeds each, losses, aborts, straddles, "
+                "VLAN tags and heartbeats at random")
+    rng = case.rng
+    feeds = [case.feed(i, i // 3, hold=rng.choice((0, 400, 1500)), retries=3) for i in range(6)]
+    for pair in range(2):
+        lines = Lines(case)
+        a, b = 2 * pair, 2 * pair + 1
+        pair_feeds = [f for f in feeds if f.pair == pair]
+        previous = {}
+        time = 0
+        for _ in range(220):
+            feed = rng.choice(pair_feeds)
+            seq, m = numbered(case, feed, rng.randint(1, 8), 1, 120)
+            vlan = 20 + pair if rng.random() < 0.15 else None
+            data = frame(feed, seq, m, vlan=vlan)
+            pick = rng.random()
+            if pick < 0.06:
+                pass
+            elif pick < 0.12:
+                lines.put(b, time + rng.randint(0, 10), data)
+            elif pick < 0.18:
+                lines.put(a, time, data)
+            elif pick < 0.24:
+                start = lines.put(a, time, data, 1)
+                lines.put(b, start + rng.randint(1, 12), data)
+            elif pick < 0.30 and feed.index in previous and len(previous[feed.index]) >= 2:
+                copy = frame(feed, seq - 2, previous[feed.index][-2:] + m, vlan=vlan)
+                start = lines.put(b, time, copy)
+                lines.put(a, start + beats(copy) + 20, data)
+            elif pick < 0.34:
+                hb = frame(feed, feed.next, [], flags=HEARTBEAT)
+                start = lines.put(a, time, data)
+                lines.put(b, start + rng.randint(1, 20), data)
+                lines.put(a, start + beats(data) + 10, hb)
+            else:
+                skew = rng.randint(-10, 60)
+                if skew >= 0:
+                    start = lines.put(a, time, data)
+                    lines.put(b, start + skew, data)
+                else:
+                    start = lines.put(b, time, data)
+                    lines.put(a, start - skew, data)
+            previous[feed.index] = m
+            time += beats(data) + rng.randint(20, 120)
+    return case
+
+
+def case_edge_disable():
+    case = Case("edge_disable", 102, "a feed disabled while a response fills its gap and data waits "
+                "behind it, next to a busy feed of the same pair, then enabled again")
+    case.globals["RECOV_TIMEOUT"] = 6000
+    target = case.feed(0, 0, hold=0, retries=3)
+    other = case.feed(1, 0)
+    lines = Lines(case)
+    time = 0
+    for step in range(70):
+        feed = target if step % 2 == 0 else other
+        seq, m = numbered(case, feed, case.rng.randint(1, 4), 1, 50)
+        data = frame(feed, seq, m)
+        if not (feed is target and step in (8, 10, 12, 14)):
+            start = lines.put(0, time, data)
+            lines.put(1, start + case.rng.randint(2, 20), data)
+        time += beats(data) + 50
+        if step == 40:
+            time += 4000
+    return case
+
+
+def case_edge_timers():
+    case = Case("edge_timers", 103, "the longest hold, 15 retries and an odd timeout, line B "
+                "enabled and silent, server silent")
+    case.globals["RECOV_TIMEOUT"] = 12345
+    feed = case.feed(0, 0, hold=16383, retries=15)
+    lines = Lines(case)
+    time = 0
+    for step in range(8):
+        seq, m = numbered(case, feed, case.rng.randint(1, 4), 1, 30)
+        if step != 4:
+            lines.put(0, time, frame(feed, seq, m))
+        time += 100
+    return case
+
+
+def case_edge_storm():
+    case = Case("edge_storm", 104, "two feeds per pair, frequent losses on both lines, heartbeats "
+                "that reveal them, aborts and tags, one retry")
+    rng = case.rng
+    feeds = [case.feed(i, i // 2, hold=rng.choice((0, 400)), retries=1) for i in range(4)]
+    for pair in range(2):
+        lines = Lines(case)
+        a, b = 2 * pair, 2 * pair + 1
+        pair_feeds = [f for f in feeds if f.pair == pair]
+        time = 0
+        for _ in range(260):
+            feed = rng.choice(pair_feeds)
+            seq, m = numbered(case, feed, rng.randint(1, 12), 1, 90)
+            vlan = 30 + pair if rng.random() < 0.2 else None
+            data = frame(feed, seq, m, vlan=vlan)
+            pick = rng.random()
+            if pick < 0.10:
+                pass
+            elif pick < 0.16:
+                hb = frame(feed, feed.next, [], flags=HEARTBEAT)
+                start = lines.put(a, time, hb)
+                lines.put(b, start + rng.randint(0, 8), hb)
+            elif pick < 0.24:
+                start = lines.put(a, time, data, 1)
+                lines.put(b, start + rng.randint(1, 6), data)
+            elif pick < 0.30:
+                start = lines.put(b, time, data, 1)
+                lines.put(a, start + rng.randint(1, 6), data)
+            else:
+                start = lines.put(a, time, data)
+                lines.put(b, start + rng.randint(0, 40), data)
+            time += beats(data) + rng.randint(5, 80)
+    return case
+
+
+def edge_cases():
+    return [case_edge_wrap(), case_edge_bigjump(), case_edge_sizes(), case_edge_match(),
+            case_edge_recfcs(), case_edge_dr1(), case_edge_dr2(), case_edge_reset(),
+            case_edge_lineoff(), case_edge_heartbeat(), case_edge_stress(), case_edge_disable(),
+            case_edge_timers(), case_edge_storm()]
+
+
+# proof-build cases: 2 lines, 2 feeds, 8 pages and an 8-bit sequence on the wire's low byte
+
+PROOF_REC_LINE = 2
+
+
+def case_proof_wrap():
+    case = Case("proof_wrap", 111, "proof build, sequences across the 8-bit wrap and across 128, a "
+                "hole filled by the server and a B-first straddle")
+    case.globals["FLOOR"] = 2
+    case.globals["RECOV_TIMEOUT"] = 3000
+    feeds = [case.feed(0, 0, first=236, quota=1, hold=400, retries=3),
+             case.feed(1, 0, first=116, quota=1, hold=400, retries=3)]
+    lines = Lines(case)
+    time = 0
+    previous = {}
+    for step in range(40):
+        feed = feeds[step % 2]
+        seq, m = numbered(case, feed, case.rng.randint(1, 3), 1, 4)
+        data = frame(feed, seq, m)
+        if step in (12, 13):
+            pass
+        elif step in (18, 19) and len(previous[feed.index]) >= 2:
+            copy = frame(feed, seq - 2, previous[feed.index][-2:] + m)
+            start = lines.put(1, time, copy)
+            lines.put(0, start + beats(copy) + 20, data)
+        else:
+            start = lines.put(0, time, data)
+            lines.put(1, start + case.rng.randint(2, 20), data)
+        previous[feed.index] = m
+        time += beats(data) + 60
+    return case
+
+
+def case_proof_dr2():
+    case = Case("proof_dr2", 112, "proof build, a cut-through frame held by a stall, frames "
+                "buffered behind it, and a loss across the 8-bit wrap")
+    case.globals["FLOOR"] = 2
+    case.globals["RECOV_TIMEOUT"] = 3000
+    feed = case.feed(0, 0, first=245, quota=1, hold=0, retries=0)
+    lines = Lines(case)
+
+    def both(at, count):
+        data = frame(feed, *numbered(case, feed, count, 1, 4))
+        start = lines.put(0, at, data)
+        lines.put(1, start + 4, data)
+
+    both(0, 5)
+    both(200, 3)
+    both(260, 3)
+    numbered(case, feed, 4)
+    both(320, 3)
+    both(3000, 3)
+    return case
+
+
+def proof_cases():
+    return [case_proof_wrap(), case_proof_dr2()]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -1627,6 +2163,10 @@ def main():
     for case in drain_hazard_cases():
         case.write(args.folder)
     for case in cover_cases():
+        case.write(args.folder)
+    for case in edge_cases():
+        case.write(args.folder)
+    for case in proof_cases():
         case.write(args.folder)
 
 

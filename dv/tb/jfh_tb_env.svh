@@ -153,6 +153,8 @@ class jfh_scoreboard;
                  ));
           if (previous.user.timestamp != record.user.timestamp)
             fail($sformatf("%s: timestamp changed inside a frame", record.describe()));
+          if (previous.user.buffered != record.user.buffered)
+            fail($sformatf("%s: buffered bit changed inside a frame", record.describe()));
         end
         frame = find(record.user.timestamp, f, record.user.seq, 1'b0);
         if (frame == null) begin
@@ -160,7 +162,8 @@ class jfh_scoreboard;
                "%s: no ingress frame of the feed has this timestamp and sequence", record.describe()
                ));
         end else begin
-          if (frame.good()) check_message(record, frame);
+          // a frame that ended with an FCS error still carries its bytes
+          if (!frame.framing_error) check_message(record, frame);
           if (measure_latency && pending[p].size() == 0 && !record.user.buffered) begin
             longint latency = record.first_cycle - frame.word7_cycle;
             latency_count++;
@@ -191,6 +194,8 @@ class jfh_scoreboard;
           fail($sformatf("%s: first MSG seq was %0d", record.describe(), pending[p][0].user.seq));
         if (pending[p].size() > 0 && record.user.timestamp != pending[p][0].user.timestamp)
           fail($sformatf("%s: timestamp differs from its MSG records", record.describe()));
+        if (pending[p].size() > 0 && record.user.buffered != pending[p][0].user.buffered)
+          fail($sformatf("%s: buffered bit differs from its MSG records", record.describe()));
         if (record.word != 0) fail($sformatf("%s: END data not zero", record.describe()));
         frame = find(record.user.timestamp, f, record.user.seq, pending[p].size() == 0);
         if (frame == null) frame = find(record.user.timestamp, f, record.user.seq, 1'b1);
@@ -224,8 +229,9 @@ class jfh_scoreboard;
           fail($sformatf("%s: expected the next sequence %0d", record.describe(), next[f]));
         if (count == 0 || count > 64'h1_0000_0000)
           fail($sformatf("%s: implausible count", record.describe()));
-        if (record.user.length != 0 || record.user.timestamp != 0)
-          fail($sformatf("%s: length or timestamp not zero", record.describe()));
+        if (record.user.length != 0 || record.user.timestamp != 0 || record.user.good ||
+            record.user.fcs_error || record.user.framing_error || record.user.end_of_session)
+          fail($sformatf("%s: a field that a GAP does not use is not zero", record.describe()));
         check_gap(record, count);
         gap_records[f]++;
         gap_sequences[f] += count;
@@ -236,6 +242,10 @@ class jfh_scoreboard;
 
       default: begin
         if (pending[p].size() > 0) fail($sformatf("%s: inside a frame", record.describe()));
+        if (record.user.seq != 0 || record.user.length != 0 || record.user.timestamp != 0 ||
+            record.user.good || record.user.fcs_error || record.user.framing_error ||
+            record.user.end_of_session)
+          fail($sformatf("%s: a field that an SES does not use is not zero", record.describe()));
         if (model.state[f].session != record.word)
           fail($sformatf("%s: the feed's session is %h", record.describe(), model.state[f].session
                ));
@@ -324,6 +334,8 @@ class jfh_env;
   jfh_frame                deferred                [$ ];
   longint                  reset_release_cycle;
   string                   case_name;
+  // +trace_feed=<n> notes every decision and record of one feed
+  int                      trace_feed;
   int                      request_ids;
   bit                      request_id_known;
   logic             [15:0] request_next_id;
@@ -347,6 +359,7 @@ class jfh_env;
     model = new(NLINES, NFEEDS, SEQ_W);
     board = new(model, NPAIRS, NFEEDS);
     server = new(macs[REC_LINE], NFEEDS);
+    if (!$value$plusargs("trace_feed=%d", trace_feed)) trace_feed = -1;
     vif.rst_n = 1'b1;
     vif.ptp_fh_time = PTP_START;
     vif.apb_fh_psel = 1'b0;
@@ -402,7 +415,12 @@ class jfh_env;
     release_delayed();
     model.now = cycle;
     foreach (outs[p]) begin
-      while (outs[p].inbox.size() > 0) board.record_in(outs[p].inbox.pop_front());
+      while (outs[p].inbox.size() > 0) begin
+        jfh_record record = outs[p].inbox.pop_front();
+        if (int'(record.user.feed) == trace_feed && record.user.kind != REC_MSG)
+          note($sformatf("record %s", record.describe()));
+        board.record_in(record);
+      end
     end
     track_requests();
     while (req.frames.size() > 0) begin
@@ -512,13 +530,15 @@ class jfh_env;
         if (!blocked(deferred[i])) begin
           model.now = cycle - commit_delay;
           model.commit(deferred[i]);
-          if (deferred[i].line == REC_LINE)
+          if (deferred[i].line == REC_LINE || deferred[i].feed == trace_feed)
             note($sformatf(
-                 "model: %s is %s, trim %0d, F %0d",
+                 "model: %s is %s, trim %0d, F %0d, N %0d, holes %0d",
                  deferred[i].describe(),
                  deferred[i].decision.name(),
                  deferred[i].trim,
-                 model.frontier_at(deferred[i].feed, cycle)
+                 model.frontier_at(deferred[i].feed, cycle),
+                 model.state[deferred[i].feed].expected,
+                 model.state[deferred[i].feed].hole_start.size()
                  ));
           deferred.delete(i);
           progress = 1'b1;
@@ -719,7 +739,7 @@ class jfh_env;
         u64_t seq;
         string hex;
         bytes_t message;
-        fields = $sscanf(text, "M %d %h %d %s", f, session, seq, hex);
+        fields = $sscanf(text, "M %d %h %h %s", f, session, seq, hex);
         parse_hex(hex, message);
         server.learn(f, session, seq, message);
       end

@@ -200,6 +200,7 @@ package jfh_tb_pkg;
     bit                      pending;
     longint                  accesses;
     longint                  setup_cycle;
+    longint                  done_cycle;
 
     function new(virtual jfh_tb_if vif);
       this.vif = vif;
@@ -238,6 +239,7 @@ package jfh_tb_pkg;
         if (!op_write && $isunknown(vif.fh_apb_prdata))
           fail($sformatf("apb read of %h returned unknown data", op_addr));
         done = 1'b1;
+        done_cycle = cycle;
         accesses++;
         state = APB_IDLE;
       end else begin

@@ -12,6 +12,7 @@ class jfh_server;
   int              drop_percent;
   int              messages_per_frame;
   int              split_percent;
+  int              fcs_percent;
   jfh_response     pending                 [$];
   longint          requests;
   longint          responses;
@@ -19,6 +20,9 @@ class jfh_server;
   u64_t            last_request_first[int];
   int              last_request_count[int];
   int              feed_requests[int];
+  int              request_feeds[$];
+  u64_t            request_firsts[$];
+  int              request_counts[$];
 
   function new(jfh_mac mac, int nfeeds);
     this.mac = mac;
@@ -28,7 +32,10 @@ class jfh_server;
     messages_per_frame = 16;
   endfunction
 
-  static function string key(int feed, u64_t session, u64_t seq);
+  // the proof build carries only the low bits of session and sequence
+  function string key(int feed, u64_t session, u64_t seq);
+    if (SEQ_W < 64) seq = seq & ((u64_t'(1) << SEQ_W) - 1);
+    if (SESSION_W < 64) session = session & ((u64_t'(1) << SESSION_W) - 1);
     return $sformatf("%0d:%h:%0d", feed, session, seq);
   endfunction
 
@@ -59,6 +66,9 @@ class jfh_server;
     last_request_count[feed] = count;
     if (feed_requests.exists(feed)) feed_requests[feed]++;
     else feed_requests[feed] = 1;
+    request_feeds.push_back(feed);
+    request_firsts.push_back(first);
+    request_counts.push_back(count);
     if (!answer) return;
     if (feed < 0 || feed >= nfeeds) return;
 
@@ -133,6 +143,7 @@ class jfh_server;
       frame.gap  = 2;
       frame.data = response.data;
       frame.id   = -1;
+      frame.fcs  = fcs_percent > 0 && $urandom_range(99) < fcs_percent;
       mac.queue.push_back(frame);
     end
   endfunction

@@ -112,10 +112,11 @@ module jfh_top_chk
   ) == '1 |-> fh_mac_tready == '1)
   else $error("jfh_top_chk: fh_mac_tready dropped out of reset (%b)", fh_mac_tready);
 
-  // apb4 without wait states
+  // apb4 without wait states; an access set up in reset may wait in the first cycle after it,
+  // because the register reference lets it complete in the second
   a_apb_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_of_reset && apb_fh_psel && apb_fh_penable |-> fh_apb_pready)
+      out_of_reset && $past(out_of_reset) && apb_fh_psel && apb_fh_penable |-> fh_apb_pready)
   else $error("jfh_top_chk: apb wait state");
 
   a_apb_setup_first :
