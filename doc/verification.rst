@@ -350,10 +350,10 @@ edge_sizes      1-byte messages tagged and untagged, lengths 1 to 17, 1,514-    
                 messages trimmed; cut through on pair 0, drained on pair 1
 edge_match      two feeds of a pair with one group and port (the lower index    matching
                 wins until it is disabled), the same address on the other
-                pair, another pair's group, recovery frames to a wrong address,
-                outside the port range, for a disabled or unstarted feed, of
-                an older session, past N and tagged; four recovery-line
-                duplicates
+                pair, another pair's group, recovery frames to a wrong
+                address, outside the port range, for a disabled or unstarted
+                feed, of an older session, past N and tagged; four
+                recovery-line duplicates
 edge_recfcs     half of the responses end with an FCS error; no trace of them,  recovery abort
                 the retries fill the gaps
 edge_dr1        output held inside a cut-through frame, [1000,1010) buffered,   DR-1
@@ -385,9 +385,9 @@ edge_disable    a feed disabled inside a response that fills its gap, with      
                 data behind the gap and a busy feed beside it; ``BUSY`` set
                 and writes refused, GAP for the rest of the gap, nothing after
                 idle, enabled again with only new traffic
-edge_timers     ``hold_ns`` 16383, ``retries`` 15, ``RECOV_TIMEOUT`` 12345 with  timers
-                line B enabled and silent; first request no earlier than the
-                hold, 16 requests one timeout apart, then one GAP
+edge_timers     ``hold_ns`` 16383, ``retries`` 15, ``RECOV_TIMEOUT`` 12345      timers
+                with line B enabled and silent; first request no earlier than
+                the hold, 16 requests one timeout apart, then one GAP
 edge_apb        misaligned addresses, unmapped and read-only writes, field      register
                 widths, PAIR out of range with ENABLE 0, strobed writes to an   reference
                 enabled feed (clearing ENABLE alone is taken), ``FLOOR``
@@ -396,15 +396,21 @@ edge_apb        misaligned addresses, unmapped and read-only writes, field      
 proof_wrap      proof build: the 8-bit sequence across its wrap and across      serial order
                 128 on two feeds, a hole filled by the server and B-first
                 straddles
-proof_dr2       proof build: cut-through frames, frames buffered behind a       DR-2
-                stalled one, a loss across the 8-bit wrap; GAP first=0
-                count=4, the next frame cut through
+proof_dr2       proof build: a cut-through frame held by a stall, frames        DR-2
+                buffered behind it, a loss across the 8-bit wrap; GAP
+                first=0 count=4, the next frame cut through
 ==============  ==============================================================  =================
 
 The edge tests whose pair is stalled or held behind a lock (``edge_dr2``,
 ``edge_reset``, ``edge_stress``, ``edge_storm`` and ``proof_dr2``) check the
 duplicates and overflows of each such pair as one sum, for the reason given
-above for ``stall``. The proof-build tests run on their own testbench build
+above for ``stall``. In ``edge_storm`` up to ten holes are open past the hole
+FIFO under backpressure, where F follows D. The block moves D when a record is
+handed to ``jfh_out``, and the model when the record leaves the port, so a
+response that races the drain may be a fill for the model and a duplicate for
+the block. There the recovery line's duplicates must be at least the model's
+and each feed's ``RECOVERED`` at most the model's, and the recovery line's
+trimmed messages and overflows are not compared. The proof-build tests run on their own testbench build
 (2 lines, 2 feeds, 8 pages of 64 bytes), in which the retransmit server keys
 its messages by the low 8 bits of session and sequence.
 

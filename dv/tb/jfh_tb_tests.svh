@@ -67,10 +67,39 @@ class jfh_tests;
   // their duplicates and overflows are checked as a sum
   bit loose_pair[NPAIRS];
 
+  // Past the hole FIFO F follows D, which the block moves when a record is handed to jfh_out and
+  // the model only when the record leaves the port. Under backpressure a response that races the
+  // drain can then be a fill for the model and a duplicate for the block. With loose_recovery the
+  // block may count more recovery-line duplicates and fewer recovered gaps than the model, and the
+  // recovery line's trimmed messages and overflows, which follow from those decisions, are not
+  // compared.
+  bit loose_recovery;
+
+  task automatic check_loose(string name, logic [ADDR_W-1:0] addr, longint expected, bit at_least);
+    longint value;
+    env.read_counter(addr, value);
+    note($sformatf("counter %s = %0d, model %0d", name, value, expected));
+    if (at_least ? value < expected : value > expected)
+      fail($sformatf(
+           "counter %s reads %0d, model %0d, expected %s", name, value, expected, at_least ?
+           "at least that" : "at most that"));
+  endtask
+
   task automatic check_counters();
     for (int line = 0; line <= NLINES; line++) begin
       string prefix = $sformatf("line %0d ", line);
       bit loose = line < NLINES && loose_pair[line/2];
+      if (line == REC_LINE && loose_recovery) begin
+        env.check_counter({prefix, "frames"}, env.line_reg(line, LINE_FRAMES),
+                          env.model.line_frames[line]);
+        check_loose({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
+                    env.model.line_duplicates[line], 1'b1);
+        env.check_counter({prefix, "fcs aborts"}, env.line_reg(line, LINE_FCS_ABORTS),
+                          env.model.line_fcs_aborts[line]);
+        env.check_counter({prefix, "malformed"}, env.line_reg(line, LINE_MALFORMED),
+                          env.model.line_malformed[line]);
+        continue;
+      end
       env.check_counter({prefix, "frames"}, env.line_reg(line, LINE_FRAMES),
                         env.model.line_frames[line]);
       if (!loose) begin
@@ -113,8 +142,12 @@ class jfh_tests;
       env.check_counter({prefix, "gaps"}, env.feed_reg(f, FEED_GAPS), env.model.feed_gaps[f]);
       env.check_counter({prefix, "requests"}, env.feed_reg(f, FEED_REQUESTS),
                         env.server.feed_requests.exists(f) ? env.server.feed_requests[f] : 0);
-      env.check_counter({prefix, "recovered"}, env.feed_reg(f, FEED_RECOVERED),
-                        env.model.feed_recovered[f]);
+      if (loose_recovery)
+        check_loose({prefix, "recovered"}, env.feed_reg(f, FEED_RECOVERED),
+                    env.model.feed_recovered[f], 1'b0);
+      else
+        env.check_counter({prefix, "recovered"}, env.feed_reg(f, FEED_RECOVERED),
+                          env.model.feed_recovered[f]);
       env.check_counter({prefix, "lost"}, env.feed_reg(f, FEED_LOST), env.model.feed_lost[f]);
     end
   endtask

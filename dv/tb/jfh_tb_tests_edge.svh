@@ -703,6 +703,7 @@
     setup("edge_storm");
     loose_pair[0] = 1'b1;
     loose_pair[1] = 1'b1;
+    loose_recovery = 1'b1;
     foreach (env.outs[p]) env.outs[p].ready_percent = 55;
     env.req.ready_percent = 60;
     env.server.drop_percent = 35;
