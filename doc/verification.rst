@@ -388,6 +388,9 @@ edge_disable    a feed disabled inside a response that fills its gap, with      
 edge_timers     ``hold_ns`` 16383, ``retries`` 15, ``RECOV_TIMEOUT`` 12345      timers
                 with line B enabled and silent; first request no earlier than
                 the hold, 16 requests one timeout apart, then one GAP
+edge_bothbad    both copies of six ranges end with an FCS error, A first and B   corner case 1
+                first, at 60 % ``tready``; six gaps opened by the next frames
+                and recovered, six FCS aborts per line
 edge_apb        misaligned addresses, unmapped and read-only writes, field      register
                 widths, PAIR out of range with ENABLE 0, strobed writes to an   reference
                 enabled feed (clearing ENABLE alone is taken), ``FLOOR``

@@ -2069,11 +2069,28 @@ def case_edge_storm():
     return case
 
 
+def case_edge_bothbad():
+    case = Case("edge_bothbad", 105, "both copies of a range end bad, with A or B first, cut through "
+                "and buffered, so the range comes back as a gap")
+    feed = case.feed(0, 0, hold=400, retries=3)
+    lines = Lines(case)
+    time = 0
+    for step in range(30):
+        seq, m = numbered(case, feed, case.rng.randint(2, 6), 1, 40)
+        data = frame(feed, seq, m)
+        first, second = (0, 1) if step % 2 == 0 else (1, 0)
+        both_bad = step % 5 == 2
+        start = lines.put(first, time, data, 1 if both_bad else 0)
+        lines.put(second, start + case.rng.randint(1, 12), data, 1 if both_bad else 0)
+        time += beats(data) + 90
+    return case
+
+
 def edge_cases():
     return [case_edge_wrap(), case_edge_bigjump(), case_edge_sizes(), case_edge_match(),
             case_edge_recfcs(), case_edge_dr1(), case_edge_dr2(), case_edge_reset(),
             case_edge_lineoff(), case_edge_heartbeat(), case_edge_stress(), case_edge_disable(),
-            case_edge_timers(), case_edge_storm()]
+            case_edge_timers(), case_edge_storm(), case_edge_bothbad()]
 
 
 # proof-build cases: 2 lines, 2 feeds, 8 pages and an 8-bit sequence on the wire's low byte

@@ -731,6 +731,23 @@
            ));
   endtask
 
+  // both copies of a range end bad, whichever line wins, so the range returns as a gap
+  task automatic test_edge_bothbad();
+    int bad = 0;
+    review_start("edge_bothbad", 1'b1, 300);
+    env.outs[0].ready_percent = 60;
+    env.drain(20000, 400000);
+    finish_checks();
+    review_expect_stream(0, edge_run(1000, int'(env.model.state[0].expected - 1000)));
+    foreach (env.ingress_log[i])
+      if (env.ingress_log[i].kind == FRAME_COUNTED && env.ingress_log[i].fcs_error) bad++;
+    note($sformatf("bothbad: %0d copies ended bad, %0d END bad records", bad, env.board.end_bad[0]));
+    review_expect_register(env.feed_reg(0, FEED_GAPS), 6, "feed 0 gaps");
+    review_expect_register(env.feed_reg(0, FEED_RECOVERED), 6, "feed 0 recovered");
+    review_expect_register(env.line_reg(0, LINE_FCS_ABORTS), 6, "line 0 fcs aborts");
+    review_expect_register(env.line_reg(1, LINE_FCS_ABORTS), 6, "line 1 fcs aborts");
+  endtask
+
   task automatic run_edge(string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -749,6 +766,7 @@
       "edge_disable": test_edge_disable();
       "edge_timers": test_edge_timers();
       "edge_storm": test_edge_storm();
+      "edge_bothbad": test_edge_bothbad();
       "proof_wrap": test_proof_wrap();
       "proof_dr2": test_proof_dr2();
       default: handled = 1'b0;
