@@ -385,6 +385,10 @@ edge_disable    a feed disabled inside a response that fills its gap, with      
                 data behind the gap and a busy feed beside it; ``BUSY`` set
                 and writes refused, GAP for the rest of the gap, nothing after
                 idle, enabled again with only new traffic
+edge_inflight   feeds disabled inside a long live frame, on pair 0 the frame    DR-7, disable
+                that opens a hole and on pair 1 an append behind an open hole;
+                each frame completes, every hole goes out as a GAP, delivery
+                reaches the model's N
 edge_timers     ``hold_ns`` 16383, ``retries`` 15, ``RECOV_TIMEOUT`` 12345      timers
                 with line B enabled and silent; first request no earlier than
                 the hold, 16 requests one timeout apart, then one GAP

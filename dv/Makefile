@@ -24,7 +24,7 @@ HAZARD_TESTS := hazard_latency hazard_tail hazard_quota hazard_quotabad hazard_e
 COVER_TESTS := cover_reqvlan
 EDGE_TESTS := edge_wrap edge_bigjump edge_sizes edge_match edge_recfcs edge_dr1 edge_dr2 edge_reset \
               edge_lineoff edge_heartbeat edge_stress edge_apb edge_disable edge_timers edge_storm \
-              edge_bothbad
+              edge_bothbad edge_inflight
 # the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
 PROOF_TESTS := proof_dr2 proof_wrap
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \

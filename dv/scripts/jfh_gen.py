@@ -2086,11 +2086,34 @@ def case_edge_bothbad():
     return case
 
 
+def case_edge_inflight():
+    case = Case("edge_inflight", 106, "feeds disabled inside a long live frame, on pair 0 the "
+                "frame that opens a hole and on pair 1 an append behind an open hole")
+    for index in range(2):
+        feed = case.feed(index, index, hold=16000, retries=3)
+        lines = Lines(case)
+        a, b = pair_lines(feed)
+        time = 0
+        for step in range(8):
+            seq, m = numbered(case, feed, case.rng.randint(1, 4), 1, 30)
+            data = frame(feed, seq, m)
+            if not (index == 1 and step == 5):
+                start = lines.put(a, time, data)
+                lines.put(b, start + 10, data)
+            time += beats(data) + 60
+        numbered(case, feed, 5)
+        data = sized(case, feed, 1000)
+        start = lines.put(a, 1000, data)
+        lines.put(b, start + 20, data)
+    return case
+
+
 def edge_cases():
     return [case_edge_wrap(), case_edge_bigjump(), case_edge_sizes(), case_edge_match(),
             case_edge_recfcs(), case_edge_dr1(), case_edge_dr2(), case_edge_reset(),
             case_edge_lineoff(), case_edge_heartbeat(), case_edge_stress(), case_edge_disable(),
-            case_edge_timers(), case_edge_storm(), case_edge_bothbad()]
+            case_edge_timers(), case_edge_storm(), case_edge_bothbad(),
+            case_edge_inflight()]
 
 
 # proof-build cases: 2 lines, 2 feeds, 8 pages and an 8-bit sequence on the wire's low byte

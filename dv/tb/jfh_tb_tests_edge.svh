@@ -748,6 +748,46 @@
     review_expect_register(env.line_reg(1, LINE_FCS_ABORTS), 6, "line 1 fcs aborts");
   endtask
 
+  // a disable inside a live frame: the frame completes, and any hole goes out as a GAP
+  task automatic test_edge_inflight();
+    setup("edge_inflight");
+    env.server.answer = 1'b0;
+    start_traffic();
+    while (!(env.macs[0].current != null && env.macs[0].current.data.size() == 1000 &&
+             env.macs[0].beat >= 12 && env.macs[2].current != null &&
+             env.macs[2].current.data.size() == 1000 && env.macs[2].beat >= 12) && cycle < 20000)
+      @(negedge env.vif.clk);
+    env.enable_feed(0, 1'b0);
+    env.enable_feed(1, 1'b0);
+    note("feeds 0 and 1 disabled inside their long frames");
+    if (env.macs[0].current == null || env.macs[2].current == null)
+      fail("inflight: a long frame ended before its feed was disabled");
+    env.wait_feed_idle(0, 20000);
+    env.wait_feed_idle(1, 20000);
+    env.drain(3000, 200000);
+    final_phase = 1'b1;
+    env.board.final_check(1'b1);
+    for (int f = 0; f < 2; f++) begin
+      note($sformatf(
+           "inflight: feed %0d delivered to %0d with %0d GAP records, model N %0d",
+           f,
+           env.board.next[f],
+           env.board.gap_records[f],
+           env.model.state[f].expected
+           ));
+      if (env.board.next[f] != env.model.state[f].expected)
+        fail($sformatf(
+             "feed %0d: delivery ends before %0d, model N %0d",
+             f,
+             env.board.next[f],
+             env.model.state[f].expected
+             ));
+      if (env.board.gap_records[f] != f + 1)
+        fail($sformatf("feed %0d: %0d GAP records, expected %0d", f, env.board.gap_records[f], f + 1));
+    end
+    check_counters();
+  endtask
+
   task automatic run_edge(string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -767,6 +807,7 @@
       "edge_timers": test_edge_timers();
       "edge_storm": test_edge_storm();
       "edge_bothbad": test_edge_bothbad();
+      "edge_inflight": test_edge_inflight();
       "proof_wrap": test_proof_wrap();
       "proof_dr2": test_proof_dr2();
       default: handled = 1'b0;
