@@ -292,9 +292,11 @@ to the first request beat, with ``hold_ns`` zero and ``req_fh_tready`` high.
 In the stall test the lines of the stalled pair may drop frames at the line
 buffer, at a time the specification does not fix, so there the duplicates and
 overflows of the two lines are checked as one sum against the model's
-duplicates. The same sum is checked in ``buffer_quota``, because a frame held
-behind the fill's lock and a fresh copy from the other line may be decided in
-either order.
+duplicates. A dropped frame that would have ended bad is no duplicate in the
+model, so the sum may exceed the model's duplicates by at most the pair's
+frames that ended bad. The same sum is checked in ``buffer_quota``, because a
+frame held behind the fill's lock and a fresh copy from the other line may be
+decided in either order.
 
 The drain and hazard tests measure the drain run-ahead and the decision
 hazards of the amended rules.

@@ -513,6 +513,8 @@ class jfh_env;
     if (frame.line == REC_LINE) return 1'b0;
     foreach (in_progress[i]) if (blocks(in_progress[i], frame)) return 1'b1;
     foreach (delayed[i]) if (blocks(delayed[i], frame)) return 1'b1;
+    // a blocker that has just ended waits in deferred too, and is still decided first
+    foreach (deferred[i]) if (deferred[i] != frame && blocks(deferred[i], frame)) return 1'b1;
     return 1'b0;
   endfunction
 

@@ -118,7 +118,13 @@ class jfh_tests;
     for (int p = 0; p < NPAIRS; p++) begin
       longint sum = 0;
       longint expected = 0;
+      longint ended_bad = 0;
       if (!loose_pair[p]) continue;
+      // an overflowed frame that would have ended bad is no duplicate in the model
+      foreach (env.ingress_log[i])
+        if (env.ingress_log[i].line / 2 == p && env.ingress_log[i].line < NLINES &&
+            env.ingress_log[i].kind == FRAME_COUNTED && !env.ingress_log[i].good())
+          ended_bad++;
       for (int line = 2 * p; line < 2 * p + 2; line++) begin
         longint value;
         env.read_counter(env.line_reg(line, LINE_DUPLICATES), value);
@@ -128,12 +134,13 @@ class jfh_tests;
         sum += value;
         expected += env.model.line_duplicates[line];
       end
-      if (sum != expected)
+      if (sum < expected || sum > expected + ended_bad)
         fail($sformatf(
-             "pair %0d: duplicates and overflows add up to %0d, model duplicates %0d",
+             "pair %0d: duplicates and overflows add up to %0d, model duplicates %0d and %0d frames that ended bad",
              p,
              sum,
-             expected
+             expected,
+             ended_bad
              ));
     end
     for (int f = 0; f < NFEEDS; f++) begin
