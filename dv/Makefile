@@ -22,8 +22,10 @@ DRAIN_TESTS := drain_alternate drain_trim drain_backlog drain_lists
 HAZARD_TESTS := hazard_latency hazard_tail hazard_quota hazard_quotabad hazard_epoch \
                 hazard_epochfill hazard_sessions
 COVER_TESTS := cover_reqvlan
+MUTANT_TESTS := mutant_outready mutant_trim mutant_trimseq mutant_lossstall mutant_lockabort \
+                mutant_burst mutant_linectrl mutant_session
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
-               $(COVER_TESTS)
+               $(COVER_TESTS) $(MUTANT_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv

@@ -1599,6 +1599,183 @@ def cover_cases():
     return [case_cover_reqvlan()]
 
 
+# mutant cases: behaviour that the deliberate test bugs of dv/mutants change
+
+
+def case_mutant_outready():
+    case = Case("mutant_outready", 91, "in-order frames reach pair 0 while app_fh_tready is held low")
+    feed = case.feed(0, 0)
+    lines = Lines(case)
+    time = 0
+    for _ in range(60):
+        messages = feed.messages(case.rng, case.rng.randint(1, 6), 1, 60)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        start = lines.put(0, time, data)
+        lines.put(1, start + 20, data)
+        time = start + beats(data) + 60
+    return case
+
+
+def trim_stream(case, feed, total):
+    """The next total messages, short, and two independent ways to cut them into frames."""
+    first = feed.next
+    feed.messages(case.rng, total, 1, 9)
+    store = [feed.store[(feed.session, first + i)] for i in range(total)]
+    feed.next += total
+    cuts = []
+    for _ in range(2):
+        points = [0]
+        while points[-1] < total:
+            points.append(min(total, points[-1] + case.rng.randint(3, 16)))
+        cuts.append(list(zip(points, points[1:])))
+    return first, store, cuts
+
+
+def case_mutant_trim():
+    case = Case("mutant_trim", 92,
+                "A and B cut one stream of short messages into different frames, so each line's "
+                "frames straddle the other's")
+    feed = case.feed(0, 0)
+    lines = Lines(case)
+    total = 900
+    first, store, cuts = trim_stream(case, feed, total)
+    # line A leads in the first half and line B in the second
+    for line in (0, 1):
+        for start, end in cuts[line]:
+            lead = (line == 0) == (start < total // 2)
+            lag = 0 if lead else case.rng.randint(20, 60)
+            data = frame(feed, first + start, store[start:end])
+            lines.put(line, 6 * start + lag, data)
+    return case
+
+
+def case_mutant_trimseq():
+    case = Case("mutant_trimseq", 98,
+                "A and B cut one stream of short messages into different frames and send them "
+                "one at a time, so each straddling frame meets no frame in flight")
+    feed = case.feed(0, 0)
+    lines = Lines(case)
+    first, store, cuts = trim_stream(case, feed, 900)
+    time = 0
+    frontier = 0
+    while frontier < 900:
+        # every frame starts at or before the frontier, and some lie wholly before it
+        for line in (0, 1):
+            while cuts[line] and cuts[line][0][1] <= frontier:
+                start, end = cuts[line].pop(0)
+                if case.rng.random() < 0.2:
+                    data = frame(feed, first + start, store[start:end])
+                    time = lines.put(line, time, data) + beats(data) + 4
+        line = case.rng.choice([i for i in (0, 1) if cuts[i] and cuts[i][0][0] <= frontier])
+        start, end = cuts[line].pop(0)
+        data = frame(feed, first + start, store[start:end])
+        time = lines.put(line, time, data) + beats(data) + 4
+        frontier = end
+    return case
+
+
+def case_mutant_lossstall():
+    case = Case("mutant_lossstall", 93,
+                "two holes declared lost while buffered data before them waits for the output")
+    case.globals["RECOV_TIMEOUT"] = 1500
+    feed = case.feed(0, 0, hold=0, retries=0)
+    lines = Lines(case)
+    time = 0
+    for index in range(110):
+        messages = feed.messages(case.rng, case.rng.randint(1, 4), 1, 30)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        if index not in (20, 30, 80, 90):
+            start = lines.put(0, time, data)
+            lines.put(1, start + 8, data)
+        time += beats(data) + 30
+    return case
+
+
+def case_mutant_lockabort():
+    case = Case("mutant_lockabort", 94,
+                "appended frames of line A end bad while B's copies, four cycles behind, wait "
+                "for them")
+    feed = case.feed(0, 0, hold=0, retries=3)
+    lines = Lines(case)
+    time = 0
+    for index in range(40):
+        messages = feed.messages(case.rng, case.rng.randint(2, 6), 8, 40)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        if index != 5:
+            start = lines.put(0, time, data, 1 if index in (8, 11, 14, 25, 28) else 0)
+            lines.put(1, start + 4, data)
+        time += beats(data) + 50
+    return case
+
+
+def case_mutant_burst():
+    case = Case("mutant_burst", 95, "six feeds gapped at once behind a full bucket of four tokens")
+    case.globals["REQ_RATE"] = 1500
+    case.globals["REQ_BURST"] = 4
+    case.globals["RECOV_TIMEOUT"] = 60000
+    feeds = [case.feed(i, i % 2, hold=0, retries=1) for i in range(6)]
+    lines = Lines(case)
+    time = {0: 0, 1: 0}
+    for round_index in range(12):
+        for feed in feeds:
+            messages = feed.messages(case.rng, 2, 1, 20)
+            data = frame(feed, feed.next, messages)
+            feed.next += 2
+            if round_index != 4:
+                start = lines.put(2 * feed.pair, time[feed.pair], data)
+                lines.put(2 * feed.pair + 1, start + 8, data)
+            time[feed.pair] += beats(data) + 10
+    return case
+
+
+def case_mutant_linectrl():
+    case = Case("mutant_linectrl", 96,
+                "three phases of in-order traffic with quiet spells for LINE_CTRL writes")
+    feeds = [case.feed(0, 0), case.feed(1, 1)]
+    lines = Lines(case)
+    time = 0
+    for _ in range(3):
+        for _ in range(15):
+            for feed in feeds:
+                messages = feed.messages(case.rng, case.rng.randint(1, 4), 1, 40)
+                data = frame(feed, feed.next, messages)
+                feed.next += len(messages)
+                start = lines.put(2 * feed.pair, time, data)
+                lines.put(2 * feed.pair + 1, start + 10, data)
+            time += 60
+        time += 2000
+    return case
+
+
+def case_mutant_session():
+    case = Case("mutant_session", 97, "four feeds on two pairs, then a session change on feed 0")
+    feeds = [case.feed(i, i % 2, session=0x5345535331A0B0C0 + (i << 40)) for i in range(4)]
+    lines = Lines(case)
+    time = 0
+    for index in range(24):
+        feed = feeds[index % 4]
+        if index == 16:
+            feed.session += 0x100000001
+            feed.next = 1
+        messages = feed.messages(case.rng, case.rng.randint(1, 4), 1, 40)
+        data = frame(feed, feed.next, messages)
+        feed.next += len(messages)
+        start = lines.put(2 * feed.pair, time, data)
+        lines.put(2 * feed.pair + 1, start + 10, data)
+        time += beats(data) + 40
+    return case
+
+
+def mutant_cases():
+    return [case_mutant_outready(), case_mutant_trim(), case_mutant_trimseq(),
+            case_mutant_lossstall(),
+            case_mutant_lockabort(), case_mutant_burst(), case_mutant_linectrl(),
+            case_mutant_session()]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -1627,6 +1804,8 @@ def main():
     for case in drain_hazard_cases():
         case.write(args.folder)
     for case in cover_cases():
+        case.write(args.folder)
+    for case in mutant_cases():
         case.write(args.folder)
 
 

@@ -543,6 +543,7 @@ class jfh_tests;
   `include "jfh_tb_tests_drain.svh"
   `include "jfh_tb_tests_hazard.svh"
   `include "jfh_tb_tests_cover.svh"
+  `include "jfh_tb_tests_mutant.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -582,6 +583,7 @@ class jfh_tests;
         if (!handled) run_drain(name, handled);
         if (!handled) run_hazard(name, handled);
         if (!handled) run_cover(name, handled);
+        if (!handled) run_mutant(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
