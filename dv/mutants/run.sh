@@ -1,20 +1,28 @@
 #!/usr/bin/env bash
-# usage: run.sh OUTDIR [--find] [ID...]
+# usage: run.sh OUTDIR [--find | --tests "SUITE:TEST ..."] [ID...]
 # applies each mutant of mutants.tsv to a copy of the committed tree and runs the test that should
-# catch it; with --find, tries the unit's candidate tests in turn and reports the first that fails
+# catch it; with --find, tries the unit's candidate tests in turn and reports the first that fails,
+# and with --tests, tries the tests given
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
 find=0
+given=
 if [ "${1:-}" = --find ]; then
   find=1
   shift
+elif [ "${1:-}" = --tests ]; then
+  find=1
+  given=$2
+  shift 2
 fi
 table=$root/dv/mutants/mutants.tsv
 waived=$root/dv/mutants/waived.tsv
 known=$root/dv/known_failures.txt
 jobs=${JOBS:-$(nproc)}
+# the tree to mutate, the last commit unless REV names another (such as one from git stash create)
+rev=${REV:-HEAD}
 
 # candidate tests per unit, in the order --find tries them
 candidates() {
@@ -30,8 +38,26 @@ run_test() {
   local copy=$1 spec=$2 log=$3
   local suite=${spec%%:*} name=${spec#*:}
   case $suite in
+    eqy)
+      # eqy:MODULE:BUILD[:NAME=VALUE...] passes when the module is not proved equivalent
+      local id=${copy##*/}
+      IFS=: read -r -a parts <<<"$name"
+      ! "$root/dv/mutants/equiv.sh" "$copy/eqy" "$id" "${parts[@]}" >"$log" 2>&1
+      ;;
     dv)
+      # the Verilator runtime objects do not depend on the design, so every copy after the first
+      # takes them from the first build instead of compiling them again
+      local objects=$copy/build/tb/small
+      if [ -d "$out/runtime" ]; then
+        mkdir -p "$objects"
+        cp -p "$out/runtime"/verilated*.o "$objects"/
+      fi
       make --no-print-directory -C "$copy/dv" "run-$name" TB_BUILD="$copy/build/tb" JOBS=1 COVERAGE=0 CXX_OPT=-O0 >"$log" 2>&1
+      if [ ! -d "$out/runtime" ] && [ -x "$objects/Vjfh_tb_top" ]; then
+        mkdir -p "$out/runtime.$BASHPID" && cp -p "$objects"/verilated*.o "$out/runtime.$BASHPID"/ &&
+          mv -T "$out/runtime.$BASHPID" "$out/runtime" 2>/dev/null
+        rm -rf "$out/runtime.$BASHPID"
+      fi
       grep -qx "PASS $name" "$log"
       ;;
     gapbuf | arb)
@@ -78,13 +104,13 @@ run_one() {
   local copy=$out/$id verdict tests spec rc
   rm -rf "$copy"
   mkdir -p "$copy"
-  git -C "$root" archive HEAD | tar -x -C "$copy"
+  git -C "$root" archive "$rev" | tar -x -C "$copy"
   if ! apply "$copy" "$file" "$line" "$old" "$new" 2>"$copy/apply.log"; then
     echo "GONE" >"$out/$id.verdict"
     return
   fi
   tests=$test
-  [ $find -eq 1 ] && tests=$(candidates "$unit")
+  [ $find -eq 1 ] && tests=${given:-$(candidates "$unit")}
   # a row whose catching test has not been found yet is reported, not run
   if [ "$tests" = - ]; then
     echo "NOTRUN no catching test recorded" >"$out/$id.verdict"
@@ -97,8 +123,14 @@ run_one() {
       verdict="NOTRUN $spec"
       break
     fi
-    run_test "$copy" "$spec" "$copy/$(echo "$spec" | tr : _).log"
+    run_test "$copy" "$spec" "$copy/$(echo "$spec" | tr : _=).log"
     rc=$?
+    # an equivalence check builds no testbench
+    if [ "${spec%%:*}" = eqy ]; then
+      [ $rc -ne 0 ] && verdict="EQUIVALENT $spec"
+      [ $rc -ne 0 ] && break
+      continue
+    fi
     # a mutant that does not compile is no kill
     if [ -z "$(find "$copy/build" -type f -name 'Vjfh_*tb*' -perm -u+x 2>/dev/null)" ]; then
       verdict=NOBUILD
@@ -122,6 +154,7 @@ run_one() {
 }
 
 ids=()
+rm -rf "$out/runtime"
 while IFS=$'\t' read -r id unit file line old new test; do
   [ "$id" = id ] && continue
   if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
@@ -137,26 +170,31 @@ done <"$table"
 wait
 
 killed=0
+equivalent=0
+waived_rows=0
 survived=0
 broken=0
 notrun=0
 for id in "${ids[@]}"; do
   verdict=$(cat "$out/$id.verdict" 2>/dev/null || echo "NOVERDICT")
   echo "$id $verdict"
+  if [[ $verdict != KILLED* && $verdict != EQUIVALENT* ]] && grep -q "^$id	" "$waived" 2>/dev/null; then
+    echo "$id waived: $(grep "^$id	" "$waived" | cut -f2)"
+    waived_rows=$((waived_rows + 1))
+    continue
+  fi
   case $verdict in
     KILLED*) killed=$((killed + 1)) ;;
-    GONE | NOBUILD | NOVERDICT*) broken=$((broken + 1)) ;;
+    EQUIVALENT*) equivalent=$((equivalent + 1)) ;;
+    GONE | NOBUILD) broken=$((broken + 1)) ;;
+    "NOTRUN no catching test recorded") survived=$((survived + 1)) ;;
     NOTRUN*) notrun=$((notrun + 1)) ;;
-    SURVIVED)
-      if grep -q "^$id	" "$waived" 2>/dev/null; then
-        echo "$id waived: $(grep "^$id	" "$waived" | cut -f2)"
-      else
-        survived=$((survived + 1))
-      fi
-      ;;
     *) survived=$((survived + 1)) ;;
   esac
 done
 
-echo "mutants: $killed killed, $survived survived, $broken not built or gone, $notrun not run (no catching test recorded, or it is a known failure)"
-[ $survived -eq 0 ]
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived_rows waived," \
+  "$survived survived or undecided, $broken not built or gone," \
+  "$notrun not run (their test is a known failure)"
+# a row that does not build or whose line is gone must leave the table
+[ $survived -eq 0 ] && [ $broken -eq 0 ]
