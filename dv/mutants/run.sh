@@ -38,26 +38,8 @@ run_test() {
   local copy=$1 spec=$2 log=$3
   local suite=${spec%%:*} name=${spec#*:}
   case $suite in
-    eqy)
-      # eqy:MODULE:BUILD[:NAME=VALUE...] passes when the module is not proved equivalent
-      local id=${copy##*/}
-      IFS=: read -r -a parts <<<"$name"
-      ! "$root/dv/mutants/equiv.sh" "$copy/eqy" "$id" "${parts[@]}" >"$log" 2>&1
-      ;;
     dv)
-      # the Verilator runtime objects do not depend on the design, so every copy after the first
-      # takes them from the first build instead of compiling them again
-      local objects=$copy/build/tb/small
-      if [ -d "$out/runtime" ]; then
-        mkdir -p "$objects"
-        cp -p "$out/runtime"/verilated*.o "$objects"/
-      fi
       make --no-print-directory -C "$copy/dv" "run-$name" TB_BUILD="$copy/build/tb" JOBS=1 COVERAGE=0 CXX_OPT=-O0 >"$log" 2>&1
-      if [ ! -d "$out/runtime" ] && [ -x "$objects/Vjfh_tb_top" ]; then
-        mkdir -p "$out/runtime.$BASHPID" && cp -p "$objects"/verilated*.o "$out/runtime.$BASHPID"/ &&
-          mv -T "$out/runtime.$BASHPID" "$out/runtime" 2>/dev/null
-        rm -rf "$out/runtime.$BASHPID"
-      fi
       grep -qx "PASS $name" "$log"
       ;;
     gapbuf | arb)
@@ -123,14 +105,8 @@ run_one() {
       verdict="NOTRUN $spec"
       break
     fi
-    run_test "$copy" "$spec" "$copy/$(echo "$spec" | tr : _=).log"
+    run_test "$copy" "$spec" "$copy/$(echo "$spec" | tr : _).log"
     rc=$?
-    # an equivalence check builds no testbench
-    if [ "${spec%%:*}" = eqy ]; then
-      [ $rc -ne 0 ] && verdict="EQUIVALENT $spec"
-      [ $rc -ne 0 ] && break
-      continue
-    fi
     # a mutant that does not compile is no kill
     if [ -z "$(find "$copy/build" -type f -name 'Vjfh_*tb*' -perm -u+x 2>/dev/null)" ]; then
       verdict=NOBUILD
@@ -154,7 +130,6 @@ run_one() {
 }
 
 ids=()
-rm -rf "$out/runtime"
 while IFS=$'\t' read -r id unit file line old new test; do
   [ "$id" = id ] && continue
   if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
@@ -170,7 +145,6 @@ done <"$table"
 wait
 
 killed=0
-equivalent=0
 waived_rows=0
 survived=0
 broken=0
@@ -178,14 +152,13 @@ notrun=0
 for id in "${ids[@]}"; do
   verdict=$(cat "$out/$id.verdict" 2>/dev/null || echo "NOVERDICT")
   echo "$id $verdict"
-  if [[ $verdict != KILLED* && $verdict != EQUIVALENT* ]] && grep -q "^$id	" "$waived" 2>/dev/null; then
+  if [[ $verdict != KILLED* ]] && grep -q "^$id	" "$waived" 2>/dev/null; then
     echo "$id waived: $(grep "^$id	" "$waived" | cut -f2)"
     waived_rows=$((waived_rows + 1))
     continue
   fi
   case $verdict in
     KILLED*) killed=$((killed + 1)) ;;
-    EQUIVALENT*) equivalent=$((equivalent + 1)) ;;
     GONE | NOBUILD) broken=$((broken + 1)) ;;
     "NOTRUN no catching test recorded") survived=$((survived + 1)) ;;
     NOTRUN*) notrun=$((notrun + 1)) ;;
@@ -193,7 +166,7 @@ for id in "${ids[@]}"; do
   esac
 done
 
-echo "mutants: $killed killed, $equivalent proved equivalent, $waived_rows waived," \
+echo "mutants: $killed killed, $waived_rows waived," \
   "$survived survived or undecided, $broken not built or gone," \
   "$notrun not run (their test is a known failure)"
 # a row that does not build or whose line is gone must leave the table
