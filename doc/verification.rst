@@ -475,26 +475,102 @@ a fixed seed, half in control logic, and picks each fault from a fixed list
 of operators. A row leaves the table only when its line is gone, and later
 draws add rows with new numbers. Five rows (M15, M16, M19, M22 and M25)
 left when the drain rebuild and the register-time conversion removed their
-lines, and M31 to M35 were drawn in their place.
+lines, and M31 to M35 were drawn in their place. When edits have moved a
+line, the runner mutates the nearest line that still holds the drawn text.
 
 A mutant is killed when its test fails, including by the testbench's cycle
 watchdog or a fired assertion. A copy that does not build, or a run that
 ends without a verdict line or a fired assertion (a crash or a wall-clock
-time-out), is no kill. Copies build their testbench at ``-O0``.
+time-out), is no kill. ``dv/mutants/waived.tsv`` lists the waived rows with
+their reasons. ``dv/mutants/equiv.sh`` runs eqy on one module of one build,
+committed against mutated, with the module's parameters as in its instance,
+and succeeds only when eqy proves every partition equivalent. The eqy
+results quoted in the waivers come from it.
 
-With ``--find`` the runner tries the unit's candidate tests in turn. The
-last search, on the design of this release, gave these results:
+``make mutants`` fails when a row survives, ends without a verdict, has
+neither a test nor a waiver, does not build, or has lost its line. A row
+whose test is in the known-failure list is reported as not run, because its
+test already fails on the design.
+
+Each copy builds the small top-level testbench at ``-O0`` and runs only the
+catching test, or builds the unit testbench of ``jfh_gapbuf`` for the rows
+caught there. The C++ compile of the flattened design takes most of a
+row's time, about two CPU minutes, against 2 to 20 CPU seconds of
+simulation for the catching tests.
+
+Surviving mutants
+~~~~~~~~~~~~~~~~~
+
+Eight rows had no catching test after the search over each unit's candidate
+tests. Six now have a test written from the specification, which passes on
+the design and fails on the mutant, and two are waived.
+
+======  ==============================================  ==============================================
+row     fault                                           disposition
+======  ==============================================  ==============================================
+M04     output register loaded only when empty and      ``mutant_outready``: with ``app_fh_tready``
+        ready                                           held low and the output register empty, the
+                                                        next record's first beat must still be offered
+M05     no word advance when the next field lies past   waived
+        the word
+M08     a frame counted as overlapping a lock only      ``mutant_lockabort``: line B's copies of
+        when it overlaps both locks                     appended line A frames that end bad wait for
+                                                        them and replay the range
+M18     a feed held for a pending loss only once its    ``mutant_lossstall``: two pairs of holes are
+        GAP has been issued                             lost while the data before them waits for a
+                                                        slowed or stopped output
+M20     link reads served round robin in the other      waived
+        direction
+M29     the line enable written by every line           ``mutant_linectrl``: ``LINE_CTRL`` enables
+        register except ``LINE_CTRL``                   read back and take effect on the traffic
+M30     ``FEED_SESSION`` low word answered as a         ``mutant_session``: every feed's session reads
+        high-word read                                  back, also after a session change
+M35     token bucket one deep unless ``REQ_BURST`` is   ``mutant_burst``: six gaps behind a full
+        zero                                            bucket of four tokens get four or five
+                                                        requests within 300 cycles
+======  ==============================================  ==============================================
+
+The two waivers are these.
+
+======  ==========================================================================
+row     reason
+======  ==========================================================================
+M05     The branch is reached in every test with messages, and no port shows a
+        difference in 25 top-level tests. eqy proves 817 of the 822 partitions of
+        ``jfh_out_walk`` at the small build and leaves the position, slot and
+        walk-state registers open, because it compares each partition from
+        arbitrary states rather than from the states reached after reset.
+M20     The scan direction of the link-read round robin is reversed. In the proof
+        build both directions give the same grant, and eqy proves
+        ``jfh_gapbuf_link`` equivalent. In the small and large builds only the
+        order of link reads waiting in the same cycle changes, which changes no
+        record's content or order, and every drain test passes on it within
+        the drain target.
+======  ==========================================================================
+
+``mutant_trim`` and ``mutant_trimseq`` trim short messages on the
+cut-through and the drained path, the first with the frames of the two
+lines overlapping in flight and the second with one frame at a time.
+``mutant_trim`` is in the known-failure list: the testbench decides a
+deferred frame ahead of the frame that blocked it when the deferred one
+ends first, so its per-line duplicate and trim counts differ from the
+block's, whose records match the specification.
+
+Results
+~~~~~~~
+
+``make mutants`` on the design of this release, with two copies built at a
+time on the shared machine:
 
 =========================  ==================================================
 result                     mutants
 =========================  ==================================================
-killed, test recorded      M01 to M03, M06, M07, M09 to M14, M17, M21, M23,
-                           M24, M26 to M28, M31 to M34
-survived every candidate   M04, M05, M18, M20, M29, M30, M35
-not finished               M08
+killed by the recorded     M01 to M04, M06 to M14, M17, M18, M21, M23, M24,
+test                       M26 to M35
+waived                     M05, M20
+survived                   none
 =========================  ==================================================
 
-M04 (the output register loaded only when empty and ready) also survives
-``throughput``. No survivor has a new test or an equivalence proof yet, and
-none is waived. ``make mutants`` runs every row that has a recorded test and
-reports the others as not run.
+The run took 62 minutes of wall-clock time and 63 CPU minutes at
+``MUTANT_JOBS=2``, on a machine shared with other builds. The default of
+``MUTANT_JOBS=4`` was not measured to the end.
