@@ -579,9 +579,10 @@ simulation for the catching tests.
 Surviving mutants
 ~~~~~~~~~~~~~~~~~
 
-Eight rows had no catching test after the search over each unit's candidate
-tests. Six now have a test written from the specification, which passes on
-the design and fails on the mutant, and two are waived.
+Eight rows had no catching test: seven survived every candidate test of
+their unit, and the search for M08 had not finished. Six now have a test
+written from the specification, which passes on the design and fails on the
+mutant, and two are waived.
 
 ======  ==============================================  ==============================================
 row     fault                                           disposition
