@@ -22,13 +22,15 @@ DRAIN_TESTS := drain_alternate drain_trim drain_backlog drain_lists
 HAZARD_TESTS := hazard_latency hazard_tail hazard_quota hazard_quotabad hazard_epoch \
                 hazard_epochfill hazard_sessions
 COVER_TESTS := cover_reqvlan cover_rules cover_withdraw cover_pressure cover_lines cover_holes
+MUTANT_TESTS := mutant_outready mutant_trim mutant_trimseq mutant_lossstall mutant_lockabort \
+                mutant_burst mutant_linectrl mutant_session
 EDGE_TESTS := edge_wrap edge_bigjump edge_sizes edge_match edge_recfcs edge_dr1 edge_dr2 edge_reset \
               edge_lineoff edge_heartbeat edge_stress edge_apb edge_disable edge_timers edge_storm \
               edge_bothbad edge_inflight
 # the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
 PROOF_TESTS := proof_dr2 proof_wrap
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
-               $(COVER_TESTS) $(EDGE_TESTS)
+               $(COVER_TESTS) $(EDGE_TESTS) $(MUTANT_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv
