@@ -25,7 +25,7 @@ and epoch rules).
      - data corruption
      - A list head is ready only when it starts at or before D, and the lower
        of two ready heads goes first.
-     - unit test ``gapbuf_dr1``; no top-level test of this sequence yet
+     - unit test ``gapbuf_dr1``; top-level ``edge_dr1``
    * - DR-2
      - Cut-through frames never moved D, so a later appended frame was never
        ready and a later GAP began at a stale D. At 8 bits the stale D also
@@ -33,7 +33,7 @@ and epoch rules).
      - hang, wrong GAP
      - D is set to s at the first frame and to e at each cut-through END
        good, and F uses D only within its epoch.
-     - unit test ``gapbuf_dr2`` at 64 and 8 bits; top-level ``lost`` at 64 bits
+     - unit test ``gapbuf_dr2`` at 64 and 8 bits; top-level ``lost`` and ``edge_dr2`` at 64 bits and ``proof_dr2`` at 8 bits
    * - DR-3
      - A's header read the feed table one cycle before B's copy, and A's
        decision was not yet written. B was appended as new data and
@@ -74,7 +74,7 @@ and epoch rules).
      - A feed is busy until both locks are free, its backlog is zero and its
        lists are empty. Configuration writes to a busy feed are refused, its
        floor stays reserved, and enable clears all of its state.
-     - top-level ``buffer_disable`` and ``buffer_reenable`` (a feed stays busy until its last record beat has left jfh_out)
+     - top-level ``buffer_disable`` and ``buffer_reenable`` (a feed stays busy until its last record beat has left jfh_out); ``edge_disable`` and ``edge_inflight`` (disable while a fill or a hole-opening frame is in flight), see the known issues
    * - DR-8
      - With the buffer engine lagging, a fill linked at its ingress END
        before its rows were written and the drain read stale rows. After END
@@ -165,8 +165,10 @@ and epoch rules).
      - data loss
      - Line buffers hold 512 words, two full-size message areas, and the
        buffer engine closes a frame whose END bad has already arrived after
-       one word.
-     - top-level ``review_sr6``, ``review_sr6_96`` and ``review_sr6_512``; unit tests ``arb_line_buffer`` and ``arb_abort_1514``; ``review_sr6_stall`` and ``arb_abort_cut_stalled`` (output stalled inside A's cut-through frame) still fail, see the known issues
+       one word. The buffer engine reads each buffered frame at its own
+       line-buffer entry, so a cut-through frame held by a stalled output
+       blocks no other frame.
+     - top-level ``review_sr6``, ``review_sr6_96``, ``review_sr6_512`` and ``review_sr6_stall`` (output stalled inside A's cut-through frame); unit tests ``arb_line_buffer``, ``arb_abort_1514`` and ``arb_abort_cut_stalled``
    * - AR-1
      - One feed on a pair and B 13 cycles behind A. B's duplicate decision
        was held for its write, and A's next header waited behind it, so A's
