@@ -268,7 +268,8 @@ to the output. That is, F is the larger of the end of the last kept hole to
 close and D, where D is one past the last sequence of the last END good or
 GAP record of the feed handed to the pair's output unit. A record is handed
 over before it appears at the output port, so under backpressure D can lead
-the port by the records that the output unit holds. The hole becomes the head gap
+the port by the records that the output unit holds. The hole becomes the
+head gap
 when D reaches its start. Recovery frames are accepted against this F, so a
 response that arrives while buffered data before such a hole is still
 draining is accepted with the part below F trimmed. Once no hole is open and
@@ -423,7 +424,8 @@ payload                session (8 bytes), first sequence (8 bytes), count
 The block holds every beat under backpressure. Requests of different feeds
 are sent round robin under a token bucket: one token every ``REQ_RATE``
 cycles up to ``REQ_BURST`` tokens, one token per request, and no limit when
-``REQ_RATE`` is zero. A ``REQ_BURST`` of zero is taken as one. The bucket is full after reset.
+``REQ_RATE`` is zero. A ``REQ_BURST`` of zero is taken as one. The bucket
+is full after reset.
 
 A response is any frame on the recovery line in the feed framing, addressed
 as the matching rules say. It may cover any part of the requested range and
