@@ -269,9 +269,8 @@ close and D, where D is one past the last sequence of the last END good or
 GAP record of the feed handed to the pair's output unit. A record is handed
 over before it appears at the output port, so under backpressure D can lead
 the port by the records that the output unit holds. The hole becomes the
-head gap
-when D reaches its start. Recovery frames are accepted against this F, so a
-response that arrives while buffered data before such a hole is still
+head gap when D reaches its start. Recovery frames are accepted against
+this F, so a response that arrives while buffered data before such a hole is still
 draining is accepted with the part below F trimmed. Once no hole is open and
 the feed has nothing buffered, F and N agree again.
 
