@@ -188,6 +188,9 @@ kind               effect in the drain
                    ``session`` goes out, and D becomes 1 in the new epoch.
 ``CLOSE_DISABLE``  the feed was disabled. Its lists drain and every
                    discontinuity becomes a GAP until both lists are empty.
+                   ``jfh_arb`` sends it once both locks are free and every
+                   fill it forwarded has retired, so a fill that ended good
+                   is on the fill list before the close.
 =================  ========================================================
 
 A list head is ready when it starts at or before D. When both heads are
@@ -203,7 +206,8 @@ for the same range, so ``jfh_arb`` ignores a report that ends at or before F.
 Feed view and recovery
 ----------------------
 
-``arb_feed_view`` shows every feed's committed state, registered. A field
+``arb_feed_view`` shows every feed's committed state as held in the feed
+table's registers, and ``enabled`` and ``frontier`` are registered. A field
 moved by a decision whose frame has not yet ended shows the value the lock
 saved, so an aborted frame never appears in the view. ``frontier`` is
 F = max(F_fill, D) in serial order when D is of the current epoch, else
