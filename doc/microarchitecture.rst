@@ -188,9 +188,10 @@ kind               effect in the drain
                    ``session`` goes out, and D becomes 1 in the new epoch.
 ``CLOSE_DISABLE``  the feed was disabled. Its lists drain and every
                    discontinuity becomes a GAP until both lists are empty.
-                   ``jfh_arb`` sends it once both locks are free and every
-                   fill it forwarded has retired, so a fill that ended good
-                   is on the fill list before the close.
+                   ``jfh_arb`` sends it once no decision of the feed is in
+                   flight, both locks are free and every frame it decided
+                   into the buffer has retired, so a frame that ended good
+                   is on its list before the close.
 =================  ========================================================
 
 A list head is ready when it starts at or before D. When both heads are

@@ -29,11 +29,13 @@ module jfh_arb_feed
     input logic      [LANE_W:0] gb_feed_drained,
     input logic      [LANE_W:0] gb_feed_retire_bad,
     input logic      [LANE_W:0] gb_feed_retire_fill,
+    input logic      [LANE_W:0] gb_feed_retire_all,
     input seq_t                 gb_arb_drain_seq,
     input logic                 gb_arb_drain_epoch,
 
     input logic tab_feed_epoch_grant,
     input logic tab_feed_disable_grant,
+    input logic tab_feed_decide_busy,
 
     output jfh_arb_feed_t               feed_tab_state,
     output logic                        feed_tab_loss_match,
@@ -59,6 +61,8 @@ module jfh_arb_feed
   logic disable_pending_q;
   logic epoch_set;
   logic disable_set;
+  logic [BACKLOG_W-1:0] unjoined_q;
+  logic [BACKLOG_W-1:0] unjoined_next;
   jfh_hole_evt_t evt;
   logic [HOLE_PTR_W-1:0] slot;
   logic [HOLE_COUNT_W-1:0] committed_count;
@@ -375,11 +379,18 @@ module jfh_arb_feed
       end
     end
 
-    // disable once the locks are free and no fill is still on its way to the buffer
-    // A fill that ended good but has not reached its list yet would otherwise be covered by the
-    // GAP that the disable drains ahead of the buffered list.
+    // frames decided into the buffer that have not joined their list yet
+    unjoined_next = unjoined_q - BACKLOG_W'(gb_feed_retire_all);
+    if (lane_feed_update_valid_s3 && upd.buffered) begin
+      unjoined_next = unjoined_next + 1'b1;
+    end
+
+    // disable once no decision is in flight, the locks are free and every buffered frame has
+    // joined its list
+    // The drain ends a disable when the lists are empty, so a frame still on its way would be
+    // stranded, and a fill not yet listed would be covered by the disable's GAP.
     if (!csr_feed_cfg.enable && nx.started && !nx.closed && !nx.head.valid && !nx.tail.valid &&
-        (nx.fill_pending == '0)) begin
+        (unjoined_next == '0) && !tab_feed_decide_busy) begin
       nx.closed = 1'b1;
       evt.dropped = HOLE_CNT_W'(nx.hole_count);
       nx.hole_count = '0;
@@ -407,8 +418,10 @@ module jfh_arb_feed
       cur_q <= '0;
       epoch_pending_q <= 1'b0;
       disable_pending_q <= 1'b0;
+      unjoined_q <= '0;
     end else begin
       cur_q <= nx;
+      unjoined_q <= csr_feed_clear ? '0 : unjoined_next;
       if (csr_feed_clear) begin
         epoch_pending_q   <= 1'b0;
         disable_pending_q <= 1'b0;

@@ -63,6 +63,7 @@ module jfh_arb_feedtab
   logic [NFEEDS-1:0][LANE_W:0] drained;
   logic [NFEEDS-1:0][LANE_W:0] retire_bad;
   logic [NFEEDS-1:0][LANE_W:0] retire_fill;
+  logic [NFEEDS-1:0][LANE_W:0] retire_all;
   logic [NFEEDS-1:0] update_dset_valid;
   jfh_dset_t [NFEEDS-1:0] update_dset;
   logic [NFEEDS-1:0] end_dset_valid;
@@ -77,6 +78,7 @@ module jfh_arb_feedtab
       drained[f] = '0;
       retire_bad[f] = '0;
       retire_fill[f] = '0;
+      retire_all[f] = '0;
       for (int l = 0; l < NLANES; l++) begin
         if (lane_tab_update_valid_s3[l] && (lane_tab_update_feed_s3[l] == feed_t'(f))) begin
           update_valid[f] = 1'b1;
@@ -85,6 +87,7 @@ module jfh_arb_feedtab
         if (gb_arb_retire_valid[l] && (gb_arb_retire[l].feed == feed_t'(f))) begin
           retire_bad[f]  = retire_bad[f] + (LANE_W + 1)'(!gb_arb_retire[l].good);
           retire_fill[f] = retire_fill[f] + (LANE_W + 1)'(gb_arb_retire[l].list == LIST_FILL);
+          retire_all[f]  = retire_all[f] + 1'b1;
         end
       end
       for (int p = 0; p < NPAIRS; p++) begin
@@ -114,6 +117,20 @@ module jfh_arb_feedtab
   end
   assign arb_rec_loss_ready = !loss_busy;
   assign loss_apply = rec_arb_loss_valid && !loss_busy && loss_match[loss_feed];
+
+  // decisions in flight per feed
+  logic [NFEEDS-1:0] decide_busy;
+  always_comb begin
+    decide_busy = '0;
+    for (int l = 0; l < NLANES; l++) begin
+      if (lane_tab_try_valid[l]) begin
+        decide_busy[lane_tab_try_feed[l]] = 1'b1;
+      end
+      if (lane_tab_valid_s2[l]) begin
+        decide_busy[lane_tab_feed_s2[l]] = 1'b1;
+      end
+    end
+  end
 
   // close events, a loss first, then session changes, then disables
   always_comb begin
@@ -187,10 +204,12 @@ module jfh_arb_feedtab
         .gb_feed_drained(drained[f]),
         .gb_feed_retire_bad(retire_bad[f]),
         .gb_feed_retire_fill(retire_fill[f]),
+        .gb_feed_retire_all(retire_all[f]),
         .gb_arb_drain_seq(gb_arb_drain_seq[f]),
         .gb_arb_drain_epoch(gb_arb_drain_epoch[f]),
         .tab_feed_epoch_grant(epoch_grant[f]),
         .tab_feed_disable_grant(disable_grant[f]),
+        .tab_feed_decide_busy(decide_busy[f]),
         .feed_tab_state(state[f]),
         .feed_tab_written(written[f]),
         .feed_tab_frontier(frontier[f]),
