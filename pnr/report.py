@@ -22,8 +22,14 @@ subprocess.run(
     check=True, stdout=subprocess.DEVNULL)
 
 
+def read(path):
+    if not path.is_file():
+        sys.exit(f"no report {path.name}")
+    return path.read_text()
+
+
 def worst_slack(name):
-    values = re.findall(r"(-?[0-9.]+)\s+slack \((?:MET|VIOLATED)\)", (reports / name).read_text())
+    values = re.findall(r"(-?[0-9.]+)\s+slack \((?:MET|VIOLATED)\)", read(reports / name))
     if not values:
         sys.exit(f"no slack in {name}")
     return min(float(v) for v in values)
@@ -35,13 +41,24 @@ def metric(metrics, key):
     return metrics[key]
 
 
-finish = json.loads((logs / "6_report.json").read_text())
-route = json.loads((logs / "5_2_route.json").read_text())
+def run_time_and_memory():
+    seconds, peak = 0.0, 0
+    for log in sorted(logs.glob("[1-6]_*.log")):
+        for clock, memory in re.findall(r"Elapsed time: ([0-9:.]+)\S*.*?Peak memory: (\d+)KB", read(log)):
+            seconds += sum(float(part) * 60 ** i for i, part in enumerate(reversed(clock.split(":"))))
+            peak = max(peak, int(memory))
+    if not seconds:
+        sys.exit("no run time in the flow logs")
+    return round(seconds / 60, 1), round(peak / 2 ** 20, 2)
+
+
+finish = json.loads(read(logs / "6_report.json"))
+route = json.loads(read(logs / "5_2_route.json"))
 iterations = {int(k.rsplit(":", 1)[1]): v for k, v in route.items()
               if k.startswith("detailedroute__route__drc_errors__iter:")}
 if not iterations:
     sys.exit("no router violation count in the flow metrics")
-unrouted = re.search(r"unrouted nets (\d+)", (reports / "jfh_nets.rpt").read_text())
+unrouted = re.search(r"unrouted nets (\d+)", read(reports / "jfh_nets.rpt"))
 if not unrouted:
     sys.exit("no unrouted net count")
 
@@ -55,6 +72,9 @@ figures = {
     "router DRC violations": iterations[max(iterations)],
     "unrouted nets": int(unrouted.group(1)),
 }
+minutes, memory = run_time_and_memory()
+figures["flow run time (min)"] = minutes
+figures["peak memory (GB)"] = memory
 print(f"layout of {unit}")
 for name, value in figures.items():
     print(f"  {name:<28} {value}")
