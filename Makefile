@@ -8,7 +8,7 @@ LINT_BUILDS = large small
 ELAB_BUILDS = large small proof
 
 .PHONY: ci lint lint-format lint-verilator lint-slang elab test coverage coverage-report model synth pnr \
-        mutants formal
+        mutants formal gate
 
 # the checks are independent, so they run side by side; the tests count coverage on the way
 ci:
@@ -65,6 +65,13 @@ synth:
 # layout runs one unit at the small build, outside CI
 pnr:
 	pnr/run.sh $(BUILD)/pnr/$(UNIT) $(UNIT)
+
+# top-level tests with the unit's routed netlist from make pnr in place of its RTL
+GATE_TESTS ?= basic pairs abort drain recover
+
+gate:
+	JOBS=$(JOBS) dv/gate/run.sh $(BUILD)/gate/$(UNIT) $(UNIT) \
+	  $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v $(GATE_TESTS)
 
 # mutants build a copy each, so they share the machine with the other checks
 MUTANT_JOBS ?= 4
