@@ -3,7 +3,8 @@
 
 reset_x.py <netlist> <unit> <work folder> <model files...>
 Every input other than clk and rst_n is held at zero. Control outputs are the one-bit outputs
-and every output whose name ends in valid or ready.
+and every output whose name ends in valid or ready. A tlast is stream payload, so it is checked
+only while its tvalid is not low.
 """
 import re
 import subprocess
@@ -28,6 +29,7 @@ for direction, width, name in ports:
     kind = "reg" if direction == "input" else "wire"
     lines.append(f"  {kind} {width or ''} {name};")
 control = [n for d, w, n in ports if d == "output" and (not w or re.search(r"(valid|ready)$", n))]
+outputs = {n for d, _, n in ports if d == "output"}
 connections = ",\n".join(f"    .{n}({n})" for _, _, n in ports)
 lines.append(f"  {unit} dut (\n{connections}\n  );")
 lines.append("  always #1280 clk = ~clk;")
@@ -42,7 +44,9 @@ lines.append("    #100 rst_n = 1;")
 lines.append(f"    repeat ({CHECK_CYCLES}) begin")
 lines.append("      @(negedge clk);")
 for name in control:
-    lines.append(f'      if (^{name} === 1\'bx) begin unknown++; $display("unknown {name} at %0t", $time); end')
+    qualifier = re.sub(r"tlast$", "tvalid", name)
+    condition = f"{qualifier} !== 1'b0 && " if qualifier != name and qualifier in outputs else ""
+    lines.append(f'      if ({condition}^{name} === 1\'bx) begin unknown++; $display("unknown {name} at %0t", $time); end')
 lines.append("    end")
 lines.append(f'    $display("{len(control)} control outputs, %0d unknown samples", unknown);')
 lines.append('    if (unknown == 0) $display("reset from X passed"); else $display("reset from X failed");')
