@@ -15,11 +15,17 @@ out, unit = Path(sys.argv[1]).resolve(), sys.argv[2]
 reports = out / "reports/asap7" / unit / "base"
 logs = out / "logs/asap7" / unit / "base"
 
-subprocess.run(
+results = out / "results/asap7" / unit / "base"
+for name in ("6_final.odb", "6_final.spef"):
+    if not (results / name).is_file():
+        sys.exit(f"no {name}, so the layout of {unit} did not finish")
+timing = subprocess.run(
     ["make", "--no-print-directory", "-C", os.environ["FLOW_HOME"],
      f"DESIGN_CONFIG={root}/pnr/{unit}/config.mk", f"WORK_HOME={out}",
      f"RUN_SCRIPT={root}/pnr/report.tcl", "RUN_LOG_NAME_STEM=jfh_report", "run"],
-    check=True, stdout=subprocess.DEVNULL)
+    stdout=subprocess.DEVNULL)
+if timing.returncode:
+    sys.exit("pnr/report.tcl failed")
 
 
 def read(path):
