@@ -1595,8 +1595,222 @@ def case_cover_reqvlan():
     return case
 
 
+def case_cover_rules():
+    case = Case("cover_rules", 83,
+                "recovery copies deferred behind line B's fills, feeds that start with a "
+                "heartbeat, trims of one-byte messages and short tagged frames")
+    rng = case.rng
+    lines = Lines(case)
+
+    # pair 0: A loses two frames that B brings 200 cycles later, and a recovery copy of each
+    # arrives while B's fill holds the head lock; the second copy ends bad
+    feed = case.feed(0, 0, hold=20000, retries=1)
+    time = 0
+    for index in range(12):
+        seq = feed.next
+        messages = feed.messages(rng, 5, 80, 100)
+        data = frame(feed, seq, messages)
+        feed.next += len(messages)
+        if index not in (4, 8):
+            lines.put(0, time, data)
+        start = lines.put(1, time + 200, data)
+        if index in (4, 8):
+            fill = recovery(case, feed, seq, messages, ident=index)
+            lines.put(REVIEW_REC_LINE, start + 10, fill, 1 if index == 8 else 0)
+        time += beats(data) + 20
+
+    # pair 1: one feed starts with a heartbeat on line A, another on line B
+    first_a = case.feed(1, 1)
+    first_b = case.feed(2, 1)
+    time = 0
+    for feed, lead, lag in ((first_a, 2, 3), (first_b, 3, 2)):
+        beat = frame(feed, feed.next, [], flags=HEARTBEAT)
+        start = lines.put(lead, time, beat)
+        lines.put(lag, start + 30, beat)
+        time = start + 100
+        for _ in range(4):
+            messages = feed.messages(rng, rng.randint(1, 4), 1, 30)
+            data = frame(feed, feed.next, messages)
+            feed.next += len(messages)
+            start = lines.put(lead, time, data)
+            lines.put(lag, start + 12, data)
+            time = start + beats(data) + 40
+
+    # B's copies straddle the expected sequence, so its first ten one-byte messages are trimmed
+    trims = case.feed(3, 1)
+    for _ in range(4):
+        seq = trims.next
+        messages = trims.messages(rng, 30, 1, 1)
+        trims.next += 30
+        start = lines.put(2, time, frame(trims, seq, messages[:20]))
+        lines.put(3, start + 60, frame(trims, seq + 10, messages[10:]))
+        time = start + 150
+
+    # tagged frames that end in the word of the UDP port, each followed by good copies
+    for length in (44, 46, 48, 52):
+        seq = trims.next
+        messages = trims.messages(rng, 3, 1, 20)
+        trims.next += 3
+        good = frame(trims, seq, messages, vlan=11)
+        start = lines.put(2, time, good[:length])
+        start = lines.put(3, start + 20, good)
+        lines.put(2, start + beats(good) + 20, good)
+        time = start + beats(good) + 100
+    return case
+
+
+def case_cover_withdraw():
+    case = Case("cover_withdraw", 84,
+                "line A loses frames that line B brings 30 to 90 cycles later, with no hold time")
+    rng = case.rng
+    feed = case.feed(0, 0, hold=0, retries=2)
+    lines = Lines(case)
+    time = 0
+    for block in range(10):
+        skew = 30 + 7 * block
+        for index in range(5):
+            messages = feed.messages(rng, 4, 1, 30)
+            data = frame(feed, feed.next, messages)
+            feed.next += len(messages)
+            if index != 2:
+                lines.put(0, time, data)
+            lines.put(1, time + skew, data)
+            time += beats(data) + 20
+        time += 200
+    return case
+
+
+def case_cover_pressure():
+    case = Case("cover_pressure", 85,
+                "quota refusals while one feed's gap waits out its hold time and another's "
+                "request cannot leave")
+    case.globals["RECOV_TIMEOUT"] = 60000
+    # line B of pair 0 lags far behind after the loss, so the gap stays in its hold time
+    held = case.feed(0, 0, quota=1, hold=10000, retries=0)
+    ready = case.feed(1, 1, quota=1, hold=0, retries=0)
+    lines = Lines(case)
+    for feed, lag in ((held, 2500), (ready, 4)):
+        time = 0
+        a, b = 2 * feed.pair, 2 * feed.pair + 1
+        for index in range(70):
+            data = frame96(case, feed)
+            if index != 10:
+                start = lines.put(a, time, data)
+                lines.put(b, start + (4 if index < 10 else lag), data)
+            time += beats(data) + 30
+    return case
+
+
+def case_cover_lines():
+    case = Case("cover_lines", 86,
+                "line A fills, a heartbeat and a session change first seen on line B, and "
+                "recovery copies held behind line A's aborted appends")
+    rng = case.rng
+    lines = Lines(case)
+
+    # pair 0: B leads and loses a frame that A brings 300 cycles later
+    feed = case.feed(0, 0, hold=20000, retries=1)
+    time = 0
+    for index in range(8):
+        data = frame(feed, *numbered(case, feed, 4, 1, 30))
+        if index != 3:
+            lines.put(1, time, data)
+        lines.put(0, time + 300, data)
+        time += beats(data) + 20
+    time += 600
+
+    # a heartbeat on B reveals [N, N+5), A fills it before its own copy of the heartbeat
+    seq, messages = numbered(case, feed, 5, 1, 30)
+    beat = frame(feed, feed.next, [], flags=HEARTBEAT)
+    data = frame(feed, seq, messages)
+    lines.put(1, time, beat)
+    lines.put(0, time + 20, data)
+    lines.put(0, time + 60, beat)
+    lines.put(1, time + 80, data)
+    time += 300
+    for _ in range(2):
+        data = frame(feed, *numbered(case, feed, 3, 1, 30))
+        start = lines.put(0, time, data)
+        lines.put(1, start + 10, data)
+        time = start + beats(data) + 40
+
+    # B brings the next session first
+    feed.session += 0x100
+    feed.next = 1
+    for _ in range(3):
+        data = frame(feed, *numbered(case, feed, 3, 1, 30))
+        start = lines.put(1, time, data)
+        lines.put(0, start + 20, data)
+        time = start + beats(data) + 60
+
+    # pair 1: A drops a frame and its next copy ends bad; a shorter recovery copy reaching into
+    # that copy's range comes while it holds the tail lock, once good and once bad itself
+    other = case.feed(1, 1, hold=20000, retries=1)
+    time = 0
+    for round_index in range(2):
+        frames = []
+        for index in range(8):
+            seq, messages = numbered(case, other, 5, 60 if index == 5 else 1,
+                                     100 if index == 5 else 30)
+            frames.append((seq, messages, frame(other, seq, messages)))
+        for index, (seq, messages, data) in enumerate(frames):
+            if index == 4:
+                continue
+            start = lines.put(2, time, data, 1 if index == 5 else 0)
+            if index == 5:
+                fill = recovery(case, other, frames[4][0], frames[4][1] + messages[:2],
+                                ident=round_index)
+                lines.put(REVIEW_REC_LINE, start + 10, fill, round_index)
+            time = start + beats(data) + 20
+        for index, (seq, messages, data) in enumerate(frames):
+            lines.put(3, time + 300 + 40 * index, data)
+        time += 1200
+    return case
+
+
+def case_cover_holes():
+    case = Case("cover_holes", 87,
+                "a fill that closes the last hole under a tail lock, an append trimmed by N and "
+                "a heartbeat that ends bad")
+    feed = case.feed(0, 0, hold=20000, retries=1)
+    lines = Lines(case)
+
+    def both(start, data, skew=10):
+        lines.put(0, start, data)
+        lines.put(1, start + skew, data)
+
+    both(0, frame(feed, *numbered(case, feed, 10, 1, 30)))
+
+    # A loses [10,20); B fills it while A's long [30,40) holds the tail lock
+    lost = frame(feed, *numbered(case, feed, 10, 1, 30))
+    lines.put(0, 100, frame(feed, *numbered(case, feed, 10, 1, 30)))
+    long_frame = frame(feed, *numbered(case, feed, 10, 80, 100))
+    lines.put(0, 200, long_frame)
+    lines.put(1, 230, lost)
+    lines.put(1, 400, long_frame)
+
+    # A loses [40,50) and sends [50,60); B's [55,65) straddles N, then B fills [40,50)
+    lost = frame(feed, *numbered(case, feed, 10, 1, 30))
+    seq, messages = numbered(case, feed, 10, 1, 30)
+    lines.put(0, 600, frame(feed, seq, messages))
+    seq_next, more = numbered(case, feed, 5, 1, 30)
+    lines.put(1, 660, frame(feed, seq + 5, messages[5:] + more))
+    lines.put(1, 760, lost)
+    lines.put(0, 800, frame(feed, seq_next, more))
+
+    # A's heartbeat of N+5 ends bad, B's copy reveals [N, N+5), A fills it
+    seq, messages = numbered(case, feed, 5, 1, 30)
+    beat = frame(feed, feed.next, [], flags=HEARTBEAT)
+    lines.put(0, 1000, beat, 1)
+    lines.put(1, 1030, beat)
+    both(1100, frame(feed, seq, messages), 30)
+    both(1300, frame(feed, *numbered(case, feed, 4, 1, 30)))
+    return case
+
+
 def cover_cases():
-    return [case_cover_reqvlan()]
+    return [case_cover_reqvlan(), case_cover_rules(), case_cover_withdraw(),
+            case_cover_pressure(), case_cover_lines(), case_cover_holes()]
 
 
 def main():
