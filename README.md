@@ -25,19 +25,20 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 
 | feature | top-level tests |
 |---|---|
-| 64-bit AXI4-Stream ingress per line with an FCS flag, Ethernet with one optional 802.1Q tag, IPv4 with header checksum, UDP and the feed framing | `basic`, `errors`, `pairs`, `cover_reqvlan` |
-| feed matching by group and port per pair, and by port range on the recovery line | `pairs`, `recover` |
-| first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512` |
-| message-level trimming of overlapping and straddling frames | `straddle`, `opposite` |
-| paged gap buffer on fakeram7_256x256 macros with per-feed quotas and a reserved floor | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill` |
-| drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists` |
-| gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall` |
-| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `hazard_epoch`, `buffer_disable` |
-| heartbeats that reveal a gap | `heartbeat`, `heartlost` |
-| sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill` |
-| one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES) | every test |
-| APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable` |
-| reset in mid-traffic, and the first frame after reset | `reset`, `reset_first` |
+| 64-bit AXI4-Stream ingress per line with an FCS flag, Ethernet with one optional 802.1Q tag, IPv4 with header checksum, UDP and the feed framing | `basic`, `errors`, `pairs`, `cover_reqvlan`, `edge_sizes` |
+| feed matching by group and port per pair, and by port range on the recovery line | `pairs`, `recover`, `edge_match` |
+| first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512`, `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `mutant_lockabort` |
+| message-level trimming of overlapping and straddling frames | `straddle`, `opposite`, `edge_sizes`, `edge_wrap`, `mutant_trimseq` |
+| serial sequence order across the 64-bit wrap, and across the 8-bit wrap of the proof build | `edge_wrap`, `proof_wrap`, `proof_dr2` |
+| paged gap buffer on fakeram7_256x256 macros with per-feed quotas and a reserved floor | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill`, `cover_pressure` |
+| drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists`, `edge_dr1`, `edge_dr2` |
+| gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `mutant_burst` |
+| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `mutant_lossstall` |
+| heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
+| sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `mutant_session` |
+| one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `mutant_outready` |
+| APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `mutant_linectrl` |
+| reset in mid-traffic, and the first frame after reset | `reset`, `reset_first`, `edge_reset` |
 
 Builds: large (16 lines, 32 feeds, 1 MiB), small (4 lines, 8 feeds,
 256 KiB) and proof (2 lines, 2 feeds, 8 pages, 8-bit sequence), selected by
@@ -75,13 +76,15 @@ summary.
 |---|---|
 | `make lint` | Verible format check, Verilator `-Wall` and slang on the large and small builds |
 | `make elab` | Yosys on the large, small and proof builds: no latch, loop, undriven or multiply driven net |
-| `make test` | register header check, unit testbenches of `jfh_gapbuf` and `jfh_arb`, top-level suite; ends with `N passed, N failed`; `COVERAGE=1` builds the small testbenches with coverage |
+| `make test` | register header check, unit testbenches of `jfh_gapbuf` and `jfh_arb`, top-level suite at the small, large and proof builds; ends with `N passed, N failed`; `COVERAGE=1` builds the small testbenches with coverage |
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and the cover bins |
-| `make formal` | SymbiYosys proofs at the proof build |
+| `make coverage-toggle` | the small top-level tests built with line, user and toggle coverage, and the report with a toggle column (outside CI) |
+| `make formal` | SymbiYosys and abc proofs at the proof build |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv` against their catching tests |
 | `make model` | the Murphi models (outside CI) |
 | `make synth UNIT=<module> BUILD_SIZE=large\|small` | Yosys and OpenSTA at the slow corner (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit at the small build with the OpenROAD flow (outside CI) |
+| `make gate UNIT=<module>` | top-level tests `basic`, `pairs`, `abort`, `drain` and `recover` with the unit's routed netlist in place of its RTL (outside CI) |
 
 ## Measured results
 
