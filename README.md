@@ -118,19 +118,24 @@ run on a clean clone.
 | `jfh_csr` | 99.4 % | 100 % |
 | `rtl/` | 98.5 % | 77.1 % |
 
-Proofs run under SymbiYosys at the proof build (2 lines, 2 feeds, 8 pages,
-8-bit sequence) with the register values of the formal reference (hold,
-timeout and retry bound of a few cycles). All are bounded. The results are
-from the `make ci` run at this commit, where the longest task took under
-five minutes.
+Proofs run at the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence)
+with the proof-build registers of the formal reference: hold 1 cycle, one
+retry, timeout 1 cycle, no rate limit. SymbiYosys builds each top model and
+abc checks it, first the assertions joined into one output, then each
+scenario. All results are bounded. Property 4 at the top is bounded by the
+loss bound of 30 cycles plus the drain ahead of the GAP record, and
+`life_bmc` runs past that bound from the cycle its gap opens. An unreached
+scenario, an undecided or timed-out run, or a run short of its depth fails
+`make formal`. The figures are from the `make ci` run at this commit.
 
-| proof | mode | depth | result | make target |
-|---|---|---|---|---|
-| top: each sequence commits at most once and in order, nothing skipped without a GAP record, no page leaked or owned twice, every gap ends in a fill or GAP within its bound | bounded (abc bmc3) | 14 | pass | `make formal` |
-| top, narrow traffic: the same assertions and seven scenario covers | bounded (abc bmc3) | 15 | assertions pass; heartbeat gap, disable with drain, commit and replay reached; recovery fill, loss with GAP and session change not reached | `make formal` |
-| page ownership in `jfh_gapbuf` | bounded (abc bmc3) | 16 | pass | `make formal` |
-| gap progress in `jfh_recover` within hold + (retries + 1) x timeout + rate wait | bounded (smtbmc yices) | 60 | pass | `make formal` |
-| top, k-induction | prove, k = 4 | | undecided (induction step fails on `a_release_held`), not part of `make formal` | by hand |
+| run | properties | mode, engine | depth | result | make target |
+|---|---|---|---|---|---|
+| `order_bmc`, free traffic | 1 to 4 at the top (13 assertions) | bounded, abc bmc3 | 15 | pass; heartbeat gap, disable with drain, commit and replay reached | `make formal` |
+| `life_bmc`, one scripted gap life | 1 to 4 at the top | bounded, abc bmc3 | 70 | pass; session change, recovery fill and loss with GAP reached | `make formal` |
+| `skew_bmc`, the same script with line B's frame in the same cycle | 1 to 4 at the top | bounded, abc bmc3 | 60 | SKEW_RESULT | `make formal` |
+| page ownership in `jfh_gapbuf` | 3 | bounded, abc bmc3 | 16 | pass | `make formal` |
+| gap progress in `jfh_recover` | 4 | bounded, smtbmc yices | 60 | pass | `make formal` |
+| `order_prove`, k-induction at the top | 1 to 3 | prove, smtbmc yices | k = 4 | undecided, see the known issues; not part of `make formal` | by hand |
 
 | Murphi model | states | result | make target |
 |---|---|---|---|
@@ -141,24 +146,30 @@ five minutes.
 
 Synthesis runs one unit at a time (Yosys with the slang front end, ASAP7,
 OpenSTA at the slow corner at 2.56 ns with 25 % input and output delays,
-data pins only). The whole large build ran out of memory (about 20 GB) in
-technology mapping earlier, and the whole small build was not synthesized.
+data pins only). The macros are black boxes from their LEF and Liberty
+files. Each row names the state of the design it was taken on. The whole
+large build ran out of memory (about 20 GB) in technology mapping in an
+earlier run, and the whole small build did not finish (see the known
+issues).
 
-| unit | build | cells | area (um2) | worst setup slack | make target |
-|---|---|---|---|---|---|
-| `jfh_line_rx` (one line) | large | 8,392 | | +653 ps | `make synth UNIT=jfh_line_rx` |
-| `jfh_out` (one pair) | large | 13,803 | 1,711.5 | +389.1 ps | `make synth UNIT=jfh_out` |
-| `jfh_req_tx` | large | 3,133 | 437.8 | +1,324.2 ps | `make synth UNIT=jfh_req_tx` |
-| `jfh_recover` | large | 94,337 | 10,719.3 | +606.7 ps | `make synth UNIT=jfh_recover` |
-| `jfh_csr` | large | 83,188 | 12,776.4 | +492.9 ps | `make synth UNIT=jfh_csr` |
-| `jfh_arb` | | not measured | | | `make synth UNIT=jfh_arb` |
-| `jfh_gapbuf` | | not measured | | | `make synth UNIT=jfh_gapbuf` |
+| unit | build | cells | flops | area (um2) | worst setup slack | make target |
+|---|---|---|---|---|---|---|
+| `jfh_line_rx` (one line) | large | 8,392 | | | +653 ps | `make synth UNIT=jfh_line_rx` |
+| `jfh_out` (one pair) | large | 13,803 | | 1,711.5 | +389.1 ps | `make synth UNIT=jfh_out` |
+| `jfh_req_tx` | large | 3,133 | | 437.8 | +1,324.2 ps | `make synth UNIT=jfh_req_tx` |
+| `jfh_recover` | large | 94,337 | | 10,719.3 | +606.7 ps | `make synth UNIT=jfh_recover` |
+| `jfh_csr` | large | 83,188 | | 12,776.4 | +492.9 ps | `make synth UNIT=jfh_csr` |
+| `jfh_arb`, first attempt | small | 413,801 | 37,499 | 55,346.2 | -450.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_arb`, second attempt (feed view formed from the feed registers) | small | 404,625 | 35,939 | 53,814.3 | -203.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_gapbuf` (with 32 fakeram7_256x256 and 16 fakeregfile_128x64) | small | 312,770 | 35,133 | 131,720.7 | -2,194.8 ps (missed) | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 
-Converting the hold time and the recovery timeout to cycles once at the
-register write took `jfh_recover` from 103,451 to 94,337 cells. `jfh_csr`,
-which now holds the converter, went from 78,653 to 83,188 cells, and its
-worst path (feed clear, floor sum, floor check, refusal) lost slack from
-+991.8 ps to +492.9 ps.
+The `jfh_gapbuf` run was taken before the serial compares were reduced to
+the borrow into the sign bit and the list writes were decoded per list,
+which cut the gates that go into technology mapping. It took 72 minutes and
+7.1 GB. `jfh_arb` took 31 to 48 minutes and 1.4 GB. Converting the hold time
+and the recovery timeout to cycles once at the register write took
+`jfh_recover` from 103,451 to 94,337 cells, and `jfh_csr`, which now holds
+the converter, from 78,653 to 83,188 cells.
 
 Layout runs at the small build, setup at the slow corner (WC) and hold at
 the fast corner (BC), with minimum and maximum delays on every port.
@@ -167,12 +178,16 @@ the fast corner (BC), with minimum and maximum delays on every port.
 |---|---|---|---|---|---|---|---|
 | `jfh_req_tx` | 3,714 | 474.4 | 43.7 % | +1,364.9 ps | +45.3 ps | 0 | `make pnr UNIT=jfh_req_tx` |
 | `jfh_line_rx` | 7,615 | 944.2 | 44.0 % | +488.3 ps | +35.9 ps | 0 | `make pnr UNIT=jfh_line_rx` |
+| `jfh_out` | 14,135 | 1,694.6 | 42.6 % | +185.9 ps | +37.7 ps | 0 | `make pnr UNIT=jfh_out` |
 
-Both layouts route every net, and both synthesized netlists leave reset
-with every control output known when started from X in Icarus. They were
-run with the flow's own make on earlier states of the design, and their
-reports were read with the committed `pnr/report.py`. The top-level test of
-a synthesized netlist was not run.
+Every layout routes every net, and every synthesized netlist leaves reset
+with its control outputs known when started from X in Icarus (a tlast is
+checked only while its tvalid is asserted). `jfh_req_tx` and `jfh_line_rx`
+were run with the flow's own make on earlier states of the design and their
+reports read with `pnr/report.py`; `jfh_out` ran through `make pnr`. The
+routed `jfh_out` netlist, in all four pair instances of the small build,
+passes the top-level tests `basic`, `pairs`, `abort`, `drain` and `recover`
+(`make gate UNIT=jfh_out`).
 
 ## Known issues
 
@@ -180,48 +195,71 @@ Tests that fail are kept in the suite. `dv/known_failures.txt` names each
 one with its reason, and `make test` reports them on their own line without
 failing.
 
-- `review_sr6_stall` and the unit test `arb_abort_cut_stalled`: data
-  loss. With the output stalled inside line A's cut-through frame while
-  every A frame aborts, line B overflows its line buffer and its frames are
-  lost. The pair's buffer engine serves buffered frames strictly in
-  decision order, so it waits for A's appended copy behind the cut-through
-  frame that the stalled output holds. The fix is a read pointer per line
-  in the buffer engine with entries retired in order.
+- `skew_bmc` (`make formal`): data loss at a session change. When an
+  old-epoch frame is still on its way to the gap buffer as the new session's
+  frame ends, the epoch close emits the SES record before that frame has
+  joined its list, so the frame and the GAP record of the old hole are lost.
 - `gapbuf_dr12`: the drain target is missed in the unit stress test with
   every port at minimum frames, at 5 idle cycles against 2. A frame that
   commits just ahead of the drain reaches the drain channel about 8 cycles
   after its commit (action and pick registers, bank read, merger, emitter
   and any bank wait). Every top-level drain test meets the target.
-- Branch coverage of `rtl/` misses its target (77.1 % against 90 %). Most
-  missed points are in `jfh_arb` (64.5 %), whose branch points the unit and
-  top-level builds enumerate differently, so the merge counts them per
-  build. Fifteen cover bins are not hit, and the five gap-ending bins of
-  `jfh_recover_feed_cov` read zero although their lines are reached. Toggle
-  coverage is not measured, because it makes the coverage build about eight
-  times larger than CI can compile. `doc/verification.rst` lists the blocks
-  not reached and the cover bins not hit, each with its reason.
-- The proofs are bounded. k-induction at the top does not close
-  (`a_release_held` and `a_msg_next` need invariants that tie the monitors
-  to the gap buffer's RAM contents and to the output walker). The top
-  harness does not reach a fill from the recovery line, a declared loss
-  with its GAP record or a session change by depth 15; these are listed in
-  `formal/known_unreached.txt`. The gap bound at the top (30 cycles at the
-  proof registers) exceeds the depth, so property 4 is proved only in
-  `jfh_recover` alone and checked in every simulation by the bound checker.
-- Mutants: seven of the 30 survive every candidate test (M04, M05, M18,
-  M20, M29, M30, M35), and the search for M08 did not finish. None has a
-  new test, an equivalence proof or a waiver yet. `make mutants` runs the
-  22 rows with a recorded catching test and reports the others as not run.
-  `doc/verification.rst` lists them.
-- `jfh_arb` and `jfh_gapbuf` have no synthesis figures: their runs did not
-  finish on the shared machine (`jfh_gapbuf` was stopped in technology
-  mapping at 6.9 GB at the small build). The whole small build was not
-  synthesized. Only `jfh_req_tx` and `jfh_line_rx` have been laid out.
-- `jfh_arb` keeps its feed table in flops, about 43,000 bits in the large
-  build, above the 4,096-bit limit for a storage array in flops. The frame
-  header queues are in RAM.
+- The clock is missed by `jfh_gapbuf` and `jfh_arb` at the small build,
+  after two attempts for `jfh_arb` and one for `jfh_gapbuf`, whose second
+  run did not fit the session. `jfh_gapbuf` misses by 2,194.8 ps on the
+  reservation chain, which grants every lane's reservation in lane order in
+  one cycle (quota and pool compares per lane); a fix needs the reservation
+  answer a cycle later, which adds a decision stage to `jfh_arb`. Its other
+  misses are 1,082 ps from the drain merger into the list state, 485 ps in
+  the drain merger (row queue read, header compares, output row write) and
+  302 ps from the page manager's priority chain into the free ring.
+  `jfh_arb` misses by 203.8 ps on `arb_gb_close`, whose close select over
+  all feeds drives the port without a register, and by 158.7 ps from a
+  frame's header to the feed's next state in the feed table.
+- The whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`) did not
+  finish within the session; it was still in technology mapping (ABC) of
+  the arbiter after about an hour at a low priority. `jfh_arb` and
+  `jfh_gapbuf` were not synthesized at the large build.
+- Layout: `jfh_csr` reached global route (setup +720.3 ps, hold +13.0 ps on
+  estimated parasitics), but its detailed route was stopped when the router
+  reached 9.2 GB on a machine without free memory. `jfh_recover` was
+  stopped in detailed placement (setup +605.5 ps after global placement).
+  `jfh_arb` and `jfh_gapbuf` were not laid out, because they miss the clock
+  at synthesis and, at 400,000 and 310,000 cells, exceed what the machine
+  can route. `jfh_line_rx` has no gate-level top test, because each of its
+  instances has its own parameters and a netlist is laid out at one setting.
+- The proofs of properties 1 to 3 are bounded (15 steps with free traffic,
+  70 steps through a full gap life). k-induction at the top does not close:
+  the step fails on `a_release_held` for want of a page-ownership invariant
+  (a ghost owner per page across the free list, the write ports, the link
+  RAM and the drain queues), and with `a_free_bitmap` added it fails on
+  `a_msg_next`, whose monitor is not tied to the output walker.
+- Coverage: two cover bins are not hit (`report_opens_gap` is reachable but
+  has no test, and a pool refusal from the floor cannot happen). Nine branch
+  points in `jfh_recover_feed`, `jfh_arb_feed`, `jfh_arb_lane` and
+  `jfh_arb_linebuf` are reachable but have no test, and seven in
+  `jfh_gapbuf` and `jfh_line_rx` were not analysed. `doc/verification.rst`
+  lists them. Toggle coverage is measured outside CI only, because it halves
+  the simulation speed.
+- Mutants M05 (`jfh_out_walk`) and M20 (`jfh_gapbuf_link`) are waived with
+  their reasons in `dv/mutants/waived.tsv`. eqy proves M20 equivalent only
+  at the proof build, where both scan directions give the same grant, and
+  leaves 5 of 822 partitions of `jfh_out_walk` open for M05.
+- `jfh_arb` keeps its feed table in flops, about 43,300 bits at the large
+  build (11,629 flops at the small build). Every feed's state is read in
+  parallel by the lanes' decision stages and by the feed view, and the
+  entry behind a hole FIFO's head is read by every lane in the same cycle,
+  so no part of it is a storage array that a 1R1W macro could hold. Line
+  buffers and frame header queues are in RAM.
 - At a session change, the old epoch's holes reach the drain through the
   epoch close, which turns each into a GAP record, rather than as explicit
   loss ranges.
-- The Murphi plan of heartbeats and sessions ran 739 s on the loaded
-  machine, past the five-minute limit; it ran 249 s on an idle machine.
+- The drain point D moves when a record is handed to `jfh_out`, before it
+  appears at the output port. The reference model cannot see the hand-off,
+  so in `edge_storm` (output ready 55 % of the time, up to 10 open holes)
+  the recovery line's duplicates may exceed the model's and a feed's
+  RECOVERED may fall below it, and the recovery line's trimmed and overflow
+  counts are not compared. The record streams are compared exactly. No
+  bound on these differences is checked.
+- The Murphi plan of heartbeats and sessions ran 739 s on a loaded machine,
+  past the five-minute limit; it ran 249 s on an idle machine.
