@@ -140,7 +140,8 @@ action       condition
 ``GAP``      a loss is pending and its first sequence is at or before D
 ``RUN``      a list head is unknown, covered by D, or ready
 ``GAP``      in a close mode, a head of D's epoch starts after D
-``SES``      in ``CLOSE_EPOCH``, no head of D's epoch is left
+``SES``      in ``CLOSE_EPOCH``, no head of D's epoch is left and no loss
+             is pending
 ``DONE``     in ``CLOSE_DISABLE`` with both lists empty, or a flush is done
 ===========  ================================================================
 
@@ -271,6 +272,11 @@ Special cases
   after D produces GAP [D, start). In ``CLOSE_EPOCH`` the SES record follows
   when no head of the old epoch is left, and D becomes 1 in the new epoch at
   its handover. ``CLOSE_DISABLE`` ends when both lists are empty.
+* ``CLOSE_EPOCH`` acts, with its GAP and SES rows, only once a frame of the
+  new epoch has joined the feed's buffered list. Every append of the old
+  epoch is then on its list, because appends join in decision order. A
+  non-empty [first, last_end) in the close is taken as a loss range when no
+  loss is pending, so the GAP of the old head hole does not wait for that.
 * The hole report is sent once per hole. It is sent again only after D has
   moved, a loss has arrived or ``hole_overflow`` has cleared.
 * ``csr_feed_clear`` clears D, the loss and close state and the feed's

@@ -183,9 +183,13 @@ kind               effect in the drain
                    ``gb_arb_loss_pending`` is high from the event until the
                    GAP has been handed to ``jfh_out``, and ``jfh_arb`` sends
                    no other ``CLOSE_LOSS`` for the feed meanwhile.
-``CLOSE_EPOCH``    the feed's session changed. The old epoch's data drains,
-                   every discontinuity in it becomes a GAP, then SES with
-                   ``session`` goes out, and D becomes 1 in the new epoch.
+``CLOSE_EPOCH``    the feed's session changed. [first, last_end) is the old
+                   epoch's committed head hole, from F to H, and is handled
+                   like a ``CLOSE_LOSS`` range when no loss is pending. It
+                   is empty when the old epoch had no committed hole. The
+                   old epoch's data drains, every discontinuity in it
+                   becomes a GAP, then SES with ``session`` goes out, and D
+                   becomes 1 in the new epoch.
 ``CLOSE_DISABLE``  the feed was disabled. Its lists drain and every
                    discontinuity becomes a GAP until both lists are empty.
                    ``jfh_arb`` sends it once both locks are free and every
@@ -251,7 +255,15 @@ later recovery frame for a range declared lost is a duplicate.
 At a session change ``jfh_arb`` sends ``CLOSE_EPOCH``. Every hole of the old
 epoch ends at the start of a buffered frame or marker of that epoch, so the
 drain turns each of them into a GAP record before the SES record, and the new
-epoch's holes are never part of that close.
+epoch's holes are never part of that close. The head hole travels with the
+close as a loss range, so its GAP goes out as soon as D reaches F. The
+others wait for the frames behind them.
+
+The close is sent at the END good of the frame that changed the session,
+when an older append of the feed can still be in the pair's buffer engine.
+The drain therefore acts on the close only after the new epoch's first
+append has joined the buffered list. Appends join in decision order, so
+every append of the old epoch is on the list by then.
 
 Line buffers
 ------------

@@ -115,6 +115,29 @@ module jfh_arb_feedtab
   assign arb_rec_loss_ready = !loss_busy;
   assign loss_apply = rec_arb_loss_valid && !loss_busy && loss_match[loss_feed];
 
+  // old epoch's head hole, captured until the session change is pending
+  // The close carries it as a loss range, so its GAP does not wait for a frame behind the hole
+  // to reach the buffer. An empty range means the old epoch had no committed hole.
+  seq_t [NFEEDS-1:0] close_first_q;
+  seq_t [NFEEDS-1:0] close_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_first_q <= '0;
+      close_end_q   <= '0;
+    end else begin
+      for (int f = 0; f < NFEEDS; f++) begin
+        if (!epoch_pending[f]) begin
+          logic committed;
+          committed = (state[f].hole_count -
+                       HOLE_COUNT_W'(state[f].tail.valid && state[f].tail.pushed)) != '0;
+          close_first_q[f] <= frontier[f];
+          close_end_q[f]   <= committed ? hole_end[f] : frontier[f];
+        end
+      end
+    end
+  end
+
   // close events, a loss first, then session changes, then disables
   always_comb begin
     loss_take = '0;
@@ -152,6 +175,8 @@ module jfh_arb_feedtab
           arb_gb_close.kind = CLOSE_EPOCH;
           arb_gb_close.feed = feed_t'(f);
           arb_gb_close.epoch = state[f].epoch;
+          arb_gb_close.first = close_first_q[f];
+          arb_gb_close.last_end = close_end_q[f];
           arb_gb_close.session = state[f].session;
         end
         if (disable_grant[f]) begin

@@ -65,6 +65,7 @@ module jfh_gapbuf
   seq_t [NFEEDS-1:0] loss_first_q;
   seq_t [NFEEDS-1:0] loss_end_q;
   logic [NFEEDS-1:0] epoch_close_q;
+  logic [NFEEDS-1:0] epoch_joined_q;
   logic [NFEEDS-1:0] disable_q;
   logic [NFEEDS-1:0] flush_q;
   session_t [NFEEDS-1:0] session_q;
@@ -549,6 +550,7 @@ module jfh_gapbuf
       loss_first_q <= '0;
       loss_end_q <= '0;
       epoch_close_q <= '0;
+      epoch_joined_q <= '0;
       disable_q <= '0;
       flush_q <= '0;
       session_q <= '0;
@@ -601,12 +603,32 @@ module jfh_gapbuf
           CLOSE_EPOCH: begin
             epoch_close_q[arb_gb_close.feed] <= 1'b1;
             session_q[arb_gb_close.feed] <= arb_gb_close.session;
+            if ((arb_gb_close.first != arb_gb_close.last_end) &&
+                !loss_pending_q[arb_gb_close.feed]) begin
+              loss_pending_q[arb_gb_close.feed] <= 1'b1;
+              loss_issued_q[arb_gb_close.feed] <= 1'b0;
+              loss_first_q[arb_gb_close.feed] <= arb_gb_close.first;
+              loss_end_q[arb_gb_close.feed] <= arb_gb_close.last_end;
+            end
           end
           CLOSE_DISABLE: begin
             disable_q[arb_gb_close.feed] <= 1'b1;
           end
           default: ;
         endcase
+      end
+
+      // new epoch's first append joined
+      for (int lane = 0; lane < NLANES; lane++) begin
+        if (write_list_commit[lane] && (write_list_commit_list[lane] == LIST_BUF) &&
+            (write_list_head[lane].epoch != run_epoch_q[write_list_commit_feed[lane]])) begin
+          epoch_joined_q[write_list_commit_feed[lane]] <= 1'b1;
+        end
+      end
+      for (int pair = 0; pair < NPAIRS; pair++) begin
+        if (drain_feed_mode_done[pair] && drain_feed_mode_ses[pair]) begin
+          epoch_joined_q[drain_feed_mode_feed[pair]] <= 1'b0;
+        end
       end
 
       for (int f = 0; f < NFEEDS; f++) begin
@@ -624,6 +646,7 @@ module jfh_gapbuf
           loss_pending_q[f] <= 1'b0;
           loss_issued_q[f] <= 1'b0;
           epoch_close_q[f] <= 1'b0;
+          epoch_joined_q[f] <= 1'b0;
           disable_q[f] <= 1'b0;
           flush_q[f] <= list_q[f][0].has_page || list_q[f][1].has_page;
           hole_reported_q[f] <= 1'b0;
@@ -644,6 +667,7 @@ module jfh_gapbuf
         logic [1:0] covered;
         logic [1:0] ready;
         logic lower;
+        logic epoch_ready;
         seq_t point;
 
         point = run_point_q[f];
@@ -662,6 +686,10 @@ module jfh_gapbuf
         lower = current[1] &&
             !(current[0] && seq_at_or_before(list_q[f][0].cache.seq, list_q[f][1].cache.seq));
 
+        // An epoch close acts once the new epoch's first append has joined, because appends of
+        // the old epoch that committed before the close can still be on their way to the list.
+        epoch_ready = epoch_close_q[f] && epoch_joined_q[f];
+
         act = '0;
         act.kind = ACT_NONE;
         act.first = point;
@@ -676,10 +704,10 @@ module jfh_gapbuf
           act.target = seq_before(point, loss_end_q[f]) ? loss_end_q[f] : point;
         end else if ((unknown | covered | ready) != '0) begin
           act.kind = ACT_RUN;
-        end else if ((epoch_close_q[f] || disable_q[f]) && (current != '0)) begin
+        end else if ((disable_q[f] || epoch_ready) && (current != '0)) begin
           act.kind   = ACT_GAP;
           act.target = list_q[f][lower].cache.seq;
-        end else if (epoch_close_q[f]) begin
+        end else if (epoch_ready && !loss_pending_q[f]) begin
           act.kind = ACT_SES;
         end else if (disable_q[f] && (list_nonempty[f] == '0)) begin
           act.kind = ACT_DONE;
