@@ -2108,6 +2108,32 @@ def case_edge_inflight():
     return case
 
 
+def case_session_skew():
+    case = Case("session_skew", 113, "a session change on line A right behind A's cut-through frame, "
+                "while B's append past an old-epoch hole is still on its way to the buffer")
+    feed = review_feed(case)
+    lines = Lines(case)
+    first = frame(feed, *numbered(case, feed, 1, 1, 1))
+    numbered(case, feed, 1, 1, 1)
+    ahead = frame(feed, *numbered(case, feed, 1, 1, 1))
+    lines.put(0, 0, first)
+    lines.put(1, 0, ahead)
+    # the new session's first sequence is left to recovery
+    feed.session += 0x100
+    feed.next = 1
+    numbered(case, feed, 1, 1, 1)
+    change = frame(feed, *numbered(case, feed, 1, 1, 1))
+    lines.put(0, beats(first), change)
+    lines.put(1, 60, change)
+    time = 200
+    for _ in range(2):
+        data = frame(feed, *numbered(case, feed, 2, 1, 30))
+        start = lines.put(0, time, data)
+        lines.put(1, start + 6, data)
+        time = start + beats(data) + 40
+    return case
+
+
 def edge_cases():
     return [case_edge_wrap(), case_edge_bigjump(), case_edge_sizes(), case_edge_match(),
             case_edge_recfcs(), case_edge_dr1(), case_edge_dr2(), case_edge_reset(),
@@ -2206,6 +2232,7 @@ def main():
         case.write(args.folder)
     for case in edge_cases():
         case.write(args.folder)
+    case_session_skew().write(args.folder)
     for case in proof_cases():
         case.write(args.folder)
 

@@ -577,6 +577,7 @@ class jfh_tests;
   `include "jfh_tb_tests_hazard.svh"
   `include "jfh_tb_tests_cover.svh"
   `include "jfh_tb_tests_edge.svh"
+  `include "jfh_tb_tests_session.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -617,6 +618,7 @@ class jfh_tests;
         if (!handled) run_hazard(name, handled);
         if (!handled) run_cover(name, handled);
         if (!handled) run_edge(name, handled);
+        if (!handled) run_session(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
