@@ -73,8 +73,10 @@ and epoch rules).
      - data corruption
      - A feed is busy until both locks are free, its backlog is zero and its
        lists are empty. Configuration writes to a busy feed are refused, its
-       floor stays reserved, and enable clears all of its state.
-     - top-level ``buffer_disable`` and ``buffer_reenable`` (a feed stays busy until its last record beat has left jfh_out); ``edge_disable`` and ``edge_inflight`` (disable while a fill or a hole-opening frame is in flight), see the known issues
+       floor stays reserved, and enable clears all of its state. The disable
+       closes the feed only after its decisions in flight have written the
+       feed table and every buffered frame has joined its list.
+     - top-level ``buffer_disable`` and ``buffer_reenable`` (a feed stays busy until its last record beat has left jfh_out); ``edge_disable`` and ``edge_inflight`` (disable while a fill or a hole-opening frame is in flight)
    * - DR-8
      - With the buffer engine lagging, a fill linked at its ingress END
        before its rows were written and the drain read stale rows. After END
