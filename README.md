@@ -35,7 +35,7 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `mutant_burst` |
 | loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `mutant_lossstall` |
 | heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
-| sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `mutant_session` |
+| sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `mutant_session` |
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `mutant_outready` |
 | APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `mutant_linectrl` |
 | reset in mid-traffic, and the first frame after reset | `reset`, `reset_first`, `edge_reset` |
@@ -132,7 +132,7 @@ scenario, an undecided or timed-out run, or a run short of its depth fails
 |---|---|---|---|---|---|
 | `order_bmc`, free traffic | 1 to 4 at the top (13 assertions) | bounded, abc bmc3 | 15 | pass; heartbeat gap, disable with drain, commit and replay reached | `make formal` |
 | `life_bmc`, one scripted gap life | 1 to 4 at the top | bounded, abc bmc3 | 70 | pass; session change, recovery fill and loss with GAP reached | `make formal` |
-| `skew_bmc`, the same script with line B's frame in the same cycle | 1 to 4 at the top | bounded, abc bmc3 | 60 | SKEW_RESULT | `make formal` |
+| `skew_bmc`, the same script with line B's frame in the same cycle | 1 to 4 at the top | bounded, abc bmc3 | 60 | pass | `make formal` |
 | page ownership in `jfh_gapbuf` | 3 | bounded, abc bmc3 | 16 | pass | `make formal` |
 | gap progress in `jfh_recover` | 4 | bounded, smtbmc yices | 60 | pass | `make formal` |
 | `order_prove`, k-induction at the top | 1 to 3 | prove, smtbmc yices | k = 4 | undecided, see the known issues; not part of `make formal` | by hand |
@@ -195,10 +195,6 @@ Tests that fail are kept in the suite. `dv/known_failures.txt` names each
 one with its reason, and `make test` reports them on their own line without
 failing.
 
-- `skew_bmc` (`make formal`): data loss at a session change. When an
-  old-epoch frame is still on its way to the gap buffer as the new session's
-  frame ends, the epoch close emits the SES record before that frame has
-  joined its list, so the frame and the GAP record of the old hole are lost.
 - `gapbuf_dr12`: the drain target is missed in the unit stress test with
   every port at minimum frames, at 5 idle cycles against 2. A frame that
   commits just ahead of the drain reaches the drain channel about 8 cycles
@@ -216,10 +212,11 @@ failing.
   `jfh_arb` misses by 203.8 ps on `arb_gb_close`, whose close select over
   all feeds drives the port without a register, and by 158.7 ps from a
   frame's header to the feed's next state in the feed table.
-- The whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`) did not
-  finish within the session; it was still in technology mapping (ABC) of
-  the arbiter after about an hour at a low priority. `jfh_arb` and
-  `jfh_gapbuf` were not synthesized at the large build.
+- The whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`, macros
+  as black boxes) did not finish. It was stopped after 65 minutes at a low
+  priority, in technology mapping (ABC) of the `jfh_gapbuf` top module at
+  7.6 GB, to leave memory for other runs, so it has no figures. `jfh_arb`
+  and `jfh_gapbuf` were not synthesized at the large build.
 - Layout: `jfh_csr` reached global route (setup +720.3 ps, hold +13.0 ps on
   estimated parasitics), but its detailed route was stopped when the router
   reached 9.2 GB on a machine without free memory. `jfh_recover` was
