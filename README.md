@@ -88,9 +88,11 @@ summary.
 
 ## Measured results
 
-All figures come from the runs named. The simulation figures were measured
-at this commit; the synthesis, layout, formal and model figures say which
-state of the design they were taken on.
+All figures come from the runs named. The simulation, coverage, mutant and
+proof figures were measured in one `.ci/run` (`make ci`) on a clean clone of
+this commit's code, which passed in 21 minutes on 8 cores: 173 tests passed
+and 1 known failure (`gapbuf_dr12`). The synthesis and layout figures say
+which state of the design they were taken on.
 
 | target | requirement | measured | make target, test |
 |---|---|---|---|
@@ -99,24 +101,26 @@ state of the design they were taken on.
 | throughput, both lines of every pair at full rate, 96-byte frames, large build | nothing lost, output keeps up | 3,840 frames and 10,945 output beats in 6,485 cycles, nothing buffered or lost | `make test`, `throughput` |
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
-| clock | 390.625 MHz (2.56 ns) at the slow corner | met by the units measured below; `jfh_arb` and `jfh_gapbuf` not measured | `make synth`, `make pnr` |
-| line and branch coverage of `rtl/` | 90 % each | lines 98.5 % (met), branches 77.1 % (missed); 84 of 99 cover bins hit | `make coverage` |
-| mutants | 30, each killed by its catching test | 22 killed by their recorded tests, 7 survivors, 1 not searched to the end | `make mutants` |
+| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover` and `jfh_csr`; missed by `jfh_arb` (-203.8 ps) and `jfh_gapbuf` (-2,194.8 ps) at the small build | `make synth`, `make pnr` |
+| line and branch coverage of `rtl/` | 90 % each | lines 98.9 % and branches 98.3 % (both met); 97 of 99 cover bins hit | `make coverage` |
+| toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
+| mutants | 30, each killed by its catching test | 28 killed by their recorded tests, 2 waived with reasons, none survives | `make mutants` |
 
-Coverage comes from `make coverage` (the tests built with Verilator line
-and user coverage, merged and reported with lcov), measured in one `make ci`
-run on a clean clone.
+Coverage merges the top-level tests of the small build with the unit tests
+of `jfh_gapbuf` and `jfh_arb`. A line, branch arm or toggle counts once per
+source point however many module copies and builds contain it, and is hit
+when any of them took it.
 
 | unit | lines | branches |
 |---|---|---|
-| `jfh_line_rx` | 98.7 % | 95.7 % |
-| `jfh_arb` | 99.0 % | 64.5 % |
-| `jfh_gapbuf` | 98.6 % | 97.8 % |
-| `jfh_recover` | 90.1 % | 95.4 % |
+| `jfh_line_rx` | 100 % | 99.3 % |
+| `jfh_arb` | 99.0 % | 98.0 % |
+| `jfh_gapbuf` | 98.6 % | 97.7 % |
+| `jfh_recover` | 95.1 % | 96.9 % |
 | `jfh_req_tx` | 100 % | 100 % |
-| `jfh_out` | 100 % | 98.8 % |
+| `jfh_out` | 100 % | 100 % |
 | `jfh_csr` | 99.4 % | 100 % |
-| `rtl/` | 98.5 % | 77.1 % |
+| `rtl/` | 98.9 % | 98.3 % |
 
 Proofs run at the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence)
 with the proof-build registers of the formal reference: hold 1 cycle, one
@@ -232,12 +236,16 @@ failing.
   RAM and the drain queues), and with `a_free_bitmap` added it fails on
   `a_msg_next`, whose monitor is not tied to the output walker.
 - Coverage: two cover bins are not hit (`report_opens_gap` is reachable but
-  has no test, and a pool refusal from the floor cannot happen). Nine branch
+  has no test, and a pool refusal from the floor cannot happen). `make
+  coverage` lists 35 lines and branch points not reached. Among them are
   points in `jfh_recover_feed`, `jfh_arb_feed`, `jfh_arb_lane` and
-  `jfh_arb_linebuf` are reachable but have no test, and seven in
-  `jfh_gapbuf` and `jfh_line_rx` were not analysed. `doc/verification.rst`
-  lists them. Toggle coverage is measured outside CI only, because it halves
-  the simulation speed.
+  `jfh_arb_linebuf` that are reachable but have no test, the zero request
+  burst of `jfh_recover` (taken as one, without a test), and points in
+  `jfh_gapbuf` and `jfh_line_rx` that were not analysed.
+  `doc/verification.rst` gives the reasons as of the coverage work; its line
+  numbers predate the last changes to `jfh_arb_feed`, `jfh_arb_lane` and
+  `jfh_gapbuf`. Toggle coverage is measured outside CI only, because it
+  halves the simulation speed.
 - Mutants M05 (`jfh_out_walk`) and M20 (`jfh_gapbuf_link`) are waived with
   their reasons in `dv/mutants/waived.tsv`. eqy proves M20 equivalent only
   at the proof build, where both scan directions give the same grant, and
