@@ -984,23 +984,28 @@ def case_buffer_pages():
     return case
 
 
+def gapped_rounds(case, feeds, rounds, gap_round, count, high, skew, spacing):
+    """Rounds of one frame per feed on both lines of its pair, with one round lost on both."""
+    lines = Lines(case)
+    time = {0: 0, 1: 0}
+    for round_index in range(rounds):
+        for feed in feeds:
+            messages = feed.messages(case.rng, count, 1, high)
+            data = frame(feed, feed.next, messages)
+            feed.next += count
+            if round_index != gap_round:
+                start = lines.put(2 * feed.pair, time[feed.pair], data)
+                lines.put(2 * feed.pair + 1, start + skew, data)
+            time[feed.pair] += beats(data) + spacing
+
+
 def case_buffer_rate():
     case = Case("buffer_rate", 45, "eight feeds gapped at once with a slow request rate")
     case.globals["REQ_RATE"] = 400
     case.globals["REQ_BURST"] = 2
     case.globals["RECOV_TIMEOUT"] = 30000
     feeds = [case.feed(i, i % 2, hold=0, retries=2) for i in range(8)]
-    lines = Lines(case)
-    time = {0: 0, 1: 0}
-    for round_index in range(30):
-        for feed in feeds:
-            messages = feed.messages(case.rng, 2, 1, 20)
-            data = frame(feed, feed.next, messages)
-            feed.next += 2
-            if round_index != 10:
-                start = lines.put(2 * feed.pair, time[feed.pair], data)
-                lines.put(2 * feed.pair + 1, start + 8, data)
-            time[feed.pair] += beats(data) + 20
+    gapped_rounds(case, feeds, 30, 10, 2, 20, 8, 20)
     return case
 
 
@@ -1034,17 +1039,7 @@ def case_buffer_full():
 def case_buffer_alldrain():
     case = Case("buffer_alldrain", 49, "one-byte frames on every pair behind holes filled together")
     feeds = [case.feed(i, i % 2, hold=0, retries=1) for i in range(8)]
-    lines = Lines(case)
-    time = {0: 0, 1: 0}
-    for round_index in range(40):
-        for feed in feeds:
-            messages = feed.messages(case.rng, 1, 1, 1)
-            data = frame(feed, feed.next, messages)
-            feed.next += 1
-            if round_index != 4:
-                start = lines.put(2 * feed.pair, time[feed.pair], data)
-                lines.put(2 * feed.pair + 1, start + 2, data)
-            time[feed.pair] += beats(data)
+    gapped_rounds(case, feeds, 40, 4, 1, 1, 2, 0)
     return case
 
 
@@ -2533,17 +2528,7 @@ def case_mutant_burst():
     case.globals["REQ_BURST"] = 4
     case.globals["RECOV_TIMEOUT"] = 60000
     feeds = [case.feed(i, i % 2, hold=0, retries=1) for i in range(6)]
-    lines = Lines(case)
-    time = {0: 0, 1: 0}
-    for round_index in range(12):
-        for feed in feeds:
-            messages = feed.messages(case.rng, 2, 1, 20)
-            data = frame(feed, feed.next, messages)
-            feed.next += 2
-            if round_index != 4:
-                start = lines.put(2 * feed.pair, time[feed.pair], data)
-                lines.put(2 * feed.pair + 1, start + 8, data)
-            time[feed.pair] += beats(data) + 10
+    gapped_rounds(case, feeds, 12, 4, 2, 20, 8, 10)
     return case
 
 
