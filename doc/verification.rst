@@ -91,6 +91,21 @@ count to the design, each from the observation point named.
 * A GAP record applies the loss of the model's head gap when it is seen, so a
   declaration that was dropped because a fill closed the hole or the epoch
   changed leaves no trace.
+* In the pool tests the model also keeps the pages of the gap buffer. At
+  each frame's word 7 it takes the decision the frame would get, and a frame
+  that is buffered reserves the pages given by its area length. The
+  reservation is granted when the feed stays within ``quota_kib * 4`` pages
+  and the growth of the larger of its pages and its floor fits in the pool.
+  The requests of one cycle are decided together, as the gap buffer
+  reference states under Reservations: a request with no growth is granted,
+  and any other fits only with the growth of every lower lane that passed
+  its quota check. A refused frame is an overflow of its line, and its
+  feed's head gap must go out as a GAP soon after. Pages return when a
+  drained frame's END leaves the output, except that a list keeps the page
+  its drain stopped in while frames remain behind it. These tests use
+  untagged frames whose rows fill whole pages, so a frame's reservation is
+  exactly what it keeps, and they change the pool only while no drain is
+  returning pages.
 
 The scoreboard reads the record streams. A MSG record must come from an
 ingress frame of its feed with the same timestamp and cover that frame's
@@ -126,6 +141,8 @@ record  content
         bytes in hexadecimal
 ``M``   feed, session, sequence and message bytes, as the publisher
         sent them, for the retransmit server
+``T``   a cycle after the traffic starts at which the test reads
+        ``BUF_STATUS`` and compares it with the model
 ======  ==========================================================
 
 Frames that the server builds at run time are assembled in SystemVerilog with
@@ -423,6 +440,34 @@ trimmed messages and overflows are not compared. The proof-build tests run on th
 (2 lines, 2 feeds, 8 pages of 64 bytes), in which the retransmit server keys
 its messages by the low 8 bits of session and sequence.
 
+The pool tests load the gap buffer's floors, quotas and pool with frames
+whose rows fill whole pages, and check every refusal, the GAP it causes and
+``BUF_STATUS`` against the page accounting of the model.
+
+==============  ==============================================================  ==================
+test            what it checks                                                  covers
+==============  ==============================================================  ==================
+pool_pressure   ``FLOOR`` 120 on eight feeds and bulk data behind holes on      quota, floor and
+                each pair leave a pool of 6 pages. In one cycle line A of pair  pool, same-cycle
+                0 takes 5, line A of pair 1 is refused 5 and a recovery fill    reservations
+                within its feed's floor is granted. With the pool empty, a
+                feed whose quota is below its floor is granted 40 pages, in
+                one cycle with a recovery fill from another floor, and is
+                refused its 41st by quota. Two pool refusals meet in one
+                cycle. ``BUF_STATUS`` at four points and after the drain, one
+                GAP per refusal within 400 cycles, overflows per line
+pool_samecycle  the same bulk with a pool of 4 pages. In one cycle 5 pages for  same-cycle rule of
+                pair 0 do not fit, so 3 pages for pair 1 are refused as well,   the reservations
+                and a fill within its floor is granted. In another cycle an
+                append fits its feed's quota and the recovery fill of the same
+                feed, checked on top of it, does not. 2 and 2 pages then fill
+                a pool of 4 exactly
+pool_race       a quota refusal decided 6 cycles before to 9 cycles after the   loss by pressure
+                end of the frame that opens the gap (pair 0), and 12 cycles     as the gap opens
+                before to 12 after the hold ends (pair 1); every refusal        and as its request
+                declares the gap lost, with its GAP within 200 cycles           is issued
+==============  ==============================================================  ==================
+
 Cover points
 ------------
 
@@ -557,6 +602,15 @@ cover_holes     line B fills the last hole while line A's long frame holds the  
                 tail lock; line B's frame starts between F and N and ends past  bad, append
                 N, so five messages are trimmed; line A's heartbeat ends bad    trimmed by N
                 and line B's copy opens the gap
+cover_report    holes [11,16), [26,31) and [41,46) with a hole FIFO of two;     a hole past the
+                line B fills the first two, so the third becomes the head gap   FIFO opening the
+                when the drain reaches 41; one request for [41,46) one hold     head gap
+                after that, filled by the server, no GAP
+cover_retry     line A's and line B's short copies of the end of a recovery     retried
+                fill's range wait behind its head lock with four frames of      candidates of
+                another feed queued behind each, and are decided again in one   both lines, a
+                cycle; the second fill ends bad and the server fills the gap    header fetched
+                                                                                again
 ==============  ==============================================================  ==================
 
 Coverage results

@@ -28,11 +28,14 @@ EDGE_TESTS := edge_wrap edge_bigjump edge_sizes edge_match edge_recfcs edge_dr1 
               edge_lineoff edge_heartbeat edge_stress edge_apb edge_disable edge_timers edge_storm \
               edge_bothbad edge_inflight
 SESSION_TESTS := session_skew
+POOL_TESTS := pool_pressure pool_race pool_samecycle
+COVER_TESTS += cover_report cover_retry
 # the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
 PROOF_TESTS := proof_dr2 proof_wrap
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
                $(COVER_TESTS) $(EDGE_TESTS) $(MUTANT_TESTS)
 SMALL_TESTS += $(SESSION_TESTS)
+SMALL_TESTS += $(POOL_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv

@@ -63,6 +63,10 @@ package jfh_model_pkg;
     bit           flush;
     bit           detached;
     bit           overflow;
+    int           pages;
+    int           page_request;
+    bit           pages_held;
+    bit           page_fill_list;
     bit           enabled_at_start[];
     longint       first_cycle;
     longint       word7_cycle;
@@ -161,6 +165,19 @@ package jfh_model_pkg;
     longint               feed_recovered  [];
     string                notes           [$ ];
 
+    // page accounting of the gap buffer, for tests whose buffered frames fill whole pages
+    bit                   page_check;
+    int                   npages;
+    int                   page_rows;
+    int                   floor_pages;
+    int                   feed_pages      [];
+    int                   pool_refusals;
+    int                   quota_refusals;
+    int                   floor_grants_empty;
+    longint               pressure_cycle  [int][$];
+    jfh_frame             list_frames     [int][$];
+    bit                   list_pinned     [int];
+
     function new(int nlines, int nfeeds, int seq_bits);
       this.nlines = nlines;
       this.nfeeds = nfeeds;
@@ -183,6 +200,7 @@ package jfh_model_pkg;
       feed_gaps = new[nfeeds];
       feed_lost = new[nfeeds];
       feed_recovered = new[nfeeds];
+      feed_pages = new[nfeeds];
     endfunction
 
     function u64_t wrap(u64_t value);
@@ -464,6 +482,129 @@ package jfh_model_pkg;
       return DECIDE_DUPLICATE;
     endfunction
 
+    // the decision a frame would get now, with the feed's state left unchanged
+    function decision_e preview(jfh_frame frame);
+      jfh_feed_state st = state[frame.feed];
+      bit started = st.started;
+      u64_t session = st.session;
+      u64_t expected = st.expected;
+      u64_t frontier = st.frontier;
+      int trim = frame.trim;
+      decision_e decision = decide(frame);
+      st.started = started;
+      st.session = session;
+      st.expected = expected;
+      st.frontier = frontier;
+      frame.trim = trim;
+      return decision;
+    endfunction
+
+    // pages a frame can need: its header words and area words packed into 256-bit rows
+    function int frame_pages(jfh_frame frame);
+      int area = frame.ip_end - frame.area_offset;
+      int words = (frame.count == 0) ? 1 : (area + 6 + 7) / 8;
+      int rows = (16 + 8 * words + 31) / 32;
+      return (rows + page_rows - 1) / page_rows;
+    endfunction
+
+    function int page_floor(int f);
+      return feed_setup[f].enable ? floor_pages : 0;
+    endfunction
+
+    function int pool_pages();
+      int sum = 0;
+      foreach (feed_pages[f]) sum += (feed_pages[f] > page_floor(f)) ? feed_pages[f] : page_floor(f);
+      return npages - sum;
+    endfunction
+
+    function int free_pages();
+      int sum = 0;
+      foreach (feed_pages[f]) sum += feed_pages[f];
+      return npages - sum;
+    endfunction
+
+    // The pages a frame reserves at its decision, or zero when it is not buffered. An in-order
+    // frame is taken as cut through unless its feed holds pages.
+    function int wanted_pages(jfh_frame frame);
+      decision_e decision;
+      if (!page_check || frame.kind != FRAME_COUNTED || frame.detached) return 0;
+      if (!enabled(frame, frame.feed)) return 0;
+      decision = preview(frame);
+      if (decision == DECIDE_IN_ORDER && feed_pages[frame.feed] == 0) return 0;
+      if (!(decision inside {DECIDE_IN_ORDER, DECIDE_FILL, DECIDE_NEW, DECIDE_SESSION,
+                             DECIDE_HEARTBEAT_HOLE}))
+        return 0;
+      frame.page_fill_list = decision == DECIDE_FILL;
+      return frame_pages(frame);
+    endfunction
+
+    // The reservations of one cycle, in lane order, are decided together from the counts at the
+    // start of the cycle. A request within its quota whose pages come from the feed's unused
+    // floor is granted. Any other is granted when its growth, with the growth of every lower
+    // lane that passed its quota check, fits in the pool. A recovery-lane request is checked on
+    // top of the pages just granted to the same feed.
+    function void reserve_cycle(jfh_frame frames[$], longint at_cycle);
+      int pool = pool_pages();
+      int lower_growth = 0;
+      int granted[int];
+      foreach (frames[i]) begin
+        jfh_frame frame = frames[i];
+        int f = frame.feed;
+        int pages = wanted_pages(frame);
+        int held;
+        int growth;
+        int floor_now;
+        if (pages == 0) continue;
+        held = feed_pages[f] + (granted.exists(f) ? granted[f] : 0);
+        floor_now = page_floor(f);
+        growth = ((held + pages > floor_now) ? held + pages : floor_now) -
+            ((held > floor_now) ? held : floor_now);
+        if (held + pages > feed_setup[f].quota_kib * 4) begin
+          quota_refusals++;
+          frame.overflow = 1'b1;
+        end else if (growth > 0 && growth + lower_growth > pool) begin
+          pool_refusals++;
+          frame.overflow = 1'b1;
+          lower_growth += growth;
+        end else begin
+          if (growth == 0 && pool == 0) floor_grants_empty++;
+          lower_growth += growth;
+          granted[f] = (granted.exists(f) ? granted[f] : 0) + pages;
+          frame.pages = pages;
+          frame.pages_held = 1'b1;
+          list_frames[2*f+int'(frame.page_fill_list)].push_back(frame);
+        end
+        frame.page_request = pages;
+        if (frame.overflow) pressure_cycle[f].push_back(at_cycle);
+      end
+      foreach (granted[f]) feed_pages[f] += granted[f];
+    endfunction
+
+    // A drained frame gives its pages back, except that the list keeps the page its head sits
+    // in while frames remain behind it. A frame that ends bad rewinds and gives all back.
+    function void release_pages(jfh_frame frame, bit drained = 1'b1);
+      int key;
+      if (frame == null || !frame.pages_held) return;
+      key = 2 * frame.feed + int'(frame.page_fill_list);
+      frame.pages_held = 1'b0;
+      feed_pages[frame.feed] -= frame.pages;
+      foreach (list_frames[key][i]) begin
+        if (list_frames[key][i] == frame) begin
+          list_frames[key].delete(i);
+          break;
+        end
+      end
+      if (!drained) return;
+      if (!list_pinned.exists(key)) list_pinned[key] = 1'b0;
+      if (list_frames[key].size() > 0 && !list_pinned[key]) begin
+        list_pinned[key] = 1'b1;
+        feed_pages[frame.feed]++;
+      end else if (list_frames[key].size() == 0 && list_pinned[key]) begin
+        list_pinned[key] = 1'b0;
+        feed_pages[frame.feed]--;
+      end
+    endfunction
+
     // commit a frame that ended, in decision order
     function void commit(jfh_frame frame);
       jfh_feed_state st;
@@ -487,6 +628,7 @@ package jfh_model_pkg;
         u64_t session = st.session;
         u64_t expected = st.expected;
         u64_t frontier = st.frontier;
+        release_pages(frame, 1'b0);
         frame.decision = decide(frame);
         if (frame.decision inside {DECIDE_STALE, DECIDE_DUPLICATE, DECIDE_RECOVERY_DUPLICATE})
           line_duplicates[frame.line]++;

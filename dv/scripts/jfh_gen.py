@@ -94,6 +94,7 @@ class Case:
         self.feeds = []
         self.frames = []
         self.globals = dict(GLOBALS)
+        self.checkpoints = []
 
     def feed(self, *args, **kwargs):
         feed = Feed(*args, **kwargs)
@@ -117,6 +118,8 @@ class Case:
                     feed.retries))
             for line, gap, fcs, data in self.frames:
                 out.write("F %d %d %d %s\n" % (line, gap, fcs, data.hex()))
+            for time in self.checkpoints:
+                out.write("T %d\n" % time)
             for feed in self.feeds:
                 for (session, seq), body in sorted(feed.store.items()):
                     out.write("M %d %x %x %s\n" % (feed.index, session, seq % SEQ_MOD,
@@ -1805,9 +1808,57 @@ def case_cover_holes():
     return case
 
 
+def case_cover_report():
+    case = Case("cover_report", 88,
+                "a hole past the hole FIFO becomes the head gap when the drain reaches it")
+    feed = review_feed(case, 0, 0, hold=6000, retries=1)
+    lines = Lines(case)
+    frames = [frame(feed, *numbered(case, feed, 5, 1, 30)) for _ in range(12)]
+    time = 0
+    for index, data in enumerate(frames):
+        if index not in (2, 5, 8):
+            time = lines.put(0, time, data) + beats(data) + 20
+    # line B fills the two kept holes, and the third waits for the drain
+    lines.put(1, 800, frames[2])
+    lines.put(1, 900, frames[5])
+    return case
+
+
+def case_cover_retry():
+    case = Case("cover_retry", 89,
+                "copies of both lines deferred behind a recovery fill and retried together, "
+                "with frames of other feeds queued behind them")
+    feed = review_feed(case, 0, 0, hold=4000, retries=1)
+    left = review_feed(case, 1, 0)
+    right = review_feed(case, 2, 0)
+    lines = Lines(case)
+
+    def both(start, data, skew=6):
+        start = lines.put(0, start, data)
+        lines.put(1, start + skew, data)
+
+    both(0, frame(feed, *numbered(case, feed, 9, 1, 30)))
+    for index, fcs in enumerate((0, 1)):
+        base = 200 + index * 2500
+        # the hole holds long messages first, so a copy of its last two is short
+        seq_long, long_messages = numbered(case, feed, 8, 140, 150)
+        seq_short, short_messages = numbered(case, feed, 2, 1, 10)
+        both(base, frame(feed, *numbered(case, feed, 10, 1, 30)))
+        lines.put(REVIEW_REC_LINE, base + 200,
+                  recovery(case, feed, seq_long, long_messages + short_messages, index + 1), fcs)
+        short = frame(feed, seq_short, short_messages)
+        for line, other in ((0, left), (1, right)):
+            lines.put(line, base + 220 + 2 * line, short)
+            for _ in range(4):
+                lines.put(line, 0, frame(other, *numbered(case, other, 1, 50, 60)))
+    both(5400, frame(feed, *numbered(case, feed, 5, 1, 30)))
+    return case
+
+
 def cover_cases():
     return [case_cover_reqvlan(), case_cover_rules(), case_cover_withdraw(),
-            case_cover_pressure(), case_cover_lines(), case_cover_holes()]
+            case_cover_pressure(), case_cover_lines(), case_cover_holes(), case_cover_report(),
+            case_cover_retry()]
 
 
 # edge cases: sequence wrap, frame sizes, matching, heartbeats, resets and writes during traffic
@@ -2577,6 +2628,196 @@ def mutant_cases():
             case_mutant_session()]
 
 
+# gap-buffer pool: frames that fill whole pages, floors, quotas and same-cycle reservations
+
+# messages (count, length) whose untagged frame fills exactly that many pages of 8 rows
+PAGE_MESSAGES = {1: (4, 53), 2: (4, 117), 3: (5, 144), 5: (8, 153)}
+
+
+def page_frame(case, feed, pages):
+    count, length = PAGE_MESSAGES[pages]
+    seq, messages = numbered(case, feed, count, length, length)
+    return seq, messages, frame(feed, seq, messages)
+
+
+def pool_bulk(case, lines, jobs):
+    """Per feed: an in-order frame, then bulk behind one hole, or behind a second hole one page
+    after the first."""
+    lost = {}
+    ends = []
+    for feed, line, holes, bulk in jobs:
+        pool_put(lines, line, 0, page_frame(case, feed, 1)[2])
+        time = 60
+        lost[feed.index] = page_frame(case, feed, 1)
+        if holes == 2:
+            time = pool_put(lines, line, time, page_frame(case, feed, 1)[2]) + 20
+            page_frame(case, feed, 1)
+        for pages in bulk:
+            time = pool_put(lines, line, time, page_frame(case, feed, pages)[2]) + 4
+        ends.append(time)
+    return lost, max(ends)
+
+
+def pool_put(lines, line, time, data):
+    start = lines.put(line, time, data)
+    assert start == time, (line, time, start)
+    return start + beats(data)
+
+
+def pool_feeds(case, **quotas):
+    """Eight feeds under FLOOR 120; the bulk feeds 0 and 3 have no hold and the rest 16 us."""
+    case.globals["FLOOR"] = 120
+    case.globals["RECOV_TIMEOUT"] = 60000
+    feeds = []
+    for index in range(8):
+        pair = 1 if index in (3, 4, 5, 6) else 0
+        bulk = index in (0, 3)
+        feeds.append(case.feed(index, pair, quota=quotas.get("quota%d" % index, 1023 if bulk
+                                                                else 64),
+                               hold=0 if bulk else 16000, retries=0))
+    return feeds
+
+
+def case_pool_pressure():
+    case = Case("pool_pressure", 121,
+                "quota and pool refusals, floor grants with the pool empty, and reservations of "
+                "three lanes in one cycle")
+    feeds = pool_feeds(case, quota1=10)
+    bulk0, small, bulk1, filled, other = feeds[0], feeds[1], feeds[3], feeds[4], feeds[5]
+    lines = Lines(case)
+    # pool of 1024 - 8 x 120 - 30 - 28 = 6 pages
+    lost, start = pool_bulk(case, lines, ((bulk0, 0, 1, [5] * 30),
+                                          (bulk1, 2, 2, [5] * 29 + [1] * 2)))
+    start += 200
+    case.checkpoints.append(start - 100)
+    put = lambda line, time, data: pool_put(lines, line, time, data)
+
+    # feeds 1, 4 and 5 start and open a hole each, with pages within their floors behind
+    put(0, start, page_frame(case, small, 1)[2])
+    put(2, start, page_frame(case, filled, 1)[2])
+    put(3, start, page_frame(case, other, 1)[2])
+    lost_small = page_frame(case, small, 1)
+    lost_filled = page_frame(case, filled, 1)
+    lost_other = page_frame(case, other, 1)
+    time = put(2, start + 100, page_frame(case, filled, 5)[2]) + 20
+    put(2, time, page_frame(case, filled, 5)[2])
+    put(3, start + 300, page_frame(case, other, 5)[2])
+
+    # one cycle: 5 pages for feed 0 from the pool, 5 refused for feed 3, a fill from feed 4's floor
+    both = start + 600
+    put(0, both, page_frame(case, bulk0, 5)[2])
+    refused = page_frame(case, bulk1, 5)[2]
+    put(2, both, refused)
+    seq, messages, _ = lost_filled
+    put(REVIEW_REC_LINE, both, recovery(case, filled, seq, messages, 1))
+    case.checkpoints.append(both + 800)
+
+    # the last page of the pool (feed 3 keeps the page its drain stopped in), then feed 1's floor
+    # and a fill of feed 5 with the pool empty
+    time = both + 900
+    put(0, time, page_frame(case, bulk0, 1)[2])
+    case.checkpoints.append(time + 300)
+    time += 400
+    for index in range(8):
+        if index == 1:
+            seq, messages, _ = lost_other
+            put(REVIEW_REC_LINE, time, recovery(case, other, seq, messages, 2))
+        time = put(0, time, page_frame(case, small, 5)[2]) + 4
+    case.checkpoints.append(time + 150)
+
+    # pool refusals on two lanes in one cycle, then feed 1's quota of 40 pages is full
+    time += 250
+    put(0, time, page_frame(case, bulk0, 1)[2])
+    put(2, time, refused)
+    put(0, time + 400, page_frame(case, small, 1)[2])
+    return case
+
+
+def case_pool_samecycle():
+    case = Case("pool_samecycle", 123,
+                "reservations of several lanes in one cycle decided together against the pool "
+                "and the quota")
+    feeds = pool_feeds(case, quota1=9)
+    bulk0, exact, bulk1, filled = feeds[0], feeds[1], feeds[3], feeds[4]
+    lines = Lines(case)
+    # pool of 1024 - 8 x 120 - 31 - 29 = 4 pages
+    lost, start = pool_bulk(case, lines, ((bulk0, 0, 2, [5] * 30),
+                                          (bulk1, 2, 2, [5] * 29 + [1] * 3)))
+    start += 200
+    case.checkpoints.append(start - 100)
+    put = lambda line, time, data: pool_put(lines, line, time, data)
+
+    # feed 4 opens a hole below its floor, feed 1 holds 30 of its 36 pages behind a 2-page hole
+    put(2, start, page_frame(case, filled, 1)[2])
+    lost_filled = page_frame(case, filled, 1)
+    put(2, start + 100, page_frame(case, filled, 5)[2])
+    put(0, start, page_frame(case, exact, 1)[2])
+    lost_exact = page_frame(case, exact, 2)
+    time = start + 100
+    for _ in range(6):
+        time = put(0, time, page_frame(case, exact, 5)[2]) + 4
+
+    # one cycle: feed 0's 5 pages do not fit, so feed 3's 3 pages behind them are refused too,
+    # and feed 4's fill from its floor is granted
+    both = time + 200
+    put(0, both, page_frame(case, bulk0, 5)[2])
+    put(2, both, page_frame(case, bulk1, 3)[2])
+    seq, messages, _ = lost_filled
+    put(REVIEW_REC_LINE, both, recovery(case, filled, seq, messages, 1))
+    case.checkpoints.append(both + 800)
+
+    # one cycle, one feed on two lanes: the append fits feed 1's quota, the fill on top of it not
+    time = both + 900
+    put(0, time, page_frame(case, exact, 5)[2])
+    seq, messages, _ = lost_exact
+    put(REVIEW_REC_LINE, time, recovery(case, exact, seq, messages, 2))
+
+    # one cycle: 2 and 2 pages fill the pool of 4 exactly
+    time += 600
+    put(0, time, page_frame(case, bulk0, 2)[2])
+    put(2, time, page_frame(case, bulk1, 2)[2])
+    case.checkpoints.append(time + 300)
+
+    # pool refusals end both bulk holes
+    time += 400
+    put(0, time, page_frame(case, bulk0, 1)[2])
+    put(2, time, page_frame(case, bulk1, 1)[2])
+    return case
+
+
+def case_pool_race():
+    case = Case("pool_race", 122,
+                "quota refusals swept across the end of the frame that opens a gap and across "
+                "the request of a gap")
+    case.globals["RECOV_TIMEOUT"] = 60000
+    opened = case.feed(0, 0, quota=1, hold=16000, retries=0)
+    requested = case.feed(3, 1, quota=1, hold=400, retries=0)
+    hold_cycles = 400 * 25 // 64
+    lines = Lines(case)
+
+    def put(line, time, data):
+        start = lines.put(line, time, data)
+        assert start == time, (line, time, start)
+        return start + beats(data)
+
+    # each refused frame is the hole that the next round's frame reveals
+    for feed, line, first_offset, last_offset, wait in (
+            (opened, 0, -6, 10, 0), (requested, 2, -12, 13, hold_cycles)):
+        time = put(line, 0, page_frame(case, feed, 1)[2]) + 40
+        page_frame(case, feed, 1)
+        for offset in range(first_offset, last_offset):
+            end = put(line, time, page_frame(case, feed, 3)[2])
+            refused = page_frame(case, feed, 2)[2]
+            # word 7 of the refused frame comes offset cycles after the tlast, plus the hold
+            put(line + 1 if wait == 0 else line, end - 1 + wait + offset - 7, refused)
+            time = end + wait + 500
+    return case
+
+
+def pool_cases():
+    return [case_pool_pressure(), case_pool_race(), case_pool_samecycle()]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -2612,6 +2853,8 @@ def main():
     for case in proof_cases():
         case.write(args.folder)
     for case in mutant_cases():
+        case.write(args.folder)
+    for case in pool_cases():
         case.write(args.folder)
 
 

@@ -212,6 +212,7 @@ class jfh_scoreboard;
         end
         if (record.user.buffered && !record.user.good)
           fail($sformatf("%s: a drained frame ended bad", record.describe()));
+        if (record.user.buffered && record.user.good) model.release_pages(frame);
         if (record.user.good) begin
           foreach (pending[p][i]) commit(pending[p][i]);
           if (started[f]) model.drain_seen(f, next[f], cycle);
@@ -347,6 +348,9 @@ class jfh_env;
   jfh_request_view         range_checks            [$];
   longint                  request_check_cycles    [$];
   longint                  request_check_offers    [$];
+  // cycles after the traffic starts at which a test compares BUF_STATUS with the model
+  longint                  checkpoints             [$];
+  jfh_frame                reserve_batch           [$];
 
   function new(virtual jfh_tb_if vif);
     this.vif = vif;
@@ -406,6 +410,23 @@ class jfh_env;
         ingress_header(macs[i].headers.pop_front());
       end
     end
+    if (reserve_batch.size() > 0) begin
+      model.reserve_cycle(reserve_batch, cycle);
+      foreach (reserve_batch[i]) begin
+        jfh_frame frame = reserve_batch[i];
+        if (frame.page_request > 0)
+          note($sformatf(
+               "model: %s %s %0d pages, feed holds %0d, pool %0d, free %0d",
+               frame.describe(),
+               frame.overflow ? "refused" : "granted",
+               frame.page_request,
+               model.feed_pages[frame.feed],
+               model.pool_pages(),
+               model.free_pages()
+               ));
+      end
+      reserve_batch.delete();
+    end
     foreach (macs[i]) begin
       while (macs[i].finished.size() > 0) begin
         jfh_frame frame = macs[i].finished.pop_front();
@@ -448,6 +469,7 @@ class jfh_env;
     model.classify(frame);
     frame.classified = 1'b1;
     board.ingress(frame);
+    if (model.page_check && frame.kind == FRAME_COUNTED) reserve_batch.push_back(frame);
     if (frame.kind == FRAME_COUNTED && frame.line != REC_LINE) in_progress.push_back(frame);
   endfunction
 
@@ -735,6 +757,10 @@ class jfh_env;
         frame.id = ingress_log.size() + macs[line].queue.size();
         parse_hex(hex, frame.data);
         macs[line].queue.push_back(frame);
+      end else if (tag == "T") begin
+        longint at;
+        fields = $sscanf(text, "T %d", at);
+        checkpoints.push_back(at);
       end else if (tag == "M") begin
         int f;
         u64_t session;

@@ -586,6 +586,7 @@ class jfh_tests;
   `include "jfh_tb_tests_edge.svh"
   `include "jfh_tb_tests_mutant.svh"
   `include "jfh_tb_tests_session.svh"
+  `include "jfh_tb_tests_pool.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -628,6 +629,7 @@ class jfh_tests;
         if (!handled) run_edge(name, handled);
         if (!handled) run_mutant(name, handled);
         if (!handled) run_session(name, handled);
+        if (!handled) run_pool(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase

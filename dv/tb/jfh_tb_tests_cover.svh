@@ -127,6 +127,76 @@
            "cover_holes: %0d aborts on line 0, expected 1", env.model.line_fcs_aborts[0]));
   endtask
 
+  // two holes kept and a third past the FIFO; line B fills the kept ones, so the third becomes
+  // the head gap only when the drain reaches it, and its hold starts then
+  task automatic test_cover_report();
+    longint hold;
+    longint reached = -1;
+    review_start("cover_report", 1'b1, 200);
+    hold = ns_cycles(env.model.feed_setup[0].hold_ns);
+    monitor_recovery();
+    env.drain(5000, 400000);
+    monitor_on = 1'b0;
+    finish_checks();
+    // the drain reaches 41 with the END of [36,41)
+    foreach (env.outs[0].records[i]) begin
+      jfh_record record = env.outs[0].records[i];
+      if (record.user.kind == REC_END && record.user.good && record.user.seq == 36 && reached < 0)
+        reached = record.last_cycle;
+    end
+    review_expect_stream(0, review_range(1, 61));
+    if (env.model.feed_gaps[0] != 3 || env.model.feed_recovered[0] != 3)
+      fail($sformatf(
+           "cover_report: %0d gaps and %0d recovered, expected 3 and 3",
+           env.model.feed_gaps[0],
+           env.model.feed_recovered[0]
+           ));
+    if (!request_at.exists(0) || request_at[0].size() != 1 || env.server.requests != 1) begin
+      fail($sformatf("cover_report: %0d requests, expected 1", env.server.requests));
+    end else begin
+      longint waited = request_at[0][0] - reached;
+      note($sformatf(
+           "cover_report: request first %0d count %0d, %0d cycles after the drain reached the hole",
+           env.server.request_firsts[0],
+           env.server.request_counts[0],
+           waited
+           ));
+      if (env.server.request_firsts[0] != 41 || env.server.request_counts[0] != 5)
+        fail("cover_report: the request is not for the third hole [41,46)");
+      if (waited < hold - 16 || waited > hold + 64)
+        fail($sformatf(
+             "cover_report: request %0d cycles after the hole became the head gap, hold %0d",
+             waited,
+             hold
+             ));
+    end
+  endtask
+
+  // copies of both lines deferred behind a recovery fill are decided again in one cycle, with
+  // four frames of another feed queued behind each; the second fill ends bad and the server's
+  // answer to the request fills the gap
+  task automatic test_cover_retry();
+    test_recovery("cover_retry", 1'b1, 200, 100, 100);
+    review_expect_stream(0, review_range(1, 55));
+    if (env.model.feed_gaps[0] != 2 || env.model.feed_recovered[0] != 2)
+      fail($sformatf(
+           "cover_retry: %0d gaps and %0d recovered, expected 2 and 2",
+           env.model.feed_gaps[0],
+           env.model.feed_recovered[0]
+           ));
+    // both lines deliver past the hole at once, so each hole is requested without a hold
+    if (env.server.requests != 2)
+      fail($sformatf("cover_retry: %0d requests, expected 2", env.server.requests));
+    if (env.model.line_fcs_aborts[REC_LINE] != 1)
+      fail("cover_retry: the second fill did not end bad");
+    if (env.board.committed[1] != 8 || env.board.committed[2] != 8)
+      fail($sformatf(
+           "cover_retry: %0d and %0d messages of the queued feeds, expected 8 each",
+           env.board.committed[1],
+           env.board.committed[2]
+           ));
+  endtask
+
   task automatic run_cover(string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -136,6 +206,8 @@
       "cover_pressure": test_cover_pressure();
       "cover_lines": test_cover_lines();
       "cover_holes": test_cover_holes();
+      "cover_report": test_cover_report();
+      "cover_retry": test_cover_retry();
       default: handled = 1'b0;
     endcase
   endtask
