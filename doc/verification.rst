@@ -607,10 +607,14 @@ cover_report    holes [11,16), [26,31) and [41,46) with a hole FIFO of two;     
                 when the drain reaches 41; one request for [41,46) one hold     head gap
                 after that, filled by the server, no GAP
 cover_retry     line A's and line B's short copies of the end of a recovery     retried
-                fill's range wait behind its head lock with four frames of      candidates of
-                another feed queued behind each, and are decided again in one   both lines, a
-                cycle; the second fill ends bad and the server fills the gap    header fetched
-                                                                                again
+                fill's range, B's 0 to 15 cycles after A's, wait behind its     candidates of
+                head lock with four frames of another feed queued behind each,  both lines, a
+                and are decided again when it ends; the last of 17 fills ends   header fetched
+                bad and the server fills that gap                               again
+cover_losstail  the only hole is declared lost by its timeout while line A's    loss of the last
+                1,500-byte append holds the tail lock; GAP first=10 count=10    hole under a tail
+                one timeout after the request and no earlier, then the append   lock
+                and the later frames
 ==============  ==============================================================  ==================
 
 Coverage results
@@ -713,13 +717,27 @@ to 335                                     with a spare page still held
                                            without the frame end
 =========================================  ==================================================
 
+The tests added after these figures were run with ``COVERAGE=1`` on their
+own, and the line numbers below are those of the current sources.
+``pool_race`` reaches both points of ``jfh_recover_feed`` (pressure as a gap
+opens, 5 times, and in the send phase, 4 times). ``cover_report`` reaches the
+drain report of ``jfh_arb_feed`` with the FIFO empty (line 341) and
+``cover_losstail`` the loss of the last hole under a tail lock (line 332).
+``cover_retry`` alone reaches every line and branch of ``jfh_arb_linebuf``
+from line 300 to 483. The pick between retried candidates of both lines
+ready in one cycle (``jfh_arb_lane`` line 264) was not reached with line
+B's copy 0 to 15 cycles behind line A's, both candidates being of one feed.
+
 Of the 99 cover bins, 97 were hit. These were not.
 
 =========================================================  ==================================================
 bin                                                        reason
 =========================================================  ==================================================
-``cg_hole_fifo.report_opens_gap``                          reachable, no test: the drain reports of the tests
-                                                           came while the FIFO still held a hole
+``cg_hole_fifo.report_opens_gap``                          not hit by ``cover_report`` either, which reaches the
+                                                           report with the FIFO empty: the bin also requires
+                                                           ``arb_rec_hole_evt.opened``, which the report path
+                                                           does not raise, because the hole was counted when
+                                                           it was revealed
 ``cg_reservation.cx_cause_source.pool_x_floor``            unreachable: a request that stays within the
                                                            feed's floor takes floor pages, so the pool cannot
                                                            refuse it

@@ -29,7 +29,7 @@ EDGE_TESTS := edge_wrap edge_bigjump edge_sizes edge_match edge_recfcs edge_dr1 
               edge_bothbad edge_inflight
 SESSION_TESTS := session_skew
 POOL_TESTS := pool_pressure pool_race pool_samecycle
-COVER_TESTS += cover_report cover_retry
+COVER_TESTS += cover_report cover_retry cover_losstail
 # the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
 PROOF_TESTS := proof_dr2 proof_wrap
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \

@@ -1828,6 +1828,7 @@ def case_cover_retry():
     case = Case("cover_retry", 89,
                 "copies of both lines deferred behind a recovery fill and retried together, "
                 "with frames of other feeds queued behind them")
+    case.globals["RECOV_TIMEOUT"] = 20000
     feed = review_feed(case, 0, 0, hold=4000, retries=1)
     left = review_feed(case, 1, 0)
     right = review_feed(case, 2, 0)
@@ -1838,8 +1839,10 @@ def case_cover_retry():
         lines.put(1, start + skew, data)
 
     both(0, frame(feed, *numbered(case, feed, 9, 1, 30)))
-    for index, fcs in enumerate((0, 1)):
-        base = 200 + index * 2500
+    # line B's copy 0 to 15 cycles after line A's, and the last fill ends bad
+    rounds = [(skew, 0) for skew in range(16)] + [(2, 1)]
+    for index, (skew, fcs) in enumerate(rounds):
+        base = 200 + index * 800
         # the hole holds long messages first, so a copy of its last two is short
         seq_long, long_messages = numbered(case, feed, 8, 140, 150)
         seq_short, short_messages = numbered(case, feed, 2, 1, 10)
@@ -1848,17 +1851,43 @@ def case_cover_retry():
                   recovery(case, feed, seq_long, long_messages + short_messages, index + 1), fcs)
         short = frame(feed, seq_short, short_messages)
         for line, other in ((0, left), (1, right)):
-            lines.put(line, base + 220 + 2 * line, short)
+            lines.put(line, base + 220 + skew * line, short)
             for _ in range(4):
                 lines.put(line, 0, frame(other, *numbered(case, other, 1, 50, 60)))
-    both(5400, frame(feed, *numbered(case, feed, 5, 1, 30)))
+    both(200 + len(rounds) * 800 + 1500, frame(feed, *numbered(case, feed, 5, 1, 30)))
+    return case
+
+
+def case_cover_losstail():
+    case = Case("cover_losstail", 90,
+                "the last hole declared lost by its timeout while a long append holds the tail "
+                "lock")
+    case.globals["RECOV_TIMEOUT"] = 2000
+    feed = review_feed(case, 0, 0, hold=0, retries=0)
+    lines = Lines(case)
+
+    def both(start, data, skew=6):
+        start = lines.put(0, start, data)
+        lines.put(1, start + skew, data)
+        return start + beats(data)
+
+    both(0, frame(feed, *numbered(case, feed, 9, 1, 30)))
+    numbered(case, feed, 10)
+    revealed = both(100, frame(feed, *numbered(case, feed, 10, 1, 30)))
+    # the gap is requested at once and declared lost one timeout later, while [30,40) arrives
+    timeout = 2000 * 25 // 64
+    long_frame = frame(feed, *numbered(case, feed, 10, 140, 143))
+    start = revealed + timeout - beats(long_frame) // 2 + 30
+    end = lines.put(0, start, long_frame) + beats(long_frame)
+    lines.put(1, end + 100, long_frame)
+    both(end + 400, frame(feed, *numbered(case, feed, 5, 1, 30)))
     return case
 
 
 def cover_cases():
     return [case_cover_reqvlan(), case_cover_rules(), case_cover_withdraw(),
             case_cover_pressure(), case_cover_lines(), case_cover_holes(), case_cover_report(),
-            case_cover_retry()]
+            case_cover_retry(), case_cover_losstail()]
 
 
 # edge cases: sequence wrap, frame sizes, matching, heartbeats, resets and writes during traffic

@@ -172,29 +172,62 @@
     end
   endtask
 
-  // copies of both lines deferred behind a recovery fill are decided again in one cycle, with
-  // four frames of another feed queued behind each; the second fill ends bad and the server's
-  // answer to the request fills the gap
+  // copies of both lines deferred behind a recovery fill are decided again, with line B's 0 to
+  // 15 cycles after line A's and four frames of another feed queued behind each; the last fill
+  // ends bad and the server's answer to the request fills the gap
   task automatic test_cover_retry();
     test_recovery("cover_retry", 1'b1, 200, 100, 100);
-    review_expect_stream(0, review_range(1, 55));
-    if (env.model.feed_gaps[0] != 2 || env.model.feed_recovered[0] != 2)
+    review_expect_stream(0, review_range(1, 355));
+    if (env.model.feed_gaps[0] != 17 || env.model.feed_recovered[0] != 17)
       fail($sformatf(
-           "cover_retry: %0d gaps and %0d recovered, expected 2 and 2",
+           "cover_retry: %0d gaps and %0d recovered, expected 17 and 17",
            env.model.feed_gaps[0],
            env.model.feed_recovered[0]
            ));
-    // both lines deliver past the hole at once, so each hole is requested without a hold
-    if (env.server.requests != 2)
-      fail($sformatf("cover_retry: %0d requests, expected 2", env.server.requests));
+    // both lines deliver past each hole at once, so each is requested without a hold
+    if (env.server.requests != 17)
+      fail($sformatf("cover_retry: %0d requests, expected 17", env.server.requests));
     if (env.model.line_fcs_aborts[REC_LINE] != 1)
-      fail("cover_retry: the second fill did not end bad");
-    if (env.board.committed[1] != 8 || env.board.committed[2] != 8)
+      fail("cover_retry: the last fill did not end bad");
+    if (env.board.committed[1] != 68 || env.board.committed[2] != 68)
       fail($sformatf(
-           "cover_retry: %0d and %0d messages of the queued feeds, expected 8 each",
+           "cover_retry: %0d and %0d messages of the queued feeds, expected 68 each",
            env.board.committed[1],
            env.board.committed[2]
            ));
+  endtask
+
+  // the only hole is declared lost by its timeout while line A's long append holds the tail
+  // lock; the GAP comes no earlier than the timeout and the append and later frames follow it
+  task automatic test_cover_losstail();
+    longint timeout;
+    jfh_frame append;
+    review_start("cover_losstail", 1'b0, 200);
+    timeout = ns_cycles(env.global_cfg.recov_timeout_ns);
+    monitor_recovery();
+    env.drain(3000, 200000);
+    monitor_on = 1'b0;
+    finish_checks(1'b0);
+    review_expect_stream(0, {review_range(1, 10), " G10+10 ", review_range(20, 45)});
+    foreach (env.ingress_log[i])
+      if (env.ingress_log[i].line == 0 && env.ingress_log[i].seq == 30) append = env.ingress_log[i];
+    if (!gap_at.exists(0) || gap_at[0].size() != 1 || !request_at.exists(0) ||
+        request_at[0].size() != 1) begin
+      fail("cover_losstail: expected one request and one GAP");
+    end else begin
+      longint waited = gap_at[0][0] - request_at[0][0];
+      note($sformatf(
+           "cover_losstail: GAP %0d cycles after the request (timeout %0d), append [%0d, %0d], GAP at %0d",
+           waited,
+           timeout,
+           append.word7_cycle,
+           append.last_cycle,
+           gap_at[0][0]
+           ));
+      if (waited < timeout || waited > timeout + 64)
+        fail($sformatf(
+             "cover_losstail: GAP %0d cycles after the request, timeout %0d", waited, timeout));
+    end
   endtask
 
   task automatic run_cover(string name, output bit handled);
@@ -208,6 +241,7 @@
       "cover_holes": test_cover_holes();
       "cover_report": test_cover_report();
       "cover_retry": test_cover_retry();
+      "cover_losstail": test_cover_losstail();
       default: handled = 1'b0;
     endcase
   endtask
