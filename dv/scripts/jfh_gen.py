@@ -2789,8 +2789,10 @@ def case_pool_samecycle():
     # one cycle: feed 0's 5 pages do not fit, so feed 3's 3 pages behind them are refused too,
     # and feed 4's fill from its floor is granted
     both = time + 200
-    put(0, both, page_frame(case, bulk0, 5)[2])
-    put(2, both, page_frame(case, bulk1, 3)[2])
+    refused0 = page_frame(case, bulk0, 5)
+    refused1 = page_frame(case, bulk1, 3)
+    put(0, both, refused0[2])
+    put(2, both, refused1[2])
     seq, messages, _ = lost_filled
     put(REVIEW_REC_LINE, both, recovery(case, filled, seq, messages, 1))
     case.checkpoints.append(both + 800)
@@ -2801,16 +2803,17 @@ def case_pool_samecycle():
     seq, messages, _ = lost_exact
     put(REVIEW_REC_LINE, time, recovery(case, exact, seq, messages, 2))
 
-    # one cycle: 2 and 2 pages fill the pool of 4 exactly
-    time += 600
-    put(0, time, page_frame(case, bulk0, 2)[2])
-    put(2, time, page_frame(case, bulk1, 2)[2])
+    # once feed 1 has drained, the first three messages of each refused frame take 2 and 2 pages
+    # and fill the pool of 4 exactly, so no refused range becomes a hole
+    time += 1800
+    for line, feed, (seq, messages, _) in ((0, bulk0, refused0), (2, bulk1, refused1)):
+        put(line, time, frame(feed, seq, messages[:3]))
     case.checkpoints.append(time + 300)
 
-    # pool refusals end both bulk holes
+    # the fourth messages are refused by the pool, which ends both bulk holes
     time += 400
-    put(0, time, page_frame(case, bulk0, 1)[2])
-    put(2, time, page_frame(case, bulk1, 1)[2])
+    for line, feed, (seq, messages, _) in ((0, bulk0, refused0), (2, bulk1, refused1)):
+        put(line, time, frame(feed, seq + 3, messages[3:4]))
     return case
 
 
