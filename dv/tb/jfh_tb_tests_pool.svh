@@ -25,7 +25,8 @@
     end
   endtask
 
-  // every refusal of a feed with a head gap is followed by its GAP within the limit
+  // the pool tests refuse frames only while their feed has a gap, so every refusal is followed
+  // by a GAP of its feed within the limit
   function automatic void pool_expect_losses(longint limit);
     foreach (env.model.pressure_cycle[f]) begin
       int next = 0;
