@@ -10,8 +10,7 @@ module jfh_arb_feed_cov
     input jfh_arb_feed_t cur_q,
     input jfh_arb_feed_t nx,
     input logic          gb_arb_hole_valid,
-    input jfh_hole_t     gb_arb_hole,
-    input jfh_hole_evt_t arb_rec_hole_evt
+    input jfh_hole_t     gb_arb_hole
 );
 
   logic full;
@@ -22,8 +21,8 @@ module jfh_arb_feed_cov
   assign full = cur_q.hole_count == HOLE_COUNT_W'(HOLE_DEPTH);
   assign overflow_set = !cur_q.overflow && nx.overflow;
   assign report_seen = gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED));
-  assign report_opened = report_seen && (cur_q.hole_count == '0) && (nx.hole_count != '0) &&
-                         arb_rec_hole_evt.opened;
+  // the adopted hole raises no opened event, because it was counted when revealed
+  assign report_opened = report_seen && (cur_q.hole_count == '0) && (nx.hole_count != '0);
 
   covergroup cg_hole_fifo;
     cp_full: coverpoint full {bins full = {1'b1};}
@@ -51,6 +50,5 @@ bind jfh_arb_feed jfh_arb_feed_cov #(
     .cur_q(cur_q),
     .nx(nx),
     .gb_arb_hole_valid(gb_arb_hole_valid),
-    .gb_arb_hole(gb_arb_hole),
-    .arb_rec_hole_evt(arb_rec_hole_evt)
+    .gb_arb_hole(gb_arb_hole)
 );
