@@ -1,9 +1,13 @@
 export DESIGN_NAME = jfh_recover
 
-# the unit has about 5,000 ports, so the die is sized for its pins rather than its cells
+# The unit has about 5,000 ports, so the die is sized for its pins. The pins
+# use two layers each way to keep the die small, because the detailed
+# router's memory grows with the die area.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 140 140
-export CORE_AREA = 5 5 135 135
+export DIE_AREA = 0 0 100 100
+export CORE_AREA = 5 5 95 95
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 
 # its view inputs end at flops, so hold repair needs more buffers than the default cap
 export SKIP_CTS_REPAIR_TIMING = 1
