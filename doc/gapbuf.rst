@@ -120,9 +120,9 @@ The engine is a pipeline of five stages.
     |
    issue   per list: linear row reads from the head to the committed tail,
     |      one read port and one link port per list
-   store   bank arbitration, RAM, data register (3 cycles from grant)
+   store   bank arbitration and RAM (read data 2 cycles after the grant)
     |
-   merge   per list: row queue of DR_LIST_ROWS rows, passed straight on when empty;
+   merge   per list: head register and a row queue of DR_LIST_ROWS rows;
     |      header decisions against the running D, one row a cycle per list
    emit    token queue of DR_TOKENS records and an output queue of DR_OUT_ROWS
            rows; header and words to jfh_out
@@ -191,8 +191,12 @@ Merger
 ~~~~~~
 
 Returned rows enter the queue of their list and carry their stream and
-position. The merger decides when a list queue shows a header row of its
-stream.
+position. The first row of each queue is held in a head register, which is
+loaded from the read data when the queue behind it is empty, in the third
+cycle after the grant. The end of a frame (start plus count), its row count
+and its marker flag are formed as the row arrives and are kept with it, so
+every decision of the merger starts from registers. The merger decides when
+a list's head register holds a header row of its stream.
 
 * A covered frame or marker is skipped. Its rows are dropped one a cycle,
   and this happens on one list while a frame of the other list is still
@@ -214,6 +218,12 @@ they arrive. Pages are given back when the merger takes the first row of the
 next page, so a stream that ends early never frees a page its list still
 needs, and a list head never names a page that has been given back.
 
+A list head update reaches the list state one cycle after the merger's
+decision, which keeps the decision out of the list write logic. A commit to
+the list in that cycle compares the tail with the updated head, and the
+merger's own view of the list is forwarded the same way. The feed stays out
+of the pick until its action has been formed from the updated list.
+
 Emitter
 ~~~~~~~
 
@@ -228,8 +238,8 @@ Bank arbitration and waits
 Each bank serves one access per cycle. Readers (two per drain, one for each
 list, ``NREAD = 2 * NPAIRS``) are served round robin ahead of writes. A write that
 has waited ``NREAD`` cycles is served ahead of the readers for one cycle, and
-writes are served round robin among themselves. A read is returned to its
-engine three cycles after its grant.
+writes are served round robin among themselves. A read reaches its
+engine's head register three cycles after its grant.
 
 =====================  ==========================  ======  ======  =====
 requester              worst-case wait (cycles)    large   small   proof

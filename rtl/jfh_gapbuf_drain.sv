@@ -69,7 +69,15 @@ module jfh_gapbuf_drain
   localparam int RELQ_DEPTH = 4;
   localparam int RELQ_COUNT_W = $clog2(RELQ_DEPTH + 1);
   localparam int RELQ_W = PAGE_W + FEED_W + 1;
-  localparam int ENTRY_W = ROW_W + DR_TAG_W;
+
+  // a returned row with the header fields the merger compares
+  typedef struct packed {
+    logic [DR_TAG_W-1:0] tag;
+    seq_t end_seq;
+    logic [FRAME_ROWS_W-1:0] rows;
+    logic marker;
+    logic [ROW_W-1:0] row;
+  } entry_t;
 
   // issuer
   logic stream_valid;
@@ -79,21 +87,23 @@ module jfh_gapbuf_drain
   logic [1:0] issue_more;
 
   // per-list row queues
-  logic [1:0] listq_push;
-  logic [1:0] listq_ready;
-  logic [1:0] listq_valid;
-  logic [1:0][ENTRY_W-1:0] listq_out;
   logic [1:0] listq_pop;
+  logic [1:0] listq_head_valid;
   logic [1:0][LISTQ_COUNT_W-1:0] listq_count;
   logic [1:0][ROW_W-1:0] head_row;
   logic [1:0] head_id_is_cur;
   logic [1:0] head_id_dead;
   logic [1:0] peek_valid;
-  logic [1:0] peek_tag_unused;
   seq_t [1:0] peek_seq;
   pos_t [1:0] head_pos;
   head_t [1:0] head_hdr;
   seq_t [1:0] head_end;
+  logic [1:0][FRAME_ROWS_W-1:0] head_rows;
+  logic [1:0] head_marker;
+  logic [1:0] head_trimmed;
+  logic [1:0] head_extends;
+  logic [1:0][COUNT_W-1:0] head_trim;
+  dr_rows_t [1:0] head_accepted;
 
   // merger
   logic cur_valid_q;
@@ -144,6 +154,14 @@ module jfh_gapbuf_drain
   logic release_list;
   logic [1:0] emit_busy;
   logic [1:0] drained_after;
+  logic [1:0] update_valid;
+  pos_t [1:0] update_pos;
+  logic [1:0] update_known;
+  logic [1:0] update_valid_q;
+  feed_t update_feed_q;
+  pos_t [1:0] update_pos_q;
+  logic [1:0] update_known_q;
+  head_t [1:0] update_cache_q;
   logic emit_first_q;
   logic emit_trimmed;
   logic walk_q;
@@ -190,8 +208,7 @@ module jfh_gapbuf_drain
 
   // queue levels are kept by the issuer's credit, and the release queue's feed and flag bits
   // were used at the push
-  assign unused_counts = ^{release_count, listq_ready, listq_count, release_out[FEED_W:0],
-      peek_tag_unused};
+  assign unused_counts = ^{release_count, listq_count, release_out[FEED_W:0]};
 
   // stream issuer
   jfh_gapbuf_issue u_issue (
@@ -226,67 +243,91 @@ module jfh_gapbuf_drain
       .issue_merge_cursor(cur_cursor)
   );
 
-  // returned rows, one queue per list, passed straight to the merger when the queue is empty
+  // Returned rows, one queue per list. The queue head is a register loaded straight from the
+  // store's read data, and the header's end and row count are formed on the way in, so the
+  // merger's decision starts from flops.
   for (genvar l = 0; l < 2; l++) begin : g_listq
-    logic [ENTRY_W-1:0] fifo_out;
-    logic fifo_valid;
-    logic bypass;
-
-    assign bypass = !fifo_valid && store_drain_data_valid[l];
-    assign listq_push[l] = store_drain_data_valid[l] && !(bypass && listq_pop[l]);
-    assign listq_valid[l] = fifo_valid || store_drain_data_valid[l];
-    assign listq_out[l] = fifo_valid ? fifo_out : {store_drain_data_tag[l], store_drain_data[l]};
-
-    // queue storage, read at its head and at the next header behind a moving frame
-    logic [DR_LIST_ROWS-1:0][ENTRY_W-1:0] entry_q;
+    entry_t in_entry;
+    logic unused_epoch;
+    entry_t head_q;
+    logic head_valid_q;
+    logic head_free;
+    logic store_take;
+    logic store_push;
+    entry_t [DR_LIST_ROWS-1:0] entry_q;
     logic [LISTQ_PTR_W-1:0] read_ptr_q;
     logic [LISTQ_COUNT_W-1:0] count_q;
-    logic [ENTRY_W-1:0] peek_entry;
+    logic [LISTQ_PTR_W-1:0] peek_ptr;
 
-    assign fifo_valid = (count_q != '0);
-    assign fifo_out = entry_q[read_ptr_q];
-    assign listq_count[l] = count_q;
-    assign listq_ready[l] = (count_q != LISTQ_COUNT_W'(DR_LIST_ROWS));
-    assign peek_entry = entry_q[read_ptr_q+LISTQ_PTR_W'(rows_left_q[l])];
-    assign peek_valid[l] = (32'(rows_left_q[l]) < 32'(count_q)) && cur_valid_q &&
-        (peek_entry[ENTRY_W-1-:STREAM_ID_W] == cur_q.id);
-    assign peek_seq[l] = row_head(peek_entry[ROW_W-1:0]).seq;
-    assign peek_tag_unused[l] = ^peek_entry[ENTRY_W-STREAM_ID_W-1:ROW_W];
+    always_comb begin
+      head_t hdr;
+      hdr = row_head(store_drain_data[l]);
+      in_entry.tag = store_drain_data_tag[l];
+      in_entry.end_seq = hdr.seq + seq_t'(hdr.count);
+      in_entry.rows = frame_rows(hdr.count, hdr.area_len);
+      in_entry.marker = (hdr.count == '0);
+      in_entry.row = store_drain_data[l];
+      unused_epoch = hdr.epoch;
+    end
+
+    assign head_free  = !head_valid_q || listq_pop[l];
+    assign store_take = head_free && (count_q != '0);
+    assign store_push = store_drain_data_valid[l] && !(head_free && (count_q == '0));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        head_valid_q <= 1'b0;
         read_ptr_q <= '0;
         count_q <= '0;
       end else begin
-        if (listq_pop[l] && fifo_valid) begin
+        if (head_free) begin
+          head_valid_q <= (count_q != '0) || store_drain_data_valid[l];
+        end
+        if (store_take) begin
           read_ptr_q <= read_ptr_q + 1'b1;
         end
-        if (listq_push[l] != (listq_pop[l] && fifo_valid)) begin
-          count_q <= listq_push[l] ? count_q + 1'b1 : count_q - 1'b1;
+        if (store_push != store_take) begin
+          count_q <= store_push ? count_q + 1'b1 : count_q - 1'b1;
         end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (listq_push[l]) begin
-        entry_q[read_ptr_q+LISTQ_PTR_W'(count_q)] <= {store_drain_data_tag[l], store_drain_data[l]};
+      if (store_take) begin
+        head_q <= entry_q[read_ptr_q];
+      end else if (head_free && store_drain_data_valid[l]) begin
+        head_q <= in_entry;
+      end
+      if (store_push) begin
+        entry_q[read_ptr_q+LISTQ_PTR_W'(count_q)] <= in_entry;
       end
     end
 
+    // next header behind a moving frame
+    assign peek_ptr = read_ptr_q + LISTQ_PTR_W'(rows_left_q[l]) - 1'b1;
+    assign peek_valid[l] = (rows_left_q[l] != '0) && (32'(rows_left_q[l]) <= 32'(count_q)) &&
+        cur_valid_q && (entry_q[peek_ptr].tag[DR_TAG_W-1-:STREAM_ID_W] == cur_q.id);
+    assign peek_seq[l] = seq_t'(entry_q[peek_ptr].row[0+:WORD_W]);
+
+    assign listq_head_valid[l] = head_valid_q;
+    assign listq_count[l] = count_q;
+
     always_comb begin
       dr_id_t tag_id;
-      tag_id = listq_out[l][ENTRY_W-1-:STREAM_ID_W];
-      head_row[l] = listq_out[l][ROW_W-1:0];
+      tag_id = head_q.tag[DR_TAG_W-1-:STREAM_ID_W];
+      head_row[l] = head_q.row;
       head_pos[l] = '{
-          page: listq_out[l][ROW_W+ROW_IDX_W+:PAGE_W],
-          row: POS_ROW_W'(listq_out[l][ROW_W+:ROW_IDX_W])
+          page: head_q.tag[ROW_IDX_W+:PAGE_W],
+          row: POS_ROW_W'(head_q.tag[0+:ROW_IDX_W])
       };
-      head_id_is_cur[l] = listq_valid[l] && cur_valid_q && (tag_id == cur_q.id);
-      head_id_dead[l] = listq_valid[l] && !(cur_valid_q && (tag_id == cur_q.id)) &&
+      head_id_is_cur[l] = listq_head_valid[l] && cur_valid_q && (tag_id == cur_q.id);
+      head_id_dead[l] = listq_head_valid[l] && !(cur_valid_q && (tag_id == cur_q.id)) &&
           !(tag_id == (cur_valid_q ? cur_q.id + 1'b1 : issue_id)) &&
           !(!cur_valid_q && (tag_id == issue_id + 1'b1));
-      head_hdr[l] = row_head(head_row[l]);
-      head_end[l] = head_hdr[l].seq + seq_t'(head_hdr[l].count);
+      head_hdr[l] = row_head(head_q.row);
+      head_end[l] = head_q.end_seq;
+      head_rows[l] = head_q.rows;
+      head_marker[l] = head_q.marker;
     end
   end
 
@@ -294,6 +335,11 @@ module jfh_gapbuf_drain
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       cur_list[l] = list_drain_state[cur_q.feed][l];
+      if (update_valid_q[l] && (update_feed_q == cur_q.feed)) begin
+        cur_list[l].head  = update_pos_q[l];
+        cur_list[l].known = update_known_q[l];
+        cur_list[l].cache = update_cache_q[l];
+      end
       rows_owed[l] = (cur_issued[l] != consumed_q[l]);
       avail[l] = cur_loaded_q && head_id_is_cur[l] && (rows_left_q[l] == '0);
       // nothing of this list in hand yet, but the issuer will fetch more
@@ -315,14 +361,13 @@ module jfh_gapbuf_drain
       logic epoch_ok;
       logic marker;
       epoch_ok = (head_hdr[l].epoch == epoch_q);
-      marker = (head_hdr[l].count == '0);
+      marker = head_marker[l];
       covered[l] = avail[l] &&
           (cur_q.act.silent || (epoch_ok && (marker ? seq_at_or_before(head_hdr[l].seq, point_q) :
                                              seq_at_or_before(head_end[l], point_q))));
       ready[l] = avail[l] && !cur_q.act.silent && epoch_ok && !marker &&
           seq_at_or_before(head_hdr[l].seq, point_q);
-      complete[l] = dr_rows_t'(cur_issued[l] - consumed_q[l]) >=
-          dr_rows_t'(frame_rows(head_hdr[l].count, head_hdr[l].area_len));
+      complete[l] = dr_rows_t'(cur_issued[l] - consumed_q[l]) >= dr_rows_t'(head_rows[l]);
       acceptable[l] = complete[l] || issuer_free_issue;
       page_cross[l] = head_pos[l].page != held_page_q[l];
     end
@@ -341,10 +386,9 @@ module jfh_gapbuf_drain
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       hint_lower[l] = (ready_sel != l[0]) &&
-          ((hint_valid_q[l] && !touched_q[l] &&
-            seq_at_or_before(head_hdr[ready_sel].seq, hint_seq_q[l])) ||
-           (emit_busy[l] && peek_valid[l] &&
-            seq_at_or_before(head_hdr[ready_sel].seq, peek_seq[l])) || drained_after[l]);
+          ((hint_valid_q[l] && !touched_q[l] && seq_at_or_before(head_hdr[!l[0]].seq, hint_seq_q[l])
+           ) || (emit_busy[l] && peek_valid[l] &&
+                 seq_at_or_before(head_hdr[!l[0]].seq, peek_seq[l])) || drained_after[l]);
     end
   end
 
@@ -405,7 +449,7 @@ module jfh_gapbuf_drain
     end
   end
 
-  assign sel_rows = frame_rows(head_hdr[sel].count, head_hdr[sel].area_len);
+  assign sel_rows = head_rows[sel];
 
   // rows move one a cycle per list, the header row in the cycle of its
   // decision, and list 0 releases first when both lists leave a page
@@ -436,7 +480,16 @@ module jfh_gapbuf_drain
   // or one row a cycle, while earlier records are still being handed over.
   // Rows before the first kept length are dropped, and the header tells
   // jfh_out the area word and byte at which that length starts.
-  assign emit_trimmed = seq_before(head_hdr[sel].seq, point_q);
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      head_trimmed[l] = seq_before(head_hdr[l].seq, point_q);
+      head_extends[l] = seq_before(point_q, head_end[l]);
+      head_trim[l] = COUNT_W'(point_q - head_hdr[l].seq);
+      head_accepted[l] = consumed_q[l] + dr_rows_t'(head_rows[l]);
+    end
+  end
+
+  assign emit_trimmed = head_trimmed[sel];
 
   always_comb begin
     logic [ROW_W-1:0] row;
@@ -488,7 +541,7 @@ module jfh_gapbuf_drain
     if (do_emit && emit_trimmed) begin
       walk_list_q  <= sel;
       walk_pos_q   <= '0;
-      walk_left_q  <= COUNT_W'(point_q - head_hdr[sel].seq);
+      walk_left_q  <= head_trim[sel];
       walk_row_q   <= '0;
       walk_area_q  <= head_hdr[sel].area_len;
       walk_token_q <= token_tail;
@@ -538,7 +591,7 @@ module jfh_gapbuf_drain
           progress_q  <= 1'b1;
         end
         if (do_skip || do_emit) begin
-          accepted_q[sel] <= consumed_q[sel] + dr_rows_t'(sel_rows);
+          accepted_q[sel] <= head_accepted[sel];
           progress_q <= 1'b1;
         end
         // the list whose frame entered the output queue first keeps it
@@ -595,7 +648,7 @@ module jfh_gapbuf_drain
     if (do_loss) begin
       point_q <= loss_target;
     end
-    if (do_emit && seq_before(point_q, head_end[sel])) begin
+    if (do_emit && head_extends[sel]) begin
       point_q <= head_end[sel];
     end
     for (int l = 0; l < 2; l++) begin
@@ -613,7 +666,7 @@ module jfh_gapbuf_drain
     if (do_loss) begin
       drain_feed_run_valid = 1'b1;
       drain_feed_run.seq   = loss_target;
-    end else if (do_emit && seq_before(point_q, head_end[sel])) begin
+    end else if (do_emit && head_extends[sel]) begin
       drain_feed_run_valid = 1'b1;
       drain_feed_run.seq   = head_end[sel];
     end else if (do_record && (cur_q.act.kind == ACT_GAP)) begin
@@ -628,28 +681,56 @@ module jfh_gapbuf_drain
 
   // list heads follow the stream into each new page, and settle when it ends
   always_comb begin
-    drain_list_update_valid = '0;
-    drain_list_update_feed  = cur_q.feed;
-    drain_list_update_pos   = next_pos_q;
-    drain_list_update_known = '0;
-    drain_list_update_cache = head_hdr;
+    update_valid = '0;
+    update_pos   = next_pos_q;
+    update_known = '0;
     for (int l = 0; l < 2; l++) begin
       if (page_change[l]) begin
-        drain_list_update_valid[l] = 1'b1;
-        drain_list_update_pos[l]   = head_pos[l];
+        update_valid[l] = 1'b1;
+        update_pos[l]   = head_pos[l];
       end
     end
     if (do_finish && (cur_q.act.kind == ACT_RUN)) begin
       for (int l = 0; l < 2; l++) begin
-        drain_list_update_valid[l] = touched_q[l] || avail[l];
-        drain_list_update_known[l] = avail[l];
+        update_valid[l] = touched_q[l] || avail[l];
+        update_known[l] = avail[l];
       end
     end
   end
 
+  // The list state takes a head update a cycle after the decision, to keep the merger out of
+  // the list write path. The merger's own view of the list is forwarded here, and the feed is
+  // not picked again before the list state has caught up.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q <= '0;
+    end else begin
+      update_valid_q <= update_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_valid != '0) begin
+      update_feed_q <= cur_q.feed;
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (update_valid[l]) begin
+        update_pos_q[l]   <= update_pos[l];
+        update_known_q[l] <= update_known[l];
+        update_cache_q[l] <= head_hdr[l];
+      end
+    end
+  end
+
+  assign drain_list_update_valid = update_valid_q;
+  assign drain_list_update_feed = update_feed_q;
+  assign drain_list_update_pos = update_pos_q;
+  assign drain_list_update_known = update_known_q;
+  assign drain_list_update_cache = update_cache_q;
+
   // pages the merger has passed go back
   assign release_push = (page_change != '0);
-  assign release_in   = {held_page_q[release_list], cur_q.feed, !cur_q.act.silent};
+  assign release_in = {held_page_q[release_list], cur_q.feed, !cur_q.act.silent};
 
   jfh_fifo #(
       .WIDTH(RELQ_W),
@@ -691,10 +772,9 @@ module jfh_gapbuf_drain
       token_in.kind = SEG_FRAME;
       token_in.seq = head_hdr[sel].seq;
       token_in.count = head_hdr[sel].count;
-      token_in.trim = seq_before(head_hdr[sel].seq, point_q) ?
-          COUNT_W'(point_q - head_hdr[sel].seq) : '0;
+      token_in.trim = head_trimmed[sel] ? head_trim[sel] : '0;
       token_in.area_len = head_hdr[sel].area_len;
-      token_in.set_point = seq_before(point_q, head_end[sel]);
+      token_in.set_point = head_extends[sel];
       token_in.point_epoch = epoch_q;
       token_in.point = head_end[sel];
       token_in.timestamp = head_row[sel][WORD_W+:WORD_W];

@@ -55,9 +55,6 @@ module jfh_gapbuf_store
   logic [NREAD-1:0] data_valid_s2;
   logic [NREAD-1:0][TAG_W-1:0] data_tag_s2;
   logic [NREAD-1:0][ROW_W-1:0] data_s2;
-  logic [NREAD-1:0] data_valid_s3_q;
-  logic [NREAD-1:0][TAG_W-1:0] data_tag_s3_q;
-  logic [NREAD-1:0][ROW_W-1:0] data_s3_q;
 
   // request decode by bank
   always_comb begin
@@ -215,25 +212,9 @@ module jfh_gapbuf_store
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_valid_s3_q <= '0;
-    end else begin
-      data_valid_s3_q <= data_valid_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NREAD; p++) begin
-      if (data_valid_s2[p]) begin
-        data_tag_s3_q[p] <= data_tag_s2[p];
-        data_s3_q[p] <= data_s2[p];
-      end
-    end
-  end
-
-  assign store_drain_data_valid = data_valid_s3_q;
-  assign store_drain_data_tag = data_tag_s3_q;
-  assign store_drain_data = data_s3_q;
+  // the drain registers the read data at the head of its row queue
+  assign store_drain_data_valid = data_valid_s2;
+  assign store_drain_data_tag = data_tag_s2;
+  assign store_drain_data = data_s2;
 
 endmodule
