@@ -112,11 +112,12 @@ reservation is followed, in order, by the frame on the lane's write port
 carrying the same page count in ``pages``. ``jfh_gapbuf`` returns the unused
 part of a reservation when the frame retires.
 
-Reservations of several lanes in one cycle are served in lane order. A
-reservation succeeds when the feed's pages in use or reserved stay within
-its quota (``quota_kib * 4`` pages) and the pages come from the feed's unused
-floor or from the shared pool. The pool is the store less the floors of all
-enabled or busy feeds.
+Reservations of several lanes in one cycle are decided together, by the
+rule of the gap buffer reference, section Reservations. A reservation
+succeeds when the feed's pages in use or reserved stay within its quota
+(``quota_kib * 4`` pages) and the pages come from the feed's unused floor or
+from the shared pool. The pool is the store less the floors of all enabled
+or busy feeds.
 
 Write ports
 -----------
