@@ -333,3 +333,10 @@ name held pages, that D is never after the ``arb_feed_view`` frontier, that
 drain channel holds a header or word stable until it is taken. The view is
 registered, so its frontier follows D one cycle later, and the frontier
 check skips the cycle in which D or its epoch has just moved.
+
+A second checker, ``jfh_gapbuf_drain_chk``, is bound to each drain engine.
+It asserts that a list queue never holds more than ``DR_LIST_ROWS`` rows with
+its head register, that rows wait behind the head only while the head
+register is full, that the merger takes a row only from a full head
+register, and that the feed of a list head update is still held out of the
+pick and the page return when the update lands.
