@@ -65,8 +65,10 @@ Free list
 The free list is a ring of page numbers in a ``jfh_ram_1r1w`` with a
 two-entry output queue. After reset the pages are handed out in order from
 a counter, so the ring needs no initialization. One page is allocated and one
-page is released per cycle, each round robin over its requesters.
-``gb_csr_free_pages`` counts the pages on the free list.
+page is released per cycle, each round robin over its requesters. A released
+page is written to the ring in the next cycle, which keeps the release
+arbitration off the RAM's write inputs. ``gb_csr_free_pages`` counts the
+pages on the free list, and a page counts as free from its release.
 
 Write ports
 -----------
@@ -93,17 +95,42 @@ Reservations
 A reservation of ``n`` pages for feed ``f`` is granted when the feed's pages
 held or reserved plus ``n`` stay within ``quota_kib * 4``, and the growth of
 ``max(used, floor)`` fits in the pool. The floor is ``csr_cfg.floor_pages``
-for every enabled or busy feed and zero otherwise. The lanes of one cycle are
-served in lane order, so a lane sees the grants of the lanes before it. A
-granted reservation counts against the feed until the frame retires. The
-unused part then returns, and every page the frame kept returns when the
-drain or the list itself gives it back.
+for every enabled or busy feed and zero otherwise. A granted reservation
+counts against the feed until the frame retires. The unused part then
+returns, and every page the frame kept returns when the drain or the list
+itself gives it back.
 
-The pool sum is pipelined over three cycles. Grants of the last three cycles
-are added back, so the pool is never overcommitted, but pages returned in
-those cycles show up three cycles late. ``gb_rec_pressure`` pulses one cycle
-after the refused answer. ``gb_csr_pool_pages`` is ``NPAGES`` less the pool
-sum.
+The requests of one cycle are decided together, from the counts at the start
+of the cycle, by these rules:
+
+* A feed belongs to one pair, so in one cycle its requests come from at most
+  its pair lane and the recovery lane. The quota check is exact: the recovery
+  lane's request is checked on top of the pair lane's pages when the pair
+  lane is granted, and so is its growth. A pair lane whose feed is also
+  requested by a lower pair lane in the same cycle is refused.
+* A request within the quota whose pages all come from the feed's unused
+  floor has no growth and is never refused by the pool.
+* Any other request within the quota is granted when its growth, plus the
+  growth of every lower lane of the cycle that passed its own quota check,
+  granted or not, fits in the pool left.
+
+Every lane therefore needs only the counts and the lower lanes' requests, and
+no lane waits for another lane's pool update. The pool rule refuses more than
+a rule in lane order only when the requests of one cycle together need more
+than the pool left.
+
+The headroom of every feed below its quota and its floor is formed from flops
+before the requests arrive, with registered copies of the quota, the floor and
+the feed's enabled or busy state. In the cycle in which a feed's floor appears
+or the floor is written, a request of the feed sees no floor, and in the cycle
+in which its quota is written it is refused. The counts are updated from the
+grants through a precomputed sum per feed. Returned pages are registered
+first, so the quota check sees a return two cycles after it. The pool sum is
+pipelined over three further cycles, and the growth granted in the last three
+cycles is added back, so the pool is never overcommitted while returns show up
+in the pool five cycles late.
+``gb_rec_pressure`` pulses one cycle after the refused answer.
+``gb_csr_pool_pages`` is ``NPAGES`` less the pool sum.
 
 Drain engine
 ------------

@@ -29,6 +29,8 @@ module jfh_gapbuf_free
   logic [LANE_IDX_W-1:0] alloc_rr_q;
   logic [SOURCE_W-1:0] release_rr_q;
   logic read_inflight_q;
+  logic push_q;
+  logic [PAGE_W-1:0] push_page_q;
 
   logic fresh_left;
   logic pop;
@@ -65,17 +67,19 @@ module jfh_gapbuf_free
     logic done;
     done = 1'b0;
     free_release_ready = '0;
-    push_page = '0;
     for (int k = 0; k < NSOURCES; k++) begin
       logic [SOURCE_W-1:0] s;
       s = SOURCE_W'((int'(release_rr_q) + k) % NSOURCES);
       if (!done && release_free_valid[s]) begin
         free_release_ready[s] = 1'b1;
-        push_page = release_free_page[s];
         done = 1'b1;
       end
     end
     push = done;
+    push_page = '0;
+    for (int s = 0; s < NSOURCES; s++) begin
+      push_page = push_page | (free_release_ready[s] ? release_free_page[s] : '0);
+    end
   end
 
   // pages never used since reset come first, so the ring needs no initialization
@@ -94,6 +98,7 @@ module jfh_gapbuf_free
       alloc_rr_q <= '0;
       release_rr_q <= '0;
       read_inflight_q <= 1'b0;
+      push_q <= 1'b0;
     end else begin
       if (fresh_left && !read_inflight_q && out_in_ready) begin
         fresh_q <= fresh_q + 1'b1;
@@ -102,14 +107,15 @@ module jfh_gapbuf_free
       if (ring_read) begin
         ring_read_q <= ring_read_q + 1'b1;
       end
-      if (push) begin
+      push_q <= push;
+      if (push_q) begin
         ring_write_q <= ring_write_q + 1'b1;
       end
-      if (push != ring_read) begin
-        ring_count_q <= push ? ring_count_q + 1'b1 : ring_count_q - 1'b1;
+      if (push_q != ring_read) begin
+        ring_count_q <= push_q ? ring_count_q + 1'b1 : ring_count_q - 1'b1;
       end
-      if (push != pop) begin
-        free_count_q <= push ? free_count_q + 1'b1 : free_count_q - 1'b1;
+      if (push_q != pop) begin
+        free_count_q <= push_q ? free_count_q + 1'b1 : free_count_q - 1'b1;
       end
       for (int l = 0; l < NLANES; l++) begin
         if (free_write_grant[l]) begin
@@ -124,14 +130,21 @@ module jfh_gapbuf_free
     end
   end
 
+  // the ring is written a cycle after the release, off the release arbitration path
+  always_ff @(posedge clk) begin
+    if (push) begin
+      push_page_q <= push_page;
+    end
+  end
+
   jfh_ram_1r1w #(
       .DEPTH(NPAGES),
       .WIDTH(PAGE_W)
   ) u_ring (
       .clk(clk),
-      .write(push),
+      .write(push_q),
       .write_addr(ring_write_q),
-      .write_data(push_page),
+      .write_data(push_page_q),
       .write_mask({PAGE_W{1'b1}}),
       .read(ring_read),
       .read_addr(ring_read_q),
@@ -154,6 +167,7 @@ module jfh_gapbuf_free
       .count(out_count)
   );
 
-  assign free_count = free_count_q;
+  // a page waiting for its ring write is already free
+  assign free_count = free_count_q + (PAGE_W + 1)'(push_q);
 
 endmodule

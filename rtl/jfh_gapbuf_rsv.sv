@@ -31,97 +31,280 @@ module jfh_gapbuf_rsv
   localparam int NGROUPS = (NFEEDS + GROUP - 1) / GROUP;
   localparam int SUM_W = PAGE_W + 1 + $clog2(NFEEDS + 1);
   localparam int QUOTA_W = QUOTA_KIB_W + 2;
-  localparam int CNT_W = SUM_W;
-  localparam int QUOTA_CMP_W = (CNT_W > QUOTA_W) ? CNT_W : QUOTA_W;
+  localparam int CNT_W = (QUOTA_W > PAGE_W + 1) ? QUOTA_W : PAGE_W + 1;
+  localparam int ROOM_W = RSV_W + 1;
+  localparam int ROOM_MAX = (1 << ROOM_W) - 1;
+  localparam int POOL_W = $clog2(NLANES * RSV_MAX + 1);
+  localparam int POOL_MAX = (1 << POOL_W) - 1;
+  localparam int RETURN_W = $clog2(NLANES * RSV_MAX + NRELEASE + 1);
 
   logic [NFEEDS-1:0][CNT_W-1:0] used_q;
+  logic [NFEEDS-1:0][QUOTA_W-1:0] quota_q;
+  logic [PAGE_W:0] floor_q;
+  logic [NFEEDS-1:0] active_q;
+  logic [NLANES-1:0] return_valid_q;
+  feed_t [NLANES-1:0] return_feed_q;
+  logic [NLANES-1:0][RSV_W-1:0] return_pages_q;
+  logic [NRELEASE-1:0] release_valid_q;
+  feed_t [NRELEASE-1:0] release_feed_q;
   logic [NFEEDS-1:0][CNT_W-1:0] term_s1_q;
   logic [NGROUPS-1:0][SUM_W-1:0] part_s2_q;
   logic [SUM_W-1:0] total_s3_q;
-  logic [2:0][SUM_W-1:0] recent_q;
+  logic [NLANES-1:0][RSV_W-1:0] growth_q;
+  logic [1:0][POOL_W-1:0] recent_q;
   logic [NLANES-1:0] ok_q;
   logic [NFEEDS-1:0] pressure_q;
   logic [NLANES-1:0] refused_q;
   jfh_rsv_req_t [NLANES-1:0] refused_feed_q;
 
+  logic [NFEEDS-1:0][ROOM_W-1:0] quota_room;
+  logic [NFEEDS-1:0][ROOM_W-1:0] floor_room;
+  logic [NFEEDS-1:0] quota_same;
+  logic [NFEEDS-1:0] floor_same;
+  logic [NLANES-1:0] lane_quota_same;
+  logic [NLANES-1:0][ROOM_W-1:0] lane_quota_room;
+  logic [NLANES-1:0][ROOM_W-1:0] lane_floor_room;
+  logic [NLANES-1:0] fits;
+  logic [NLANES-1:0][RSV_W-1:0] growth;
+  logic [NLANES-1:0] candidate;
+  logic [NLANES-1:0][POOL_W-1:0] ahead;
+  logic [POOL_W-1:0] recent_sum;
+  logic [POOL_W-1:0] pool_avail;
+  logic [NPAIRS-1:0] partner;
+  logic [RSV_W-1:0] partner_pages;
+  logic partner_grant;
+  logic [RSV_W-1:0] rec_growth;
+  logic [NPAIRS-1:0] pair_grant;
+  logic rec_grant;
   logic [NLANES-1:0] grant;
-  logic [SUM_W-1:0] grant_terms;
+  logic [NLANES-1:0][RSV_W-1:0] grant_growth;
   logic [NFEEDS-1:0][CNT_W-1:0] used_next;
 
   function automatic logic [CNT_W-1:0] floor_of(input feed_t f);
     return feed_active[f] ? CNT_W'(csr_floor_pages) : '0;
   endfunction
 
-  // lane-order grant chain
+  // headroom above a count, saturated past two requests
+  // The two compares and the low bits run side by side, so no compare waits
+  // for a full-width subtract. count + ROOM_MAX comes from flops.
+  function automatic logic [ROOM_W-1:0] room_of(input logic [CNT_W-1:0] limit,
+                                                input logic [CNT_W-1:0] count);
+    logic [CNT_W:0] count_high;
+    count_high = {1'b0, count} + (CNT_W + 1)'(ROOM_MAX);
+    if (limit < count) begin
+      return '0;
+    end
+    if ({1'b0, limit} >= count_high) begin
+      return ROOM_W'(ROOM_MAX);
+    end
+    return limit[ROOM_W-1:0] - count[ROOM_W-1:0];
+  endfunction
+
+  // pages of a request beyond the feed's unused floor
+  function automatic logic [RSV_W-1:0] beyond(input logic [ROOM_W-1:0] pages,
+                                              input logic [ROOM_W-1:0] floor_left);
+    return (pages > floor_left) ? RSV_W'(pages - floor_left) : '0;
+  endfunction
+
+  // a request with no growth takes nothing from the pool
+  function automatic logic pool_fits(input logic [POOL_W-1:0] earlier,
+                                     input logic [RSV_W-1:0] extra);
+    return (extra == '0) || (({1'b0, earlier} + (POOL_W + 1)'(extra)) <= {1'b0, pool_avail});
+  endfunction
+
+  // Headroom per feed comes from flops only, so it is ready before the
+  // requests. The limits are registered copies. In the cycle a floor changes
+  // or appears, a request sees no floor, and in the cycle its quota changes it
+  // is refused.
+  always_comb begin
+    for (int f = 0; f < NFEEDS; f++) begin
+      quota_room[f] = room_of(CNT_W'(quota_q[f]), used_q[f]);
+      floor_room[f] = room_of(active_q[f] ? CNT_W'(floor_q) : '0, used_q[f]);
+      quota_same[f] = quota_q[f] == {csr_feed_cfg[f].quota_kib, 2'b00};
+      floor_same[f] = feed_active[f] && (csr_floor_pages == floor_q);
+    end
+  end
+
+  // pool left, less the grants not yet in the registered sum
   always_comb begin
     logic [SUM_W-1:0] pool_left;
-    logic [NFEEDS-1:0][CNT_W-1:0] running;
-    pool_left = SUM_W'(NPAGES) - total_s3_q - recent_q[0] - recent_q[1] - recent_q[2];
-    if (pool_left[SUM_W-1]) begin
-      pool_left = '0;
-    end
-    running = used_q;
-    grant = '0;
-    grant_terms = '0;
+    recent_sum = '0;
     for (int i = 0; i < NLANES; i++) begin
-      logic [  CNT_W-1:0] now;
-      logic [  CNT_W-1:0] after;
-      logic [  CNT_W-1:0] fl;
-      logic [  CNT_W-1:0] growth;
-      logic [QUOTA_W-1:0] quota;
-      now = running[arb_gb_rsv[i].feed];
-      after = now + CNT_W'(arb_gb_rsv[i].pages);
-      fl = floor_of(arb_gb_rsv[i].feed);
-      quota = {csr_feed_cfg[arb_gb_rsv[i].feed].quota_kib, 2'b00};
-      growth = ((after > fl) ? after : fl) - ((now > fl) ? now : fl);
-      if (arb_gb_rsv_valid[i] && (QUOTA_CMP_W'(after) <= QUOTA_CMP_W'(quota)) && (growth <= pool_left)) begin
-        grant[i] = 1'b1;
-        running[arb_gb_rsv[i].feed] = after;
-        pool_left = pool_left - growth;
-        grant_terms = grant_terms + growth;
+      recent_sum = recent_sum + POOL_W'(growth_q[i]);
+    end
+    pool_left = SUM_W'(NPAGES) - total_s3_q - SUM_W'(recent_sum) - SUM_W'(recent_q[0]) -
+        SUM_W'(recent_q[1]);
+    if (pool_left[SUM_W-1]) begin
+      pool_avail = '0;
+    end else if ((pool_left & ~SUM_W'(POOL_MAX)) != '0) begin
+      pool_avail = POOL_W'(POOL_MAX);
+    end else begin
+      pool_avail = POOL_W'(pool_left);
+    end
+  end
+
+  // every lane against the counts at the start of the cycle
+  always_comb begin
+    for (int i = 0; i < NLANES; i++) begin
+      lane_quota_room[i] = quota_room[arb_gb_rsv[i].feed];
+      lane_floor_room[i] = floor_same[arb_gb_rsv[i].feed] ? floor_room[arb_gb_rsv[i].feed] : '0;
+      lane_quota_same[i] = quota_same[arb_gb_rsv[i].feed];
+      fits[i] = ROOM_W'(arb_gb_rsv[i].pages) <= lane_quota_room[i];
+      growth[i] = beyond(ROOM_W'(arb_gb_rsv[i].pages), lane_floor_room[i]);
+    end
+  end
+
+  // A feed belongs to one pair, so two pair lanes never carry the same feed in
+  // one cycle. Should they, the later one is refused to keep the quota exact.
+  always_comb begin
+    for (int i = 0; i < NPAIRS; i++) begin
+      logic shared;
+      shared = 1'b0;
+      for (int j = 0; j < i; j++) begin
+        if (arb_gb_rsv_valid[j] && (arb_gb_rsv[j].feed == arb_gb_rsv[i].feed)) begin
+          shared = 1'b1;
+        end
+      end
+      candidate[i] = arb_gb_rsv_valid[i] && fits[i] && !shared;
+    end
+    candidate[REC_LANE] = arb_gb_rsv_valid[REC_LANE];
+  end
+
+  // pool growth of the candidates in earlier lanes
+  always_comb begin
+    for (int i = 0; i < NLANES; i++) begin
+      ahead[i] = '0;
+      for (int j = 0; j < i; j++) begin
+        if (candidate[j]) begin
+          ahead[i] = ahead[i] + POOL_W'(growth[j]);
+        end
       end
     end
   end
 
-  // pages held or reserved per feed
+  // pair lanes
+  always_comb begin
+    for (int i = 0; i < NPAIRS; i++) begin
+      pair_grant[i] = candidate[i] && lane_quota_same[i] && pool_fits(ahead[i], growth[i]);
+    end
+  end
+
+  // the recovery lane, alone or behind the pair lane with its feed
+  always_comb begin
+    logic found;
+    logic [ROOM_W-1:0] both;
+    logic fits_behind;
+    logic [RSV_W-1:0] growth_behind;
+    logic ok_alone;
+    logic ok_behind;
+    found = 1'b0;
+    partner = '0;
+    partner_pages = '0;
+    for (int j = 0; j < NPAIRS; j++) begin
+      if (!found && arb_gb_rsv_valid[j] && (arb_gb_rsv[j].feed == arb_gb_rsv[REC_LANE].feed)) begin
+        found = 1'b1;
+        partner[j] = 1'b1;
+        partner_pages = arb_gb_rsv[j].pages;
+      end
+    end
+    partner_grant = (partner & pair_grant) != '0;
+    both = ROOM_W'(arb_gb_rsv[REC_LANE].pages) + ROOM_W'(partner_pages);
+    fits_behind = both <= lane_quota_room[REC_LANE];
+    if (ROOM_W'(partner_pages) >= lane_floor_room[REC_LANE]) begin
+      growth_behind = arb_gb_rsv[REC_LANE].pages;
+    end else begin
+      growth_behind = beyond(both, lane_floor_room[REC_LANE]);
+    end
+    ok_alone   = fits[REC_LANE] && pool_fits(ahead[REC_LANE], growth[REC_LANE]);
+    ok_behind  = fits_behind && pool_fits(ahead[REC_LANE], growth_behind);
+    rec_grant  = candidate[REC_LANE] && (partner_grant ? ok_behind : ok_alone);
+    rec_growth = partner_grant ? growth_behind : growth[REC_LANE];
+  end
+
+  assign grant = {rec_grant, pair_grant};
+
+  always_comb begin
+    for (int i = 0; i < NLANES; i++) begin
+      grant_growth[i] = (i == REC_LANE) ? rec_growth : growth[i];
+    end
+  end
+
+  // pages held or reserved per feed, with the grant picking a precomputed sum
   always_comb begin
     for (int f = 0; f < NFEEDS; f++) begin
-      logic [CNT_W-1:0] add;
-      logic [CNT_W-1:0] sub;
-      add = '0;
-      sub = '0;
+      logic [RETURN_W-1:0] returned;
+      logic pair_found;
+      logic [RSV_W-1:0] pair_pages;
+      logic pair_taken;
+      logic rec_taken;
+      logic [CNT_W:0] base;
+      logic [CNT_W:0] with_pair;
+      logic [CNT_W:0] with_rec;
+      logic [CNT_W:0] with_both;
+      logic [CNT_W:0] next;
+
+      returned = '0;
       for (int i = 0; i < NLANES; i++) begin
-        if (grant[i] && (arb_gb_rsv[i].feed == feed_t'(f))) begin
-          add = add + CNT_W'(arb_gb_rsv[i].pages);
-        end
-        if (write_rsv_return_valid[i] && (write_rsv_return_feed[i] == feed_t'(f))) begin
-          sub = sub + CNT_W'(write_rsv_return_pages[i]);
+        if (return_valid_q[i] && (return_feed_q[i] == feed_t'(f))) begin
+          returned = returned + RETURN_W'(return_pages_q[i]);
         end
       end
       for (int r = 0; r < NRELEASE; r++) begin
-        if (release_rsv_valid[r] && (release_rsv_feed[r] == feed_t'(f))) begin
-          sub = sub + 1'b1;
+        if (release_valid_q[r] && (release_feed_q[r] == feed_t'(f))) begin
+          returned = returned + 1'b1;
         end
       end
-      if (csr_feed_clear[f]) begin
-        used_next[f] = '0;
-      end else if ((used_q[f] + add) < sub) begin
+
+      pair_found = 1'b0;
+      pair_pages = '0;
+      pair_taken = 1'b0;
+      for (int i = 0; i < NPAIRS; i++) begin
+        if (!pair_found && arb_gb_rsv_valid[i] && (arb_gb_rsv[i].feed == feed_t'(f))) begin
+          pair_found = 1'b1;
+          pair_pages = arb_gb_rsv[i].pages;
+          pair_taken = pair_grant[i];
+        end
+      end
+      rec_taken = rec_grant && (arb_gb_rsv[REC_LANE].feed == feed_t'(f));
+
+      base = {1'b0, used_q[f]} - (CNT_W + 1)'(returned);
+      with_pair = base + (CNT_W + 1)'(pair_pages);
+      with_rec = base + (CNT_W + 1)'(arb_gb_rsv[REC_LANE].pages);
+      with_both = with_pair + (CNT_W + 1)'(arb_gb_rsv[REC_LANE].pages);
+      case ({
+        rec_taken, pair_taken
+      })
+        2'b01:   next = with_pair;
+        2'b10:   next = with_rec;
+        2'b11:   next = with_both;
+        default: next = base;
+      endcase
+      if (csr_feed_clear[f] || next[CNT_W]) begin
         used_next[f] = '0;
       end else begin
-        used_next[f] = used_q[f] + add - sub;
+        used_next[f] = next[CNT_W-1:0];
       end
     end
   end
 
-  // registered sum of max(used, floor), lagging by three cycles
-  // Grants of the last three cycles are added back in recent_q, so the pool
-  // is never overcommitted. Returns in those cycles show up late.
+  // Returns are registered before they reach the counts, and the registered
+  // pool sum lags by three cycles. Grants of those cycles are added back, so
+  // the pool is never overcommitted, and returns show up late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       used_q <= '0;
+      quota_q <= '0;
+      floor_q <= '0;
+      active_q <= '0;
+      return_valid_q <= '0;
+      return_feed_q <= '0;
+      return_pages_q <= '0;
+      release_valid_q <= '0;
+      release_feed_q <= '0;
       term_s1_q <= '0;
       part_s2_q <= '0;
       total_s3_q <= '0;
+      growth_q <= '0;
       recent_q <= '0;
       ok_q <= '0;
       refused_q <= '0;
@@ -129,6 +312,24 @@ module jfh_gapbuf_rsv
       pressure_q <= '0;
     end else begin
       used_q <= used_next;
+      for (int f = 0; f < NFEEDS; f++) begin
+        quota_q[f] <= {csr_feed_cfg[f].quota_kib, 2'b00};
+      end
+      floor_q <= csr_floor_pages;
+      active_q <= feed_active;
+      return_valid_q <= write_rsv_return_valid;
+      for (int i = 0; i < NLANES; i++) begin
+        if (write_rsv_return_valid[i]) begin
+          return_feed_q[i]  <= write_rsv_return_feed[i];
+          return_pages_q[i] <= write_rsv_return_pages[i];
+        end
+      end
+      release_valid_q <= release_rsv_valid;
+      for (int r = 0; r < NRELEASE; r++) begin
+        if (release_rsv_valid[r]) begin
+          release_feed_q[r] <= release_rsv_feed[r];
+        end
+      end
       for (int f = 0; f < NFEEDS; f++) begin
         term_s1_q[f] <= (used_q[f] > floor_of(feed_t'(f))) ? used_q[f] : floor_of(feed_t'(f));
       end
@@ -150,9 +351,11 @@ module jfh_gapbuf_rsv
         end
         total_s3_q <= total;
       end
-      recent_q[0] <= grant_terms;
+      for (int i = 0; i < NLANES; i++) begin
+        growth_q[i] <= grant[i] ? grant_growth[i] : '0;
+      end
+      recent_q[0] <= recent_sum;
       recent_q[1] <= recent_q[0];
-      recent_q[2] <= recent_q[1];
       ok_q <= grant;
       refused_q <= arb_gb_rsv_valid & ~grant;
       refused_feed_q <= arb_gb_rsv;

@@ -3,7 +3,7 @@ OUT ?= $(ROOT)/build/units/gapbuf
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
 TESTS := basic ports dr1 dr2 dr4 dr8 dr12 dr13 trim quota floor all_pages close_loss close_epoch \
-  close_disable hole_report reset
+  close_disable hole_report reset rsv_cycle
 PROOF_TESTS := basic dr1 dr2 dr4 trim close_loss close_epoch reset
 TB := $(CURDIR)/jfh_gapbuf_tb_pkg.sv $(CURDIR)/jfh_gapbuf_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)

@@ -191,11 +191,22 @@ module jfh_gapbuf_tb;
     return pool;
   endfunction
 
-  function automatic bit reservation_fits(int f, int pages);
-    int quota_pages;
-    quota_pages = int'(csr_feed_cfg[f].quota_kib) * 4;
-    if (used_pages(f) + pages > quota_pages) return 0;
-    return pages <= unused_floor(f) + pool_pages();
+  // one lane of a cycle: the quota sees the pages granted to the feed in lower lanes, the pool
+  // sees the growth of every lower lane that passed its quota check
+  function automatic bit reservation_fits(int f, int pages, int earlier, int pool_left,
+                                          inout int ahead);
+    int used;
+    int floor_pages;
+    int growth;
+    int lower;
+    used = used_pages(f) + earlier;
+    if (used + pages > int'(csr_feed_cfg[f].quota_kib) * 4) return 0;
+    floor_pages = floor_active(f) ? int'(csr_cfg.floor_pages) : 0;
+    growth = ((used + pages > floor_pages) ? used + pages : floor_pages) -
+        ((used > floor_pages) ? used : floor_pages);
+    lower = ahead;
+    ahead += growth;
+    return growth == 0 || lower + growth <= pool_left;
   endfunction
 
   function automatic bit pair_has_work(int p);
@@ -654,21 +665,37 @@ module jfh_gapbuf_tb;
         end
       end
 
-      // reservations presented in the ended cycle, in lane order
-      for (int l = 0; l < NLANES; l++) begin
-        if (rsv_current[l] != null) begin
-          jfh_gb_frame frame;
-          frame = rsv_current[l];
-          rsv_expect[l] = reservation_fits(frame.feed, frame.pages);
-          rsv_strict[l] = (cycle - last_drain_activity > QUIET_CYCLES) && (last_retire != cycle);
-          feed_ref[frame.feed].reserved_pages += frame.pages;
-          if (trace) begin
-            $display("@%0d lane %0d reserve %s: held %0d reserved %0d expect %0d strict %0d",
-                     cycle, l, frame.describe(), feed_ref[frame.feed].held_pages(),
-                     feed_ref[frame.feed].reserved_pages, rsv_expect[l], rsv_strict[l]);
+      // reservations presented in the ended cycle, decided together
+      begin
+        int earlier[NFEEDS];
+        int pool_left;
+        int ahead;
+        pool_left = pool_pages();
+        ahead = 0;
+        foreach (earlier[f]) earlier[f] = 0;
+        for (int l = 0; l < NLANES; l++) begin
+          if (rsv_current[l] != null) begin
+            jfh_gb_frame frame;
+            frame = rsv_current[l];
+            rsv_expect[l] =
+                reservation_fits(frame.feed, frame.pages, earlier[frame.feed], pool_left, ahead);
+            rsv_strict[l] = (cycle - last_drain_activity > QUIET_CYCLES) && (last_retire != cycle);
+            if (rsv_expect[l]) earlier[frame.feed] += frame.pages;
           end
-          rsv_previous[l] = frame;
-          rsv_current[l]  = null;
+        end
+        for (int l = 0; l < NLANES; l++) begin
+          if (rsv_current[l] != null) begin
+            jfh_gb_frame frame;
+            frame = rsv_current[l];
+            feed_ref[frame.feed].reserved_pages += frame.pages;
+            if (trace) begin
+              $display("@%0d lane %0d reserve %s: held %0d reserved %0d expect %0d strict %0d",
+                       cycle, l, frame.describe(), feed_ref[frame.feed].held_pages(),
+                       feed_ref[frame.feed].reserved_pages, rsv_expect[l], rsv_strict[l]);
+            end
+            rsv_previous[l] = frame;
+            rsv_current[l]  = null;
+          end
         end
       end
 

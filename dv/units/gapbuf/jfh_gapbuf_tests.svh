@@ -868,6 +868,7 @@ task automatic run_test(string name);
     "quota": test_quota();
     "floor": test_floor();
     "all_pages": test_all_pages();
+    "rsv_cycle": test_rsv_cycle();
     "close_loss": test_close_loss();
     "close_epoch": test_close_epoch();
     "close_disable": test_close_disable();
@@ -876,4 +877,97 @@ task automatic run_test(string name);
     "random": test_random(400);
     default: fail({"unknown test ", name});
   endcase
+endtask
+
+// requests of one cycle: the quota is exact over a feed's pair lane and the recovery lane, the
+// pool counts the growth of every lower lane within its quota, and a floor request always fits
+task automatic test_rsv_cycle();
+  int floor_pages;
+  int pool;
+  int expected[NFEEDS];
+  seq_t start;
+
+  // quota of 16 pages: the pair lane fits and takes the last page the recovery lane asks for
+  csr_cfg.floor_pages <= '0;
+  enable_feed(0, 0, 4);
+  start = seq_base();
+  dset(0, start);
+  page_next[0] = start + 100;
+  fill_pages(0, 0, LIST_BUF, 14);
+  send(make_frame(0, LIST_BUF, page_next[0], 10, 2 * ONE_PAGE_AREA));
+  page_next[0] += 10;
+  send(make_frame(0, LIST_FILL, start, 2, ONE_PAGE_AREA), REC_LANE);
+  wait_written();
+  tick(10);
+  if (refusals[0] != 1 || refused_frames.size() != 1 || refused_frames[0].list != LIST_FILL) begin
+    fail($sformatf("%0d refusals, expected the fill behind the granted pair lane", refusals[0]));
+  end
+  dset(0, start + 100);
+  wait_drained();
+
+  // a pair lane refused for its quota leaves the page to the recovery lane of the same cycle
+  refused_frames.delete();
+  start = page_next[0];
+  page_next[0] = start + 100;
+  fill_pages(0, 0, LIST_BUF, 15);
+  send(make_frame(0, LIST_BUF, page_next[0], 10, 2 * ONE_PAGE_AREA));
+  page_next[0] += 10;
+  send(make_frame(0, LIST_FILL, start, 2, ONE_PAGE_AREA), REC_LANE);
+  wait_written();
+  tick(10);
+  if (refusals[0] != 2 || refused_frames.size() != 1 || refused_frames[0].list != LIST_BUF) begin
+    fail($sformatf("%0d refusals, expected the pair lane over its quota only", refusals[0]));
+  end
+  dset(0, start + 100);
+  wait_drained();
+  checkpoint("rsv cycle quota");
+
+  // every feed holds its floor, feed 0 leaves one pool page and feed 1 sits at its floor
+  refused_frames.delete();
+  floor_pages = 120;
+  csr_cfg.floor_pages <= (PAGE_W + 1)'(floor_pages);
+  for (int f = 0; f < NFEEDS; f++) begin
+    enable_feed(f, f % NPAIRS, 1023);
+    page_next[f] = seq_base() + 100;
+    dset(f, seq_base());
+    refusals[f] = 0;
+  end
+  tick(10);
+  pool = NPAGES - NFEEDS * floor_pages;
+  fill_pages(0, 0, LIST_BUF, floor_pages + pool - 1);
+  fill_pages(1, 1 % NPAIRS, LIST_BUF, floor_pages);
+  for (int f = 0; f < NFEEDS; f++) begin
+    if (refusals[f] != 0) fail($sformatf("feed %0d refused %0d frames", f, refusals[f]));
+  end
+
+  // lane 0 needs two pool pages and is refused; lane 1 needs the one page left, but lane 0
+  // passed its quota and asked first, so it is refused too; the fill comes from its floor
+  send(make_frame(0, LIST_BUF, page_next[0], 10, 2 * ONE_PAGE_AREA), 0);
+  page_next[0] += 10;
+  send(make_frame(1, LIST_BUF, page_next[1], 10, ONE_PAGE_AREA), 1 % NPAIRS);
+  send(make_frame(2, LIST_FILL, seq_base(), 2, ONE_PAGE_AREA), REC_LANE);
+  wait_written();
+  tick(10);
+  expected = '{default: 0};
+  expected[0] = 1;
+  expected[1] = 1;
+  for (int f = 0; f < NFEEDS; f++) begin
+    if (refusals[f] != expected[f]) begin
+      fail($sformatf("feed %0d: %0d refusals in the shared cycle, expected %0d", f, refusals[f],
+                     expected[f]));
+    end
+  end
+
+  // alone, the same frame of lane 1 gets the last pool page
+  send(make_frame(1, LIST_BUF, page_next[1], 10, ONE_PAGE_AREA), 1 % NPAIRS);
+  page_next[1] += 10;
+  wait_written();
+  tick(10);
+  if (refusals[1] != expected[1]) fail("the last pool page was refused to a request alone");
+  if (int'(gb_csr_pool_pages) != 0) fail($sformatf("pool %0d pages, expected 0", gb_csr_pool_pages));
+
+  dset(0, seq_base() + 100);
+  dset(1, seq_base() + 100);
+  wait_drained(200000);
+  checkpoint("rsv cycle pool");
 endtask
