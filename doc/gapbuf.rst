@@ -123,12 +123,13 @@ The headroom of every feed below its quota and its floor is formed from flops
 before the requests arrive, with registered copies of the quota, the floor and
 the feed's enabled or busy state. In the cycle in which a feed's floor appears
 or the floor is written, a request of the feed sees no floor, and in the cycle
-in which its quota is written it is refused. The counts are updated from the
-grants through a precomputed sum per feed. Returned pages are registered
-first, so the quota check sees a return two cycles after it. The pool sum is
-pipelined over three further cycles, and the growth granted in the last three
-cycles is added back, so the pool is never overcommitted while returns show up
-in the pool five cycles late.
+in which its quota is written it is refused. The pages of a grant are
+registered apart from the feed's count and added to it from flops in the next
+cycle, so a grant only gates them into their register. Returned pages are
+registered first, so the quota check sees a return two cycles after it. The
+pool sum is pipelined over three further cycles, and the growth granted in the
+last three cycles is added back, so the pool is never overcommitted while
+returns show up in the pool five cycles late.
 ``gb_rec_pressure`` pulses one cycle after the refused answer.
 ``gb_csr_pool_pages`` is ``NPAGES`` less the pool sum.
 

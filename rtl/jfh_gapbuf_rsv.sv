@@ -38,7 +38,9 @@ module jfh_gapbuf_rsv
   localparam int POOL_MAX = (1 << POOL_W) - 1;
   localparam int RETURN_W = $clog2(NLANES * RSV_MAX + NRELEASE + 1);
 
-  logic [NFEEDS-1:0][CNT_W-1:0] used_q;
+  logic [NFEEDS-1:0][CNT_W-1:0] base_q;
+  logic [NFEEDS-1:0][RSV_W-1:0] pair_add_q;
+  logic [NFEEDS-1:0][RSV_W-1:0] rec_add_q;
   logic [NFEEDS-1:0][QUOTA_W-1:0] quota_q;
   logic [PAGE_W:0] floor_q;
   logic [NFEEDS-1:0] active_q;
@@ -67,6 +69,7 @@ module jfh_gapbuf_rsv
   logic [NLANES-1:0] fits;
   logic [NLANES-1:0][RSV_W-1:0] growth;
   logic [NLANES-1:0] candidate;
+  logic [NPAIRS-1:0] alone;
   logic [NLANES-1:0][POOL_W-1:0] ahead;
   logic [POOL_W-1:0] recent_sum;
   logic [POOL_W-1:0] pool_avail;
@@ -78,7 +81,10 @@ module jfh_gapbuf_rsv
   logic rec_grant;
   logic [NLANES-1:0] grant;
   logic [NLANES-1:0][RSV_W-1:0] grant_growth;
-  logic [NFEEDS-1:0][CNT_W-1:0] used_next;
+  logic [NFEEDS-1:0][CNT_W-1:0] used;
+  logic [NFEEDS-1:0][CNT_W-1:0] base_next;
+  logic [NFEEDS-1:0][RSV_W-1:0] pair_add_next;
+  logic [NFEEDS-1:0][RSV_W-1:0] rec_add_next;
 
   function automatic logic [CNT_W-1:0] floor_of(input feed_t f);
     return feed_active[f] ? CNT_W'(csr_floor_pages) : '0;
@@ -118,8 +124,8 @@ module jfh_gapbuf_rsv
   // is refused.
   always_comb begin
     for (int f = 0; f < NFEEDS; f++) begin
-      quota_room[f] = room_of(CNT_W'(quota_q[f]), used_q[f]);
-      floor_room[f] = room_of(active_q[f] ? CNT_W'(floor_q) : '0, used_q[f]);
+      quota_room[f] = room_of(CNT_W'(quota_q[f]), used[f]);
+      floor_room[f] = room_of(active_q[f] ? CNT_W'(floor_q) : '0, used[f]);
       quota_same[f] = quota_q[f] == {csr_feed_cfg[f].quota_kib, 2'b00};
       floor_same[f] = feed_active[f] && (csr_floor_pages == floor_q);
     end
@@ -165,7 +171,8 @@ module jfh_gapbuf_rsv
           shared = 1'b1;
         end
       end
-      candidate[i] = arb_gb_rsv_valid[i] && fits[i] && !shared;
+      candidate[i] = arb_gb_rsv_valid[i] && fits[i];
+      alone[i] = !shared;
     end
     candidate[REC_LANE] = arb_gb_rsv_valid[REC_LANE];
   end
@@ -185,7 +192,8 @@ module jfh_gapbuf_rsv
   // pair lanes
   always_comb begin
     for (int i = 0; i < NPAIRS; i++) begin
-      pair_grant[i] = candidate[i] && lane_quota_same[i] && pool_fits(ahead[i], growth[i]);
+      pair_grant[i] = candidate[i] && alone[i] && lane_quota_same[i] &&
+          pool_fits(ahead[i], growth[i]);
     end
   end
 
@@ -229,19 +237,22 @@ module jfh_gapbuf_rsv
     end
   end
 
-  // pages held or reserved per feed, with the grant picking a precomputed sum
+  // pages held or reserved per feed
+  // The last cycle's grants are kept apart from the count and added from flops,
+  // so a grant only gates the pages into their register.
+  always_comb begin
+    for (int f = 0; f < NFEEDS; f++) begin
+      used[f] = base_q[f] + CNT_W'(pair_add_q[f]) + CNT_W'(rec_add_q[f]);
+    end
+  end
+
   always_comb begin
     for (int f = 0; f < NFEEDS; f++) begin
       logic [RETURN_W-1:0] returned;
-      logic pair_found;
+      logic [NPAIRS-1:0] hit;
+      logic found;
       logic [RSV_W-1:0] pair_pages;
-      logic pair_taken;
-      logic rec_taken;
-      logic [CNT_W:0] base;
-      logic [CNT_W:0] with_pair;
-      logic [CNT_W:0] with_rec;
-      logic [CNT_W:0] with_both;
-      logic [CNT_W:0] next;
+      logic [CNT_W:0] left;
 
       returned = '0;
       for (int i = 0; i < NLANES; i++) begin
@@ -254,36 +265,22 @@ module jfh_gapbuf_rsv
           returned = returned + 1'b1;
         end
       end
+      left = {1'b0, used[f]} - (CNT_W + 1)'(returned);
+      base_next[f] = (csr_feed_clear[f] || left[CNT_W]) ? '0 : left[CNT_W-1:0];
 
-      pair_found = 1'b0;
+      hit = '0;
+      found = 1'b0;
       pair_pages = '0;
-      pair_taken = 1'b0;
       for (int i = 0; i < NPAIRS; i++) begin
-        if (!pair_found && arb_gb_rsv_valid[i] && (arb_gb_rsv[i].feed == feed_t'(f))) begin
-          pair_found = 1'b1;
+        if (!found && arb_gb_rsv_valid[i] && (arb_gb_rsv[i].feed == feed_t'(f))) begin
+          found = 1'b1;
+          hit[i] = 1'b1;
           pair_pages = arb_gb_rsv[i].pages;
-          pair_taken = pair_grant[i];
         end
       end
-      rec_taken = rec_grant && (arb_gb_rsv[REC_LANE].feed == feed_t'(f));
-
-      base = {1'b0, used_q[f]} - (CNT_W + 1)'(returned);
-      with_pair = base + (CNT_W + 1)'(pair_pages);
-      with_rec = base + (CNT_W + 1)'(arb_gb_rsv[REC_LANE].pages);
-      with_both = with_pair + (CNT_W + 1)'(arb_gb_rsv[REC_LANE].pages);
-      case ({
-        rec_taken, pair_taken
-      })
-        2'b01:   next = with_pair;
-        2'b10:   next = with_rec;
-        2'b11:   next = with_both;
-        default: next = base;
-      endcase
-      if (csr_feed_clear[f] || next[CNT_W]) begin
-        used_next[f] = '0;
-      end else begin
-        used_next[f] = next[CNT_W-1:0];
-      end
+      pair_add_next[f] = ((hit & pair_grant) != '0) && !csr_feed_clear[f] ? pair_pages : '0;
+      rec_add_next[f] = rec_grant && (arb_gb_rsv[REC_LANE].feed == feed_t'(f)) &&
+          !csr_feed_clear[f] ? arb_gb_rsv[REC_LANE].pages : '0;
     end
   end
 
@@ -292,7 +289,9 @@ module jfh_gapbuf_rsv
   // the pool is never overcommitted, and returns show up late.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q <= '0;
+      base_q <= '0;
+      pair_add_q <= '0;
+      rec_add_q <= '0;
       quota_q <= '0;
       floor_q <= '0;
       active_q <= '0;
@@ -311,7 +310,9 @@ module jfh_gapbuf_rsv
       refused_feed_q <= '0;
       pressure_q <= '0;
     end else begin
-      used_q <= used_next;
+      base_q <= base_next;
+      pair_add_q <= pair_add_next;
+      rec_add_q <= rec_add_next;
       for (int f = 0; f < NFEEDS; f++) begin
         quota_q[f] <= {csr_feed_cfg[f].quota_kib, 2'b00};
       end
@@ -331,7 +332,7 @@ module jfh_gapbuf_rsv
         end
       end
       for (int f = 0; f < NFEEDS; f++) begin
-        term_s1_q[f] <= (used_q[f] > floor_of(feed_t'(f))) ? used_q[f] : floor_of(feed_t'(f));
+        term_s1_q[f] <= (used[f] > floor_of(feed_t'(f))) ? used[f] : floor_of(feed_t'(f));
       end
       for (int g = 0; g < NGROUPS; g++) begin
         logic [SUM_W-1:0] part;

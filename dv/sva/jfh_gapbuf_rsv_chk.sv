@@ -145,5 +145,5 @@ bind jfh_gapbuf_rsv jfh_gapbuf_rsv_chk #(
     .arb_gb_rsv_valid(arb_gb_rsv_valid),
     .arb_gb_rsv(arb_gb_rsv),
     .grant(grant),
-    .used_q(used_q)
+    .used_q(used)
 );

@@ -82,5 +82,5 @@ bind jfh_gapbuf_rsv jfh_gapbuf_rsv_cov #(
     .arb_gb_rsv_valid(arb_gb_rsv_valid),
     .arb_gb_rsv(arb_gb_rsv),
     .grant(grant),
-    .used_q(used_q)
+    .used_q(used)
 );
