@@ -131,7 +131,10 @@ pool sum is pipelined over three further cycles, and the growth granted in the
 last three cycles is added back, so the pool is never overcommitted while
 returns show up in the pool five cycles late.
 ``gb_rec_pressure`` pulses one cycle after the refused answer.
-``gb_csr_pool_pages`` is ``NPAGES`` less the pool sum.
+``gb_csr_pool_pages`` is ``NPAGES`` less the pool sum. The pool sum sees a
+feed's enabled or busy state three cycles late, so a feed that has gone idle
+keeps ``gb_csr_feed_busy`` set for those three cycles, and a register read
+that finds the feed idle finds its floor back in the pool.
 
 Drain engine
 ------------

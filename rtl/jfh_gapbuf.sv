@@ -74,6 +74,7 @@ module jfh_gapbuf
   logic hole_valid_q;
   jfh_hole_t hole_q;
   logic [NFEEDS-1:0] busy_q;
+  logic [NFEEDS-1:0] rsv_floor_held;
 
   // write ports
   list_t [NLANES-1:0] list_write_state;
@@ -402,7 +403,8 @@ module jfh_gapbuf
       .write_rsv_return_pages(write_rsv_return_pages),
       .release_rsv_valid(release_rsv_valid),
       .release_rsv_feed(release_rsv_feed),
-      .gb_csr_pool_pages(gb_csr_pool_pages)
+      .gb_csr_pool_pages(gb_csr_pool_pages),
+      .gb_csr_floor_held(rsv_floor_held)
   );
 
   // a reported hole stays reported until the drain point moves or a loss arrives
@@ -770,7 +772,7 @@ module jfh_gapbuf
     end
   end
 
-  assign gb_csr_feed_busy = busy_q;
+  assign gb_csr_feed_busy = busy_q | rsv_floor_held;
   assign gb_arb_drain_seq = drain_point_q;
   assign gb_arb_drain_epoch = drain_epoch_q;
   assign gb_arb_loss_pending = loss_pending_q;

@@ -24,7 +24,8 @@ module jfh_gapbuf_rsv
     input logic  [NRELEASE-1:0] release_rsv_valid,
     input feed_t [NRELEASE-1:0] release_rsv_feed,
 
-    output logic [PAGE_W:0] gb_csr_pool_pages
+    output logic [  PAGE_W:0] gb_csr_pool_pages,
+    output logic [NFEEDS-1:0] gb_csr_floor_held
 );
 
   localparam int GROUP = 8;
@@ -44,6 +45,8 @@ module jfh_gapbuf_rsv
   logic [NFEEDS-1:0][QUOTA_W-1:0] quota_q;
   logic [PAGE_W:0] floor_q;
   logic [NFEEDS-1:0] active_q;
+  logic [NFEEDS-1:0] active_s2_q;
+  logic [NFEEDS-1:0] active_s3_q;
   logic [NLANES-1:0] return_valid_q;
   feed_t [NLANES-1:0] return_feed_q;
   logic [NLANES-1:0][RSV_W-1:0] return_pages_q;
@@ -223,9 +226,10 @@ module jfh_gapbuf_rsv
     end else begin
       growth_behind = beyond(both, lane_floor_room[REC_LANE]);
     end
-    ok_alone   = fits[REC_LANE] && pool_fits(ahead[REC_LANE], growth[REC_LANE]);
-    ok_behind  = fits_behind && pool_fits(ahead[REC_LANE], growth_behind);
-    rec_grant  = candidate[REC_LANE] && (partner_grant ? ok_behind : ok_alone);
+    ok_alone = fits[REC_LANE] && pool_fits(ahead[REC_LANE], growth[REC_LANE]);
+    ok_behind = fits_behind && pool_fits(ahead[REC_LANE], growth_behind);
+    rec_grant  = candidate[REC_LANE] && lane_quota_same[REC_LANE] &&
+        (partner_grant ? ok_behind : ok_alone);
     rec_growth = partner_grant ? growth_behind : growth[REC_LANE];
   end
 
@@ -295,6 +299,8 @@ module jfh_gapbuf_rsv
       quota_q <= '0;
       floor_q <= '0;
       active_q <= '0;
+      active_s2_q <= '0;
+      active_s3_q <= '0;
       return_valid_q <= '0;
       return_feed_q <= '0;
       return_pages_q <= '0;
@@ -318,6 +324,8 @@ module jfh_gapbuf_rsv
       end
       floor_q <= csr_floor_pages;
       active_q <= feed_active;
+      active_s2_q <= active_q;
+      active_s3_q <= active_s2_q;
       return_valid_q <= write_rsv_return_valid;
       for (int i = 0; i < NLANES; i++) begin
         if (write_rsv_return_valid[i]) begin
@@ -369,7 +377,10 @@ module jfh_gapbuf_rsv
     end
   end
 
-  assign gb_arb_rsv_ok   = ok_q;
+  // an idle feed stays busy until the pool sum no longer counts its floor
+  assign gb_csr_floor_held = ~feed_active & (active_q | active_s2_q | active_s3_q);
+
+  assign gb_arb_rsv_ok = ok_q;
   assign gb_rec_pressure = pressure_q;
 
   always_comb begin

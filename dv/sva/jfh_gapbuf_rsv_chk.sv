@@ -12,7 +12,8 @@ module jfh_gapbuf_rsv_chk
     input logic          [NLANES-1:0]            arb_gb_rsv_valid,
     input jfh_rsv_req_t  [NLANES-1:0]            arb_gb_rsv,
     input logic          [NLANES-1:0]            grant,
-    input logic          [NFEEDS-1:0][CNT_W-1:0] used_q
+    input logic          [NFEEDS-1:0][CNT_W-1:0] used_q,
+    input logic          [NFEEDS-1:0]            gb_csr_floor_held
 );
 
   localparam int SETTLE = 3;
@@ -22,6 +23,7 @@ module jfh_gapbuf_rsv_chk
   logic [NFEEDS-1:0][QUOTA_KIB_W-1:0] quota_q;
   logic limits_moved;
   logic [1:0] settle_q;
+  logic [1:0] awake_q;
   logic floor_raised;
   int held;
   int taken;
@@ -86,7 +88,11 @@ module jfh_gapbuf_rsv_chk
       floor_q  <= '0;
       quota_q  <= '0;
       settle_q <= '0;
+      awake_q  <= '0;
     end else begin
+      if (awake_q != 2'(SETTLE)) begin
+        awake_q <= awake_q + 1'b1;
+      end
       active_q <= feed_active;
       floor_q  <= csr_floor_pages;
       for (int f = 0; f < NFEEDS; f++) begin
@@ -107,6 +113,22 @@ module jfh_gapbuf_rsv_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !floor_raised && (settle_q == 2'(SETTLE)) |->
       taken <= ((held > NPAGES) ? 0 : NPAGES - held));
+
+  // The pool sum takes a feed's state three cycles late, so an idle feed
+  // shows busy until then. Reset clears the sum, so the check starts three
+  // cycles after it.
+  for (genvar f = 0; f < NFEEDS; f++) begin : g_feed
+    a_idle_floor_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (awake_q == 2'(SETTLE)) && !feed_active[f] && !gb_csr_floor_held[f] |->
+        !$past(
+        feed_active[f], 1
+    ) && !$past(
+        feed_active[f], 2
+    ) && !$past(
+        feed_active[f], 3
+    ));
+  end
 
   for (genvar i = 0; i < NLANES; i++) begin : g_lane
     a_quota_kept :
@@ -145,5 +167,6 @@ bind jfh_gapbuf_rsv jfh_gapbuf_rsv_chk #(
     .arb_gb_rsv_valid(arb_gb_rsv_valid),
     .arb_gb_rsv(arb_gb_rsv),
     .grant(grant),
-    .used_q(used)
+    .used_q(used),
+    .gb_csr_floor_held(gb_csr_floor_held)
 );
