@@ -354,3 +354,16 @@ name held pages, that D is never after the ``arb_feed_view`` frontier, that
 drain channel holds a header or word stable until it is taken. The view is
 registered, so its frontier follows D one cycle later, and the frontier
 check skips the cycle in which D or its epoch has just moved.
+
+The bound checker ``jfh_gapbuf_rsv_chk`` recomputes every lane's request from
+the counts at the start of the cycle and the grants of lower lanes for the
+same feed. It asserts that a grant keeps its feed within the quota, that the
+growth granted in a cycle fits in the pool left by the exact sum of
+``max(used, floor)``, that a request within its quota and without growth is
+granted, that no two pair lanes carry the same feed, and that an idle feed
+shows busy until its floor has left the pool sum. The pool check starts three
+cycles after a floor is added, because the registered pool sum takes a new
+floor that late and ``jfh_csr`` admits a floor only when it fits. The check of
+requests without growth skips the cycle in which a floor or a quota is
+written. A cover point records a request refused although its own growth
+fitted in the exact pool.
