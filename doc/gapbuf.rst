@@ -65,8 +65,10 @@ Free list
 The free list is a ring of page numbers in a ``jfh_ram_1r1w`` with a
 two-entry output queue. After reset the pages are handed out in order from
 a counter, so the ring needs no initialization. One page is allocated and one
-page is released per cycle, each round robin over its requesters.
-``gb_csr_free_pages`` counts the pages on the free list.
+page is released per cycle, each round robin over its requesters. A released
+page is written to the ring in the next cycle, which keeps the release
+arbitration off the RAM's write inputs. ``gb_csr_free_pages`` counts the
+pages on the free list, and a page counts as free from its release.
 
 Write ports
 -----------
@@ -93,17 +95,46 @@ Reservations
 A reservation of ``n`` pages for feed ``f`` is granted when the feed's pages
 held or reserved plus ``n`` stay within ``quota_kib * 4``, and the growth of
 ``max(used, floor)`` fits in the pool. The floor is ``csr_cfg.floor_pages``
-for every enabled or busy feed and zero otherwise. The lanes of one cycle are
-served in lane order, so a lane sees the grants of the lanes before it. A
-granted reservation counts against the feed until the frame retires. The
-unused part then returns, and every page the frame kept returns when the
-drain or the list itself gives it back.
+for every enabled or busy feed and zero otherwise. A granted reservation
+counts against the feed until the frame retires. The unused part then
+returns, and every page the frame kept returns when the drain or the list
+itself gives it back.
 
-The pool sum is pipelined over three cycles. Grants of the last three cycles
-are added back, so the pool is never overcommitted, but pages returned in
-those cycles show up three cycles late. ``gb_rec_pressure`` pulses one cycle
-after the refused answer. ``gb_csr_pool_pages`` is ``NPAGES`` less the pool
-sum.
+The requests of one cycle are decided together, from the counts at the start
+of the cycle, by these rules:
+
+* A feed belongs to one pair, so in one cycle its requests come from at most
+  its pair lane and the recovery lane. The quota check is exact: the recovery
+  lane's request is checked on top of the pair lane's pages when the pair
+  lane is granted, and so is its growth. A pair lane whose feed is also
+  requested by a lower pair lane in the same cycle is refused.
+* A request within the quota whose pages all come from the feed's unused
+  floor has no growth and is never refused by the pool.
+* Any other request within the quota is granted when its growth, plus the
+  growth of every lower lane of the cycle that passed its own quota check,
+  granted or not, fits in the pool left.
+
+Every lane therefore needs only the counts and the lower lanes' requests, and
+no lane waits for another lane's pool update. The pool rule refuses more than
+a rule in lane order only when the requests of one cycle together need more
+than the pool left.
+
+The headroom of every feed below its quota and its floor is formed from flops
+before the requests arrive, with registered copies of the quota, the floor and
+the feed's enabled or busy state. In the cycle in which a feed's floor appears
+or the floor is written, a request of the feed sees no floor, and in the cycle
+in which its quota is written it is refused. The pages of a grant are
+registered apart from the feed's count and added to it from flops in the next
+cycle, so a grant only gates them into their register. Returned pages are
+registered first, so the quota check sees a return two cycles after it. The
+pool sum is pipelined over three further cycles, and the growth granted in the
+last three cycles is added back, so the pool is never overcommitted while
+returns show up in the pool five cycles late.
+``gb_rec_pressure`` pulses one cycle after the refused answer.
+``gb_csr_pool_pages`` is ``NPAGES`` less the pool sum. The pool sum sees a
+feed's enabled or busy state three cycles late, so a feed that has gone idle
+keeps ``gb_csr_feed_busy`` set for those three cycles, and a register read
+that finds the feed idle finds its floor back in the pool.
 
 Drain engine
 ------------
@@ -340,3 +371,16 @@ its head register, that rows wait behind the head only while the head
 register is full, that the merger takes a row only from a full head
 register, and that the feed of a list head update is still held out of the
 pick and the page return when the update lands.
+
+A third checker, ``jfh_gapbuf_rsv_chk``, recomputes every lane's request from
+the counts at the start of the cycle and the grants of lower lanes for the
+same feed. It asserts that a grant keeps its feed within the quota, that the
+growth granted in a cycle fits in the pool left by the exact sum of
+``max(used, floor)``, that a request within its quota and without growth is
+granted, that no two pair lanes carry the same feed, and that an idle feed
+shows busy until its floor has left the pool sum. The pool check starts three
+cycles after a floor is added, because the registered pool sum takes a new
+floor that late and ``jfh_csr`` admits a floor only when it fits. The check of
+requests without growth skips the cycle in which a floor or a quota is
+written. A cover point records a request refused although its own growth
+fitted in the exact pool.
