@@ -172,7 +172,11 @@ Loss and close events
 ---------------------
 
 ``jfh_arb`` sends ``arb_gb_close`` events to ``jfh_gapbuf``, at most one per
-cycle.
+cycle. A ``CLOSE_LOSS`` event leaves a register in the cycle after
+``jfh_arb`` has applied the loss to the feed table, and ``jfh_arb`` treats
+the feed as having a loss pending from that cycle on. ``CLOSE_EPOCH`` and
+``CLOSE_DISABLE`` are sent in the cycle they are granted, which is never a
+cycle with a ``CLOSE_LOSS`` on the channel.
 
 =================  ========================================================
 kind               effect in the drain
@@ -207,6 +211,10 @@ mode applies, and ``arb_feed_view`` shows an empty hole FIFO with
 from D to the lower head's start on ``gb_arb_hole``, and ``jfh_arb`` pushes
 it as the head hole. A report can cross a fill that ``jfh_arb`` has just decided
 for the same range, so ``jfh_arb`` ignores a report that ends at or before F.
+It also ignores a report of a feed whose ``CLOSE_LOSS`` was on the channel
+in the cycle before, because the drain formed that report without the loss
+and it can cover the range declared lost. The drain reports the hole again
+once it has taken the loss.
 
 Feed view and recovery
 ----------------------
@@ -244,14 +252,15 @@ after the pick is therefore the one that goes out, and a tready stall never
 ages a queued range. ``jfh_arb`` decides a declaration like a frame. It raises
 ``arb_rec_loss_ready`` only when the feed's head lock is free, no decision of
 the feed is between its table read and its write, no loss or epoch close is
-pending in ``jfh_gapbuf`` and D is of the current epoch, so a declaration
-never meets a fill in flight or an old epoch that is still draining. The
-declaration then applies when its epoch is the feed's and its frontier lies in
-the committed head hole, from the hole's start in the FIFO to H. It takes the
-range [F, H), pops the hole, moves F_fill to the next hole's start, or to the
-tail lock's saved N or N when none remains, and sends ``CLOSE_LOSS``. A
-declaration that does not apply is taken and dropped, with no close event. A
-later recovery frame for a range declared lost is a duplicate.
+pending in ``jfh_gapbuf``, no ``CLOSE_LOSS`` of the feed is on its way there,
+and D is of the current epoch, so a declaration never meets a fill in flight
+or an old epoch that is still draining. The declaration then applies when its
+epoch is the feed's and its frontier lies in the committed head hole, from the
+hole's start in the FIFO to H. It takes the range [F, H), pops the hole,
+moves F_fill to the next hole's start, or to the tail lock's saved N or N
+when none remains, and sends ``CLOSE_LOSS``. A declaration that does not
+apply is taken and dropped, with no close event. A later recovery frame for
+a range declared lost is a duplicate.
 
 At a session change ``jfh_arb`` sends ``CLOSE_EPOCH``. Every hole of the old
 epoch ends at the start of a buffered frame or marker of that epoch, so the
@@ -342,8 +351,16 @@ travel outside the table, so it holds nothing back. Decisions that write a
 feed are therefore at least four cycles apart, and two lines of a pair are
 decided in consecutive cycles when the first of them only drops.
 
+A line whose read stage holds a frame of a feed, with no decision of that
+line in flight and no backoff, counts as a decision of the feed between its
+read and its write for a loss declaration and a disable, whether or not it
+fires. The header that arrives in the same cycle therefore does not reach the
+loss or disable logic.
+
 A lock holder's END updates the table directly, outside these stages, so a
-decision may have read the lock as still held. A decision that a held lock
+decision may have read the lock as still held. The holder's frame started
+before its decision, so its END is always a word of a frame already in
+progress and never comes with a new header. A decision that a held lock
 affects is a deferral, and one that the lock does not affect gives the same
 outcome either way, so the stale read costs at most a retry. The write stage
 applies the snapshot's outcome to the entry as it stands after that cycle's

@@ -64,6 +64,8 @@ module jfh_arb
   logic [NLANES-1:0] update_valid_s3;
   feed_t [NLANES-1:0] update_feed_s3;
   jfh_arb_update_t [NLANES-1:0] update_s3;
+  logic [NRX-1:0] read_valid;
+  feed_t [NRX-1:0] read_feed;
   logic [NRX-1:0] end_valid;
   jfh_arb_end_t [NRX-1:0] end_info;
   logic [NRX-1:0] done_valid;
@@ -122,6 +124,8 @@ module jfh_arb
         .lane_tab_update_valid_s3(update_valid_s3[p]),
         .lane_tab_update_feed_s3(update_feed_s3[p]),
         .lane_tab_update_s3(update_s3[p]),
+        .lane_tab_read_valid(read_valid[2*p+:2]),
+        .lane_tab_read_feed(read_feed[2*p+:2]),
         .lane_tab_end_valid(end_valid[2*p+:2]),
         .lane_tab_end(end_info[2*p+:2]),
         .lane_tab_done_valid(done_valid[2*p+:2]),
@@ -186,6 +190,8 @@ module jfh_arb
       .lane_tab_update_valid_s3(update_valid_s3[REC_LANE]),
       .lane_tab_update_feed_s3(update_feed_s3[REC_LANE]),
       .lane_tab_update_s3(update_s3[REC_LANE]),
+      .lane_tab_read_valid(read_valid[REC_LINE]),
+      .lane_tab_read_feed(read_feed[REC_LINE]),
       .lane_tab_end_valid(end_valid[REC_LINE]),
       .lane_tab_end(end_info[REC_LINE]),
       .lane_tab_done_valid(done_valid[REC_LINE]),
@@ -202,8 +208,8 @@ module jfh_arb
       .lane_tab_update_valid_s3(update_valid_s3),
       .lane_tab_update_feed_s3(update_feed_s3),
       .lane_tab_update_s3(update_s3),
-      .lane_tab_try_valid(try_valid),
-      .lane_tab_try_feed(try_feed),
+      .lane_tab_read_valid(read_valid),
+      .lane_tab_read_feed(read_feed),
       .lane_tab_valid_s2(valid_s2),
       .lane_tab_feed_s2(feed_s2),
       .lane_tab_valid_s3(valid_s3),

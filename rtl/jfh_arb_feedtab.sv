@@ -11,8 +11,8 @@ module jfh_arb_feedtab
     input logic            [NLANES-1:0] lane_tab_update_valid_s3,
     input feed_t           [NLANES-1:0] lane_tab_update_feed_s3,
     input jfh_arb_update_t [NLANES-1:0] lane_tab_update_s3,
-    input logic            [NLANES-1:0] lane_tab_try_valid,
-    input feed_t           [NLANES-1:0] lane_tab_try_feed,
+    input logic            [   NRX-1:0] lane_tab_read_valid,
+    input feed_t           [   NRX-1:0] lane_tab_read_feed,
     input logic            [NLANES-1:0] lane_tab_valid_s2,
     input feed_t           [NLANES-1:0] lane_tab_feed_s2,
     input logic            [NLANES-1:0] lane_tab_valid_s3,
@@ -98,18 +98,33 @@ module jfh_arb_feedtab
     end
   end
 
+  // loss close in flight to jfh_gapbuf
+  logic loss_close_valid_q;
+  jfh_close_t loss_close_q;
+  logic [NFEEDS-1:0] loss_sent;
+  always_comb begin
+    loss_sent = '0;
+    loss_sent[loss_close_q.feed] = loss_close_valid_q;
+  end
+
   // a declared loss is decided like a frame, after the feed's decisions in flight and its fill
+  // A line that has read the feed table for a frame of the feed blocks the loss, because its
+  // decision may fire in this cycle. This keeps the header's admission off the loss path.
   logic  loss_busy;
   logic  loss_apply;
   feed_t loss_feed;
   assign loss_feed = rec_arb_loss.feed;
   always_comb begin
     loss_busy = state[loss_feed].head.valid || gb_arb_loss_pending[loss_feed] ||
-        epoch_pending[loss_feed] || update_valid[loss_feed] ||
+        loss_sent[loss_feed] || epoch_pending[loss_feed] || update_valid[loss_feed] ||
         (gb_arb_drain_epoch[loss_feed] != state[loss_feed].epoch);
+    for (int i = 0; i < NRX; i++) begin
+      if (lane_tab_read_valid[i] && (lane_tab_read_feed[i] == loss_feed)) begin
+        loss_busy = 1'b1;
+      end
+    end
     for (int l = 0; l < NLANES; l++) begin
-      if ((lane_tab_try_valid[l] && (lane_tab_try_feed[l] == loss_feed)) ||
-          (lane_tab_valid_s2[l] && (lane_tab_feed_s2[l] == loss_feed)) ||
+      if ((lane_tab_valid_s2[l] && (lane_tab_feed_s2[l] == loss_feed)) ||
           (lane_tab_valid_s3[l] && (lane_tab_feed_s3[l] == loss_feed))) begin
         loss_busy = 1'b1;
       end
@@ -122,10 +137,12 @@ module jfh_arb_feedtab
   logic [NFEEDS-1:0] decide_busy;
   always_comb begin
     decide_busy = '0;
-    for (int l = 0; l < NLANES; l++) begin
-      if (lane_tab_try_valid[l]) begin
-        decide_busy[lane_tab_try_feed[l]] = 1'b1;
+    for (int i = 0; i < NRX; i++) begin
+      if (lane_tab_read_valid[i]) begin
+        decide_busy[lane_tab_read_feed[i]] = 1'b1;
       end
+    end
+    for (int l = 0; l < NLANES; l++) begin
       if (lane_tab_valid_s2[l]) begin
         decide_busy[lane_tab_feed_s2[l]] = 1'b1;
       end
@@ -156,6 +173,8 @@ module jfh_arb_feedtab
   end
 
   // close events, a loss first, then session changes, then disables
+  // A loss close leaves a register in the next cycle, because its declaration arrives late. A
+  // session change or disable is granted only while that register is empty.
   always_comb begin
     loss_take = '0;
     epoch_grant = '0;
@@ -164,12 +183,10 @@ module jfh_arb_feedtab
     arb_gb_close = '0;
     if (loss_apply) begin
       loss_take[loss_feed] = 1'b1;
+    end
+    if (loss_close_valid_q) begin
       arb_gb_close_valid = 1'b1;
-      arb_gb_close.kind = CLOSE_LOSS;
-      arb_gb_close.feed = loss_feed;
-      arb_gb_close.epoch = state[loss_feed].epoch;
-      arb_gb_close.first = frontier[loss_feed];
-      arb_gb_close.last_end = hole_end[loss_feed];
+      arb_gb_close = loss_close_q;
     end else begin
       for (int f = NFEEDS - 1; f >= 0; f--) begin
         if (disable_pending[f]) begin
@@ -206,6 +223,44 @@ module jfh_arb_feedtab
     end
   end
 
+  // The feed pops its hole at once, and loss_sent keeps a second loss of the feed waiting until
+  // gb_arb_loss_pending follows. A clear of the feed in the cycle of the loss drops the close, as
+  // it would in jfh_gapbuf.
+  logic  loss_late_valid_q;
+  feed_t loss_late_feed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_close_valid_q <= 1'b0;
+      loss_close_q <= '0;
+      loss_late_valid_q <= 1'b0;
+      loss_late_feed_q <= '0;
+    end else begin
+      loss_close_valid_q <= loss_apply && !csr_feed_clear[loss_feed];
+      if (loss_apply) begin
+        loss_close_q <= '{
+            kind: CLOSE_LOSS,
+            feed: loss_feed,
+            epoch: state[loss_feed].epoch,
+            first: frontier[loss_feed],
+            last_end: hole_end[loss_feed],
+            session: '0
+        };
+      end
+      loss_late_valid_q <= loss_close_valid_q;
+      if (loss_close_valid_q) begin
+        loss_late_feed_q <= loss_close_q.feed;
+      end
+    end
+  end
+
+  // A hole report is formed from the drain state one cycle before it arrives. When a loss close of
+  // the feed was still on its way then, the report may cover the range declared lost, so it is
+  // ignored. The drain reports the hole again once it has taken the loss.
+  logic hole_report_valid;
+  assign hole_report_valid = gb_arb_hole_valid &&
+      !(loss_late_valid_q && (loss_late_feed_q == gb_arb_hole.feed));
+
   for (genvar f = 0; f < NFEEDS; f++) begin : g_feed
     jfh_arb_feed #(
         .FEED(f)
@@ -224,7 +279,7 @@ module jfh_arb_feedtab
         .tab_feed_loss_epoch(rec_arb_loss.epoch),
         .tab_feed_loss_first(rec_arb_loss.first),
         .feed_tab_loss_match(loss_match[f]),
-        .gb_arb_hole_valid(gb_arb_hole_valid),
+        .gb_arb_hole_valid(hole_report_valid),
         .gb_arb_hole(gb_arb_hole),
         .gb_feed_drained(drained[f]),
         .gb_feed_retire_bad(retire_bad[f]),

@@ -60,6 +60,8 @@ module jfh_arb_lane
     output feed_t           lane_tab_update_feed_s3,
     output jfh_arb_update_t lane_tab_update_s3,
 
+    output logic         [NL-1:0] lane_tab_read_valid,
+    output feed_t        [NL-1:0] lane_tab_read_feed,
     output logic         [NL-1:0] lane_tab_end_valid,
     output jfh_arb_end_t [NL-1:0] lane_tab_end,
     output logic         [NL-1:0] lane_tab_done_valid,
@@ -392,7 +394,10 @@ module jfh_arb_lane
   // frame ends, with the lock holder's end marked
   always_comb begin
     for (int i = 0; i < NL; i++) begin
-      lane_tab_end_valid[i] = holder_q[i] && lb_end_valid[i];
+      lane_tab_read_valid[i] = read_fresh_q[i] && !inflight_q[i] && (backoff_q[i] == '0);
+      lane_tab_read_feed[i] = read_feed_q[i];
+      // a held frame has started before, so its end never comes with a new header
+      lane_tab_end_valid[i] = holder_q[i] && rx_arb_word_valid[i] && rx_arb_word[i].last;
       lane_tab_end[i] = lb_end[i];
       lane_tab_done_valid[i] = lb_end_valid[i];
       lane_tab_done[i] = lb_end[i];

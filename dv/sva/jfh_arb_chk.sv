@@ -37,7 +37,13 @@ module jfh_arb_chk
     input jfh_arb_feed_t   [NFEEDS-1:0] state,
     input logic            [NLANES-1:0] update_valid_s3,
     input feed_t           [NLANES-1:0] update_feed_s3,
-    input jfh_arb_update_t [NLANES-1:0] update_s3
+    input jfh_arb_update_t [NLANES-1:0] update_s3,
+    input logic            [   NRX-1:0] read_valid,
+    input feed_t           [   NRX-1:0] read_feed,
+    input logic            [NLANES-1:0] try_valid,
+    input feed_t           [NLANES-1:0] try_feed,
+    input logic            [   NRX-1:0] end_valid,
+    input logic            [   NRX-1:0] done_valid
 );
 
   // cut-through frames in progress
@@ -269,14 +275,65 @@ module jfh_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_arb_loss_valid && arb_rec_loss_ready |-> !state[rec_arb_loss.feed].head.valid);
 
+  // declarations taken in the previous cycle
+  logic loss_taken_q;
+  jfh_loss_t loss_taken_decl_q;
+  logic loss_applies_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_taken_q <= 1'b0;
+      loss_taken_decl_q <= '0;
+      loss_applies_q <= 1'b0;
+    end else begin
+      jfh_arb_feed_t st;
+      st = state[rec_arb_loss.feed];
+      loss_taken_q <= rec_arb_loss_valid && arb_rec_loss_ready;
+      loss_taken_decl_q <= rec_arb_loss;
+      loss_applies_q <= rec_arb_loss_valid && arb_rec_loss_ready &&
+          (rec_arb_loss.epoch == st.epoch) && (st.hole_count != '0) && !st.tail.valid &&
+          seq_at_or_before(
+          st.holes[st.hole_head].first, rec_arb_loss.first
+      ) && seq_before(
+          rec_arb_loss.first, st.holes[st.hole_head].last_end
+      );
+    end
+  end
+
+  // the close leaves one cycle after the declaration is taken
   loss_close_from_its_declaration :
   assert property (@(posedge clk) disable iff (!rst_n)
       arb_gb_close_valid && (arb_gb_close.kind == CLOSE_LOSS) |->
-      rec_arb_loss_valid && arb_rec_loss_ready && (rec_arb_loss.feed == arb_gb_close.feed) &&
-      (rec_arb_loss.epoch == arb_gb_close.epoch) &&
+      loss_taken_q && (loss_taken_decl_q.feed == arb_gb_close.feed) &&
+      (loss_taken_decl_q.epoch == arb_gb_close.epoch) &&
       seq_before(
-      rec_arb_loss.first, arb_gb_close.last_end
+      loss_taken_decl_q.first, arb_gb_close.last_end
   ));
+
+  loss_close_follows_declaration :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loss_applies_q |-> arb_gb_close_valid && (arb_gb_close.kind == CLOSE_LOSS));
+
+  // a decision fires only for a feed whose table read is announced to the loss and disable checks
+  for (genvar l = 0; l < NLANES; l++) begin : g_try_read
+    logic announced;
+    always_comb begin
+      announced = 1'b0;
+      for (int i = 0; i < NRX; i++) begin
+        if (read_valid[i] && (read_feed[i] == try_feed[l])) begin
+          announced = 1'b1;
+        end
+      end
+    end
+
+    try_announced :
+    assert property (@(posedge clk) disable iff (!rst_n) try_valid[l] |-> announced);
+  end
+
+  // a lock holder's end is a frame end of its line buffer
+  for (genvar i = 0; i < NRX; i++) begin : g_holder_end
+    holder_end_is_frame_end :
+    assert property (@(posedge clk) disable iff (!rst_n) end_valid[i] |-> done_valid[i]);
+  end
 
   // at most two epochs are live
   loss_not_while_old_epoch_drains :
@@ -362,5 +419,11 @@ bind jfh_arb jfh_arb_chk u_arb_chk (
     .state(state),
     .update_valid_s3(update_valid_s3),
     .update_feed_s3(update_feed_s3),
-    .update_s3(update_s3)
+    .update_s3(update_s3),
+    .read_valid(read_valid),
+    .read_feed(read_feed),
+    .try_valid(try_valid),
+    .try_feed(try_feed),
+    .end_valid(end_valid),
+    .done_valid(done_valid)
 );
