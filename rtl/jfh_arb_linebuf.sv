@@ -205,6 +205,8 @@ module jfh_arb_linebuf
   assign end_info.good = !rx_arb_word.status.fcs_error && !rx_arb_word.status.framing_error;
 
   // candidate for the decision
+  // The end state is read only at s2 and s3, when the frame already sits in the queue, so a
+  // fresh header's admission stays off the table write.
   always_comb begin
     cand_valid = 1'b0;
     cand_hdr = rx_arb_hdr;
@@ -223,7 +225,7 @@ module jfh_arb_linebuf
       cand_hdr.area_len = area_len_q[decide_index];
       cand_hdr.timestamp = cand_wide_q.timestamp;
       cand_retry = retry_q[decide_index];
-      cand_end_now = word_old && word_last && (recv_entry_q == decide_index);
+      cand_end_now = word_old && rx_arb_word.last && (recv_entry_q == decide_index);
       cand_ended = ended_q[decide_index] || cand_end_now;
       if (!cand_end_now) begin
         cand_fcs_error = status_q[decide_index].fcs_error;
@@ -232,9 +234,6 @@ module jfh_arb_linebuf
       cand_good = !cand_fcs_error && !cand_framing_error;
     end else if (accept) begin
       cand_valid = 1'b1;
-      cand_end_now = word_new && word_last;
-      cand_ended = cand_end_now;
-      cand_good = !rx_arb_word.status.fcs_error && !rx_arb_word.status.framing_error;
     end
   end
 
