@@ -127,6 +127,109 @@
            "cover_holes: %0d aborts on line 0, expected 1", env.model.line_fcs_aborts[0]));
   endtask
 
+  // two holes kept and a third past the FIFO; line B fills the kept ones, so the third becomes
+  // the head gap only when the drain reaches it, and its hold starts then
+  task automatic test_cover_report();
+    longint hold;
+    longint reached = -1;
+    review_start("cover_report", 1'b1, 200);
+    hold = ns_cycles(env.model.feed_setup[0].hold_ns);
+    monitor_recovery();
+    env.drain(5000, 400000);
+    monitor_on = 1'b0;
+    finish_checks();
+    // the drain reaches 41 with the END of [36,41)
+    foreach (env.outs[0].records[i]) begin
+      jfh_record record = env.outs[0].records[i];
+      if (record.user.kind == REC_END && record.user.good && record.user.seq == 36 && reached < 0)
+        reached = record.last_cycle;
+    end
+    review_expect_stream(0, review_range(1, 61));
+    if (env.model.feed_gaps[0] != 3 || env.model.feed_recovered[0] != 3)
+      fail($sformatf(
+           "cover_report: %0d gaps and %0d recovered, expected 3 and 3",
+           env.model.feed_gaps[0],
+           env.model.feed_recovered[0]
+           ));
+    if (!request_at.exists(0) || request_at[0].size() != 1 || env.server.requests != 1) begin
+      fail($sformatf("cover_report: %0d requests, expected 1", env.server.requests));
+    end else begin
+      longint waited = request_at[0][0] - reached;
+      note($sformatf(
+           "cover_report: request first %0d count %0d, %0d cycles after the drain reached the hole",
+           env.server.request_firsts[0],
+           env.server.request_counts[0],
+           waited
+           ));
+      if (env.server.request_firsts[0] != 41 || env.server.request_counts[0] != 5)
+        fail("cover_report: the request is not for the third hole [41,46)");
+      if (waited < hold - 16 || waited > hold + 64)
+        fail($sformatf(
+             "cover_report: request %0d cycles after the hole became the head gap, hold %0d",
+             waited,
+             hold
+             ));
+    end
+  endtask
+
+  // copies of both lines deferred behind a recovery fill are decided again, with line B's 0 to
+  // 15 cycles after line A's and four frames of another feed queued behind each; the last fill
+  // ends bad and the server's answer to the request fills the gap
+  task automatic test_cover_retry();
+    test_recovery("cover_retry", 1'b1, 200, 100, 100);
+    review_expect_stream(0, review_range(1, 355));
+    if (env.model.feed_gaps[0] != 17 || env.model.feed_recovered[0] != 17)
+      fail($sformatf(
+           "cover_retry: %0d gaps and %0d recovered, expected 17 and 17",
+           env.model.feed_gaps[0],
+           env.model.feed_recovered[0]
+           ));
+    // both lines deliver past each hole at once, so each is requested without a hold
+    if (env.server.requests != 17)
+      fail($sformatf("cover_retry: %0d requests, expected 17", env.server.requests));
+    if (env.model.line_fcs_aborts[REC_LINE] != 1)
+      fail("cover_retry: the last fill did not end bad");
+    if (env.board.committed[1] != 68 || env.board.committed[2] != 68)
+      fail($sformatf(
+           "cover_retry: %0d and %0d messages of the queued feeds, expected 68 each",
+           env.board.committed[1],
+           env.board.committed[2]
+           ));
+  endtask
+
+  // the only hole is declared lost by its timeout while line A's long append holds the tail
+  // lock; the GAP comes no earlier than the timeout and the append and later frames follow it
+  task automatic test_cover_losstail();
+    longint timeout;
+    jfh_frame append;
+    review_start("cover_losstail", 1'b0, 200);
+    timeout = ns_cycles(env.global_cfg.recov_timeout_ns);
+    monitor_recovery();
+    env.drain(3000, 200000);
+    monitor_on = 1'b0;
+    finish_checks(1'b0);
+    review_expect_stream(0, {review_range(1, 10), " G10+10 ", review_range(20, 45)});
+    foreach (env.ingress_log[i])
+      if (env.ingress_log[i].line == 0 && env.ingress_log[i].seq == 30) append = env.ingress_log[i];
+    if (!gap_at.exists(0) || gap_at[0].size() != 1 || !request_at.exists(0) ||
+        request_at[0].size() != 1) begin
+      fail("cover_losstail: expected one request and one GAP");
+    end else begin
+      longint waited = gap_at[0][0] - request_at[0][0];
+      note($sformatf(
+           "cover_losstail: GAP %0d cycles after the request (timeout %0d), append [%0d, %0d], GAP at %0d",
+           waited,
+           timeout,
+           append.word7_cycle,
+           append.last_cycle,
+           gap_at[0][0]
+           ));
+      if (waited < timeout || waited > timeout + 64)
+        fail($sformatf(
+             "cover_losstail: GAP %0d cycles after the request, timeout %0d", waited, timeout));
+    end
+  endtask
+
   task automatic run_cover(string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -136,6 +239,9 @@
       "cover_pressure": test_cover_pressure();
       "cover_lines": test_cover_lines();
       "cover_holes": test_cover_holes();
+      "cover_report": test_cover_report();
+      "cover_retry": test_cover_retry();
+      "cover_losstail": test_cover_losstail();
       default: handled = 1'b0;
     endcase
   endtask
