@@ -442,6 +442,10 @@ A and B headers one to three cycles apart   the earlier is decided first, the la
 a frame deferred behind a lock and a fresh  the order is free: either may be decided first
 frame of the other line for the same feed   when the lock is released, and the one decided
                                             first wins
+a header that waits behind its own line's   the earlier header is decided first. Only the
+deferred frame, a decision in flight or a   deferred frame itself gives up its place
+hazard, and a later header of the other
+line
 live frame and a drained frame for a pair   the live frame is cut through only if its feed has
                                             nothing buffered and the output is idle; otherwise
                                             it is buffered. Either way the feed's order holds

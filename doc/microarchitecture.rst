@@ -373,6 +373,29 @@ decision is one that meets a recovery fill, a heartbeat or a frame of the
 other line that was itself new, and the header queue absorbs the three
 cycles. The pipeline model checks these holds as built.
 
+Decision order
+--------------
+
+Each line decides its own frames in arrival order, and ``jfh_arb_lane`` keeps
+the arrival order between the two lines of a pair. For every header queue
+entry it keeps the number of the other line's headers that arrived earlier
+and are still undecided. The number is written when the header is accepted,
+with line A counted first when both lines accept a header in the same cycle,
+and it drops by one with every decision of the other line. A header that
+arrives while its own queue holds no undecided frame is compared with the
+other line's count of undecided headers instead.
+
+A candidate is held while the other line has an earlier undecided header,
+unless that header is the other line's candidate and is either in flight or
+deferred. A deferred frame gives up its place because its retry can wait for
+a lock, and its copy on the other line is normally the one that wins. The
+frames queued behind it keep their places, so a header that waits behind its
+own line's deferral, a fetch or a hazard is still decided before a later
+header of the other line. Among the candidates that are not held, a fresh
+frame goes ahead of a deferred one, and two deferred frames take turns. The
+hold is decoded from flops (the counts, the undecided counts and the
+candidate's entry), so it adds no compare to the pick.
+
 Feed rules that settle open cases
 ---------------------------------
 

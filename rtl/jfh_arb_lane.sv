@@ -228,10 +228,11 @@ module jfh_arb_lane
     end
   end
 
-  // candidate choice, fresh frames ahead of deferred ones and line A first
+  // candidate choice, fresh frames ahead of deferred ones and in arrival order
   logic [NL-1:0] inflight_q;
   logic [NL-1:0][1:0] backoff_q;
   logic [NL-1:0] ready;
+  logic [NL-1:0] held;
   logic retry_turn_q;
   logic pick;
   logic try_valid;
@@ -252,10 +253,72 @@ module jfh_arb_lane
     end
   end
 
+  // arrival order between the lines of a pair
+  if (NL > 1) begin : g_order
+    localparam int ORDER_W = $clog2(HDRQ_DEPTH + 1);
+    logic [NL-1:0] accept;
+    logic [NL-1:0][HDRQ_W-1:0] tail_q;
+    logic [NL-1:0][ORDER_W-1:0] pending_q;
+    logic [NL-1:0][HDRQ_DEPTH-1:0][ORDER_W-1:0] older_q;
+    logic [NL-1:0][ORDER_W-1:0] older_next;
+    logic [NL-1:0] older_one;
+    logic [NL-1:0] older_two;
+
+    // the line buffer admits exactly the headers it does not count as overflow
+    always_comb begin
+      for (int i = 0; i < NL; i++) begin
+        accept[i] = rx_arb_hdr_valid[i] && !lb_overflow[i];
+      end
+    end
+
+    // headers of the other line still undecided after this cycle, line A first on a tie
+    assign older_next[0] = pending_q[1] - ORDER_W'(lb_done[1]);
+    assign older_next[1] = pending_q[0] - ORDER_W'(lb_done[0]) + ORDER_W'(accept[0]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_q <= '0;
+        pending_q <= '0;
+        older_q <= '0;
+      end else begin
+        for (int i = 0; i < NL; i++) begin
+          pending_q[i] <= pending_q[i] + ORDER_W'(accept[i]) - ORDER_W'(lb_done[i]);
+          if (accept[i]) begin
+            tail_q[i] <= tail_q[i] + 1'b1;
+          end
+          for (int e = 0; e < HDRQ_DEPTH; e++) begin
+            if (accept[i] && (tail_q[i] == HDRQ_W'(e))) begin
+              older_q[i][e] <= older_next[i];
+            end else if (lb_done[1-i] && (older_q[i][e] != '0)) begin
+              older_q[i][e] <= older_q[i][e] - 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // A candidate that arrives now is younger than everything the other line holds. The
+    // other line's candidate does not hold this one while it is in flight or deferred.
+    always_comb begin
+      for (int i = 0; i < NL; i++) begin
+        if (pending_q[i] == '0) begin
+          older_one[i] = pending_q[1-i] != '0;
+          older_two[i] = pending_q[1-i] > ORDER_W'(1);
+        end else begin
+          older_one[i] = older_q[i][cand_entry[i]] != '0;
+          older_two[i] = older_q[i][cand_entry[i]] > ORDER_W'(1);
+        end
+        held[i] = older_two[i] || (older_one[i] && !inflight_q[1-i] && !cand_retry[1-i]);
+      end
+    end
+  end else begin : g_no_order
+    assign held = '0;
+  end
+
   always_comb begin
     for (int i = 0; i < NL; i++) begin
       ready[i] = cand_valid[i] && !inflight_q[i] && (backoff_q[i] == '0) && read_fresh_q[i] &&
-          (read_feed_q[i] == cand_hdr[i].feed) && !tab_lane_dirty[cand_hdr[i].feed];
+          (read_feed_q[i] == cand_hdr[i].feed) && !tab_lane_dirty[cand_hdr[i].feed] && !held[i];
     end
     pick = 1'b0;
     if (NL > 1) begin
