@@ -383,7 +383,8 @@ and are still undecided. The number is written when the header is accepted,
 with line A counted first when both lines accept a header in the same cycle,
 and it drops by one with every decision of the other line. A header that
 arrives while its own queue holds no undecided frame is compared with the
-other line's count of undecided headers instead.
+other line's count of undecided headers instead, and a line B header also
+with a line A header that arrives in the same cycle.
 
 A candidate is held while the other line has an earlier undecided header,
 unless that header is the other line's candidate and is either in flight or
@@ -394,7 +395,8 @@ own line's deferral, a fetch or a hazard is still decided before a later
 header of the other line. Among the candidates that are not held, a fresh
 frame goes ahead of a deferred one, and two deferred frames take turns. The
 hold is decoded from flops (the counts, the undecided counts and the
-candidate's entry), so it adds no compare to the pick.
+candidate's entry) and from line A's ingress header valid, which stands in
+for its admission, so it adds no compare to the pick.
 
 Feed rules that settle open cases
 ---------------------------------

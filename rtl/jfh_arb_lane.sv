@@ -263,6 +263,7 @@ module jfh_arb_lane
     logic [NL-1:0][ORDER_W-1:0] older_next;
     logic [NL-1:0] older_one;
     logic [NL-1:0] older_two;
+    logic [NL-1:0] tie;
 
     // the line buffer admits exactly the headers it does not count as overflow
     always_comb begin
@@ -297,13 +298,16 @@ module jfh_arb_lane
       end
     end
 
-    // A candidate that arrives now is younger than everything the other line holds. The
-    // other line's candidate does not hold this one while it is in flight or deferred.
+    // A candidate that arrives now is younger than everything the other line holds, and than
+    // a line A header of the same cycle. The ingress valid stands in for line A's admission to
+    // keep the space check off the pick. The other line's candidate does not hold this one
+    // while it is in flight or deferred.
     always_comb begin
       for (int i = 0; i < NL; i++) begin
+        tie[i] = (i == 1) && rx_arb_hdr_valid[0];
         if (pending_q[i] == '0) begin
-          older_one[i] = pending_q[1-i] != '0;
-          older_two[i] = pending_q[1-i] > ORDER_W'(1);
+          older_one[i] = (pending_q[1-i] != '0) || tie[i];
+          older_two[i] = (pending_q[1-i] > ORDER_W'(1)) || ((pending_q[1-i] != '0) && tie[i]);
         end else begin
           older_one[i] = older_q[i][cand_entry[i]] != '0;
           older_two[i] = older_q[i][cand_entry[i]] > ORDER_W'(1);

@@ -863,6 +863,49 @@ task automatic test_session_order();
   checkpoint("newer heartbeat");
 endtask
 
+// a header queued behind its own line's deferred copy is decided before the other line's later one
+task automatic test_pick_order();
+  seq_t s;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  s = 1000;
+  for (int first = LINE_A; first <= LINE_B; first++) begin
+    for (int lead = (first == LINE_A) ? 0 : 1; lead <= 3; lead++) begin
+      for (int gap = 0; gap <= 10; gap++) begin
+        jfh_arb_frame winner;
+        jfh_arb_frame loser;
+        jfh_arb_frame early;
+        jfh_arb_frame late;
+        int other;
+        other = 1 - first;
+
+        // the other line wins the first range and this line's copy ends bad
+        winner = make_frame(other, 0, s, 5);
+        loser = copy_frame(winner, first);
+        loser.fcs_error = 1'b1;
+        send(winner);
+        send(loser, (first == LINE_A) ? 1 : 0);
+        s += 5;
+
+        // this line's next header comes first
+        early = make_frame(first, 0, s, 3);
+        late = copy_frame(early, other);
+        send(early, gap);
+        send(late, gap + lead + ((first == LINE_A) ? 1 : 0));
+        s += 3;
+        settle();
+        if (!(early.seen_cut || early.seen_write) || late.seen_cut || late.seen_write) begin
+          fail($sformatf("line %0d gap %0d lead %0d: %s delivered %0d, %s delivered %0d", first,
+                         gap, lead, early.describe(), early.seen_cut || early.seen_write,
+                         late.describe(), late.seen_cut || late.seen_write));
+        end
+      end
+    end
+  end
+  expect_delivered(0, s, "pick order");
+  checkpoint("pick order");
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
     "skew_latency": test_skew_latency();
@@ -871,6 +914,7 @@ task automatic run_decide_test(string name);
     "loss_epoch": test_loss_epoch();
     "third_epoch": test_third_epoch();
     "session_order": test_session_order();
+    "pick_order": test_pick_order();
     default: fail({"unknown test ", name});
   endcase
 endtask
