@@ -4,6 +4,8 @@ BUILD ?= build
 OUT ?= $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/units/arb
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
+# seed 10 keeps a listed failure of the random recovery run in the suite
+RECOVERY_SEEDS ?= $(SEEDS) 10
 TESTS := in_order straddle replay fill overflow heartbeat session enable loss dr3 tail_rule \
   fill_owner line_buffer overflow_count reset abort_1514 abort_96 abort_512 abort_stalled \
   abort_cut_stalled
@@ -59,7 +61,7 @@ test: | $(OUT)
 	  else echo "FAIL $$name"; fail=$$((fail + 1)); fi; }; \
 	for t in $(TESTS); do run small $$t 1 arb_$$t; done; \
 	for s in $(SEEDS); do run small random $$s arb_random_s$$s; done; \
-	for s in $(SEEDS); do run small random_recovery $$s arb_random_recovery_s$$s; done; \
+	for s in $(RECOVERY_SEEDS); do run small random_recovery $$s arb_random_recovery_s$$s; done; \
 	for t in $(PROOF_TESTS); do run proof $$t 1 arb_proof_$$t; done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
