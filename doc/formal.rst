@@ -181,8 +181,9 @@ and the GAP record. Those records are the drain of the data ahead of the
 gap. Each costs its beats, which do not count, and at most 2 idle cycles,
 the drain figure of the requirements. The requirements give no figure for
 the path from the loss to the GAP record, so the 10 cycles are a design
-figure: a trace of ``life_bmc`` takes the loss in step 39 and hands the GAP
-record to the output in step 48.
+figure: a trace of ``life_bmc``, taken before the loss close of ``jfh_arb``
+was registered, takes the loss in step 39 and hands the GAP record to the
+output in step 48. The registered close adds one cycle.
 
 At the proof build registers the loss bound is 30 cycles. In ``life_bmc``
 gap [2,3) opens in step 14, and the two requests hold ``jfh_req_tx`` for 18
@@ -221,32 +222,32 @@ scenario              run           statement
 Results
 -------
 
-The figures below come from one run of ``formal/run.sh`` with the default
-``FORMAL_JOBS=3`` on a shared machine of 8 cores with a load average of
-about 20, so the times are wall times under that load. The whole run took
-1,048 s. Each top harness run costs the model build in sby (Yosys) and then
-two runs of abc, and the table gives each part.
+The figures below come from the ``make ci`` run on a clean clone, in which
+``formal/run.sh`` ran with the default ``FORMAL_JOBS=3`` beside the tests and
+the mutants on a machine of 8 cores, so the times are wall times under that
+load. Each top harness run costs the model build in sby (Yosys) and then two
+runs of abc, and the table gives each part.
 
 =====================  =======  =====  ============  ====================  =======
 run                    mode     depth  engine        result                time, s
 =====================  =======  =====  ============  ====================  =======
-``life_bmc`` model                     sby, Yosys    built                 284
-``life_bmc``           bounded  70     abc bmc3      13 assertions pass    662
-``life_bmc``           cover    70     abc bmc3 -a   3 scenarios reached   97
-``order_bmc`` model                    sby, Yosys    built                 245
-``order_bmc``          bounded  15     abc bmc3      13 assertions pass    259
+``life_bmc`` model                     sby, Yosys    built                 317
+``life_bmc``           bounded  70     abc bmc3      13 assertions pass    690
+``life_bmc``           cover    70     abc bmc3 -a   3 scenarios reached   177
+``order_bmc`` model                    sby, Yosys    built                 250
+``order_bmc``          bounded  15     abc bmc3      13 assertions pass    244
 ``order_bmc``          cover    15     abc bmc3 -a   4 scenarios reached   24
-``skew_bmc`` model                     sby, Yosys    built                 239
-``skew_bmc``           bounded  60     abc bmc3      fails in step 28,     63
-                                                     known failure
-``progress_bmc``       bounded  60     smtbmc yices  pass                  456
-``owner_bmc``          bounded  16     abc bmc3      pass                  313
-``owner_cover``        cover    16     smtbmc yices  pass                  145
-``progress_cover``     cover    60     smtbmc yices  pass                  16
+``skew_bmc`` model                     sby, Yosys    built                 274
+``skew_bmc``           bounded  60     abc bmc3      13 assertions pass    585
+``progress_bmc``       bounded  60     smtbmc yices  pass                  438
+``owner_bmc``          bounded  16     abc bmc3      pass                  135
+``owner_cover``        cover    16     smtbmc yices  pass                  132
+``progress_cover``     cover    60     smtbmc yices  pass                  13
 ``order_prove``        prove    k = 4  smtbmc yices  undecided             1,113
 =====================  =======  =====  ============  ====================  =======
 
-``order_prove`` is not part of ``make formal`` and was run by hand.
+``order_prove`` is not part of ``make formal``. Its row is from a run by hand on
+an earlier state of the design.
 
 =====================  ============  =====
 scenario               run           step
@@ -255,24 +256,15 @@ scenario               run           step
 ``r_disable_drain``    order_bmc     12
 ``r_commit``           order_bmc     14
 ``r_replay``           order_bmc     14
-``r_session``          life_bmc      32
+``r_session``          life_bmc      38
 ``r_fill``             life_bmc      45
-``r_loss_gap``         life_bmc      49
+``r_loss_gap``         life_bmc      50
 =====================  ============  =====
 
-``skew_bmc`` fails ``a_gap_progress`` of feed 0 in the session ending, with
-every frame good. The session-2 frame ends good and the epoch changes in
-step 14, while B's [3,4), which ``jfh_arb`` committed in step 10, has not yet
-joined its list in ``jfh_gapbuf``. The gap buffer then hands out the SES
-record in step 23 with no GAP record for the old hole [2,3) and without B's
-frame, which never leaves. The architecture (section Feed state and
-arbitration) has the old holes declared lost and the old epoch's buffered
-data drained ahead of the SES record, so this is data lost without a GAP
-record. The order assertions do not fire, because the SES record restarts
-the expected sequence. ``dv/known_failures.txt`` lists the run, and
-``formal/run.sh`` reports an assertion failure of a listed run as
-``KNOWN_FAIL`` without failing ``make formal``. Any other result of a listed
-run, and every failure of a run that is not listed, fails it.
+``skew_bmc`` once failed ``a_gap_progress`` of feed 0 at a session change,
+when the epoch close left before line B's frame of the old epoch had joined
+its list. The close now waits for the new epoch's first append to join and
+carries the old head hole as a loss range, and the run passes.
 
 Induction
 ---------

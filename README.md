@@ -27,13 +27,13 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 |---|---|
 | 64-bit AXI4-Stream ingress per line with an FCS flag, Ethernet with one optional 802.1Q tag, IPv4 with header checksum, UDP and the feed framing | `basic`, `errors`, `pairs`, `cover_reqvlan`, `edge_sizes` |
 | feed matching by group and port per pair, and by port range on the recovery line | `pairs`, `recover`, `edge_match` |
-| first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512`, `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `mutant_lockabort` |
+| first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512`, `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `cover_retry`, `mutant_lockabort` |
 | message-level trimming of overlapping and straddling frames | `straddle`, `opposite`, `edge_sizes`, `edge_wrap`, `mutant_trimseq` |
 | serial sequence order across the 64-bit wrap, and across the 8-bit wrap of the proof build | `edge_wrap`, `proof_wrap`, `proof_dr2` |
-| paged gap buffer on fakeram7_256x256 macros with per-feed quotas and a reserved floor | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill`, `cover_pressure` |
+| paged gap buffer on fakeram7_256x256 macros with per-feed quotas, a reserved floor and a shared pool, with the requests of one cycle decided together | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill`, `cover_pressure`, `pool_pressure`, `pool_samecycle`, `pool_race` |
 | drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists`, `edge_dr1`, `edge_dr2` |
-| gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `mutant_burst` |
-| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `mutant_lossstall` |
+| gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `mutant_burst` |
+| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `mutant_lossstall` |
 | heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
 | sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `mutant_session` |
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `mutant_outready` |
@@ -90,9 +90,10 @@ summary.
 
 All figures come from the runs named. The simulation, coverage, mutant and
 proof figures were measured in one `.ci/run` (`make ci`) on a clean clone of
-this commit's code, which passed in 21 minutes on 8 cores: 173 tests passed
-and 1 known failure (`gapbuf_dr12`). The synthesis and layout figures say
-which state of the design they were taken on.
+this commit's code, which passed in 29 minutes on 8 cores beside a
+synthesis run: 181 tests passed, 0 failed, and 2 known failures
+(`gapbuf_dr12` and `arb_random_recovery_s10`). The synthesis and layout
+figures say which state of the design they were taken on.
 
 | target | requirement | measured | make target, test |
 |---|---|---|---|
@@ -101,8 +102,8 @@ which state of the design they were taken on.
 | throughput, both lines of every pair at full rate, 96-byte frames, large build | nothing lost, output keeps up | 3,840 frames and 10,945 output beats in 6,485 cycles, nothing buffered or lost | `make test`, `throughput` |
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
-| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover` and `jfh_csr`; missed by `jfh_arb` (-203.8 ps) and `jfh_gapbuf` (-2,194.8 ps) at the small build | `make synth`, `make pnr` |
-| line and branch coverage of `rtl/` | 90 % each | lines 98.9 % and branches 98.3 % (both met); 97 of 99 cover bins hit | `make coverage` |
+| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (best -203.8 ps at the small build) | `make synth`, `make pnr` |
+| line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.6 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed by their recorded tests, 2 waived with reasons, none survives | `make mutants` |
 
@@ -114,13 +115,13 @@ when any of them took it.
 | unit | lines | branches |
 |---|---|---|
 | `jfh_line_rx` | 100 % | 99.3 % |
-| `jfh_arb` | 99.0 % | 98.0 % |
-| `jfh_gapbuf` | 98.6 % | 97.7 % |
-| `jfh_recover` | 95.1 % | 96.9 % |
+| `jfh_arb` | 99.8 % | 99.5 % |
+| `jfh_gapbuf` | 98.9 % | 97.5 % |
+| `jfh_recover` | 97.5 % | 96.9 % |
 | `jfh_req_tx` | 100 % | 100 % |
 | `jfh_out` | 100 % | 100 % |
 | `jfh_csr` | 99.4 % | 100 % |
-| `rtl/` | 98.9 % | 98.3 % |
+| `rtl/` | 99.3 % | 98.6 % |
 
 Proofs run at the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence)
 with the proof-build registers of the formal reference: hold 1 cycle, one
@@ -151,29 +152,53 @@ scenario, an undecided or timed-out run, or a run short of its depth fails
 Synthesis runs one unit at a time (Yosys with the slang front end, ASAP7,
 OpenSTA at the slow corner at 2.56 ns with 25 % input and output delays,
 data pins only). The macros are black boxes from their LEF and Liberty
-files. Each row names the state of the design it was taken on. The whole
-large build ran out of memory (about 20 GB) in technology mapping in an
-earlier run, and the whole small build did not finish (see the known
-issues).
+files. Each row names the state of the design it was taken on.
 
 | unit | build | cells | flops | area (um2) | worst setup slack | make target |
 |---|---|---|---|---|---|---|
-| `jfh_line_rx` (one line) | large | 8,392 | | | +653 ps | `make synth UNIT=jfh_line_rx` |
+| `jfh_line_rx` (one line) | large | 8,392 | 812 | 1,142.5 | +652.7 ps | `make synth UNIT=jfh_line_rx` |
 | `jfh_out` (one pair) | large | 13,803 | | 1,711.5 | +389.1 ps | `make synth UNIT=jfh_out` |
 | `jfh_req_tx` | large | 3,133 | | 437.8 | +1,324.2 ps | `make synth UNIT=jfh_req_tx` |
 | `jfh_recover` | large | 94,337 | | 10,719.3 | +606.7 ps | `make synth UNIT=jfh_recover` |
 | `jfh_csr` | large | 83,188 | | 12,776.4 | +492.9 ps | `make synth UNIT=jfh_csr` |
 | `jfh_arb`, first attempt | small | 413,801 | 37,499 | 55,346.2 | -450.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, second attempt (feed view formed from the feed registers) | small | 404,625 | 35,939 | 53,814.3 | -203.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
-| `jfh_gapbuf` (with 32 fakeram7_256x256 and 16 fakeregfile_128x64) | small | 312,770 | 35,133 | 131,720.7 | -2,194.8 ps (missed) | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
+| `jfh_arb`, third attempt (loss close registered) | small | 415,007 | 37,387 | 55,302.4 | -321.7 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_gapbuf`, first attempt (with 32 fakeram7_256x256 and 16 fakeregfile_128x64) | small | 312,770 | 35,133 | 131,720.7 | -2,194.8 ps (missed) | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
+| `jfh_gapbuf`, second attempt, this design | small | 308,775 | 38,264 | 132,026.7 | +455.0 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
+| `jfh_gapbuf_rsv` | small | 7,127 | 456 | 881.9 | +756.5 ps | `make synth UNIT=jfh_gapbuf_rsv BUILD_SIZE=small` |
+| `jfh_gapbuf_rsv` (9 lanes) | large | 36,778 | 1,762 | 4,432.0 | +49.9 ps | `make synth UNIT=jfh_gapbuf_rsv` |
+| `jfh_gapbuf_drain` | small | 82,901 | 11,644 | | +276.5 ps | `make synth UNIT=jfh_gapbuf_drain BUILD_SIZE=small` |
+| `jfh_top`, whole build, before the `jfh_gapbuf` timing changes | small | 816,495 | 85,353 | 199,145.3 | -2,610.2 ps (missed) | `make synth UNIT=jfh_top BUILD_SIZE=small` |
 
-The `jfh_gapbuf` run was taken before the serial compares were reduced to
-the borrow into the sign bit and the list writes were decoded per list,
-which cut the gates that go into technology mapping. It took 72 minutes and
-7.1 GB. `jfh_arb` took 31 to 48 minutes and 1.4 GB. Converting the hold time
-and the recovery timeout to cycles once at the register write took
-`jfh_recover` from 103,451 to 94,337 cells, and `jfh_csr`, which now holds
-the converter, from 78,653 to 83,188 cells.
+The second `jfh_gapbuf` attempt meets the clock in every module. Its
+reservation unit decides the requests of one cycle together from registered
+headroom (section Reservations of `doc/gapbuf.rst`), the drain's row queue
+heads are registers loaded with the header's end already formed, and a
+list head update from the drain is registered before it reaches the list
+state. The run took 30 minutes and 6.9 GB. The third `jfh_arb` attempt
+moved the close port from -203.8 ps to +73.9 ps, but the lanes fell to
+-321.7 ps on a path from a fresh header's admission in the line buffer
+through the decision into the line buffer's read enable, and the feed table
+stayed at -158.2 ps on the same admission path. `jfh_arb` runs took 22 to 48
+minutes and 1.4 GB.
+
+The whole small build took 88 minutes and 7.9 GB. Its worst path ran from a
+line buffer's allocation pointer through the buffer decision (the
+reservation request arrives at about 1.2 ns) into the old lane-order
+reservation chain, and the feed table was at -668.4 ps. Every other unit
+met the clock inside the whole build. It was not run again after the
+`jfh_gapbuf` changes. The reset tree is cut at the reset synchronizer's
+output flop, because it is buffered only in layout.
+
+`jfh_arb` and `jfh_gapbuf` were not synthesized at the large build.
+`jfh_gapbuf` needed 6.9 GB at the small build and about four times the
+cells at the large build, more than the machine's 23 GB. `jfh_arb` needed
+1.4 GB at the small build, so the large build would fit, but it was not run
+for lack of time (about four times the cells of a 22-minute run).
+Converting the hold time and the recovery timeout to cycles once at the
+register write took `jfh_recover` from 103,451 to 94,337 cells, and
+`jfh_csr`, which now holds the converter, from 78,653 to 83,188 cells.
 
 Layout runs at the small build, setup at the slow corner (WC) and hold at
 the fast corner (BC), with minimum and maximum delays on every port.
@@ -183,15 +208,23 @@ the fast corner (BC), with minimum and maximum delays on every port.
 | `jfh_req_tx` | 3,714 | 474.4 | 43.7 % | +1,364.9 ps | +45.3 ps | 0 | `make pnr UNIT=jfh_req_tx` |
 | `jfh_line_rx` | 7,615 | 944.2 | 44.0 % | +488.3 ps | +35.9 ps | 0 | `make pnr UNIT=jfh_line_rx` |
 | `jfh_out` | 14,135 | 1,694.6 | 42.6 % | +185.9 ps | +37.7 ps | 0 | `make pnr UNIT=jfh_out` |
+| `jfh_recover` | 22,051 | 2,397.0 | 29.7 % | +467.5 ps | +39.5 ps | 0 | `make pnr UNIT=jfh_recover` |
 
 Every layout routes every net, and every synthesized netlist leaves reset
 with its control outputs known when started from X in Icarus (a tlast is
 checked only while its tvalid is asserted). `jfh_req_tx` and `jfh_line_rx`
 were run with the flow's own make on earlier states of the design and their
-reports read with `pnr/report.py`; `jfh_out` ran through `make pnr`. The
-routed `jfh_out` netlist, in all four pair instances of the small build,
-passes the top-level tests `basic`, `pairs`, `abort`, `drain` and `recover`
-(`make gate UNIT=jfh_out`).
+reports read with `pnr/report.py`; `jfh_out` and `jfh_recover` ran through
+`make pnr`. The routed `jfh_out` netlist, in all four pair instances of the
+small build, passes the top-level tests `basic`, `pairs`, `abort`, `drain`
+and `recover` (`make gate UNIT=jfh_out`).
+
+`jfh_recover` has about 5,000 ports, so its die is sized for its pins, at
+100 by 100 um with the pins on two metal layers each way. Its input ports
+end at flops, and the hold repair after clock tree synthesis needed 4,492
+buffers, more than the flow's cap of 20 % of the cells, so
+`pnr/cts_repair.tcl` runs that repair with a cap of 50 %. The detailed
+router peaked at 7.3 GB, and the flow took 124 minutes.
 
 ## Known issues
 
@@ -204,48 +237,66 @@ failing.
   commits just ahead of the drain reaches the drain channel about 8 cycles
   after its commit (action and pick registers, bank read, merger, emitter
   and any bank wait). Every top-level drain test meets the target.
-- The clock is missed by `jfh_gapbuf` and `jfh_arb` at the small build,
-  after two attempts for `jfh_arb` and one for `jfh_gapbuf`, whose second
-  run did not fit the session. `jfh_gapbuf` misses by 2,194.8 ps on the
-  reservation chain, which grants every lane's reservation in lane order in
-  one cycle (quota and pool compares per lane); a fix needs the reservation
-  answer a cycle later, which adds a decision stage to `jfh_arb`. Its other
-  misses are 1,082 ps from the drain merger into the list state, 485 ps in
-  the drain merger (row queue read, header compares, output row write) and
-  302 ps from the page manager's priority chain into the free ring.
-  `jfh_arb` misses by 203.8 ps on `arb_gb_close`, whose close select over
-  all feeds drives the port without a register, and by 158.7 ps from a
-  frame's header to the feed's next state in the feed table.
-- The whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`, macros
-  as black boxes) did not finish. It was stopped after 65 minutes at a low
-  priority, in technology mapping (ABC) of the `jfh_gapbuf` top module at
-  7.6 GB, to leave memory for other runs, so it has no figures. `jfh_arb`
-  and `jfh_gapbuf` were not synthesized at the large build.
+- `arb_random_recovery_s10`: in the random recovery run of the `jfh_arb`
+  unit testbench at seed 10, line A's frame [96,101) opens the hole [94,96)
+  and ends bad, and line B's [94,96) arrives in the next cycle. The
+  reference model appends B's frame, but `jfh_arb` counts it as a duplicate
+  and never writes it, so the model's backlog stays at 4. The seed passes
+  on the design before the loss close was registered and before the lock
+  holder's END was taken from the frame's last word alone, and fails with
+  and without the arrival-order pick, so the fault came in with those
+  timing changes of `jfh_arb`. It is not yet found or fixed. Seed 10 was
+  added to the suite when the decision order of a pair was changed to
+  arrival order, which fixed seeds 1 and 8.
+- The clock is missed by `jfh_arb` at the small build after three attempts.
+  The best figure is the second attempt's -203.8 ps. The third attempt
+  registers the loss close and takes the close port to +73.9 ps, but misses
+  by 321.7 ps on a path from a fresh header's admission in the line buffer
+  through the decision's class into the line buffer's read enable, and by
+  158.2 ps from the same admission into the feed table's dependency set.
+  The decision now reads a frame's end state from its queued header only,
+  which takes the admission off both paths, and the pick follows arrival
+  order. Neither change has been synthesized.
+- The whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`) was
+  synthesized once, before the `jfh_gapbuf` timing changes, and missed by
+  2,610.2 ps on the reservation chain of that design. `jfh_arb` and
+  `jfh_gapbuf` were not synthesized at the large build (see the synthesis
+  table).
 - Layout: `jfh_csr` reached global route (setup +720.3 ps, hold +13.0 ps on
-  estimated parasitics), but its detailed route was stopped when the router
-  reached 9.2 GB on a machine without free memory. `jfh_recover` was
-  stopped in detailed placement (setup +605.5 ps after global placement).
-  `jfh_arb` and `jfh_gapbuf` were not laid out, because they miss the clock
-  at synthesis and, at 400,000 and 310,000 cells, exceed what the machine
-  can route. `jfh_line_rx` has no gate-level top test, because each of its
-  instances has its own parameters and a netlist is laid out at one setting.
+  estimated parasitics) in its second attempt, at 26 % utilisation on a die
+  sized for its 4,987 pins, but its detailed route was stopped when the
+  router reached 9.2 GB on a machine without free memory. The router's
+  memory grows with the die area, which is what the smaller die with pins
+  on two layers fixed for `jfh_recover`; `jfh_csr` was not run again that
+  way. `jfh_arb` and `jfh_gapbuf` were not laid out. At the small build
+  they have about 415,000 and 309,000 cells, past what this machine can
+  place and route (about 7 GB and two hours for 22,000 cells). By the
+  per-module cell counts of the synthesis runs (about 105,000 per pair
+  lane of `jfh_arb` and 82,000 per drain engine of `jfh_gapbuf`), a build
+  reduced to one pair would still be past 100,000 cells. `jfh_arb` also
+  misses the clock at synthesis. The routed `jfh_recover` netlist has not
+  been run in a top-level test. `jfh_line_rx` has no gate-level top test,
+  because each of its instances has its own parameters and a netlist is
+  laid out at one setting. Release 1.0 is not named, because it needs a
+  passing layout of every unit.
 - The proofs of properties 1 to 3 are bounded (15 steps with free traffic,
   70 steps through a full gap life). k-induction at the top does not close:
   the step fails on `a_release_held` for want of a page-ownership invariant
   (a ghost owner per page across the free list, the write ports, the link
   RAM and the drain queues), and with `a_free_bitmap` added it fails on
   `a_msg_next`, whose monitor is not tied to the output walker.
-- Coverage: two cover bins are not hit (`report_opens_gap` is reachable but
-  has no test, and a pool refusal from the floor cannot happen). `make
-  coverage` lists 35 lines and branch points not reached. Among them are
-  points in `jfh_recover_feed`, `jfh_arb_feed`, `jfh_arb_lane` and
-  `jfh_arb_linebuf` that are reachable but have no test, the zero request
-  burst of `jfh_recover` (taken as one, without a test), and points in
-  `jfh_gapbuf` and `jfh_line_rx` that were not analysed.
-  `doc/verification.rst` gives the reasons as of the coverage work; its line
-  numbers predate the last changes to `jfh_arb_feed`, `jfh_arb_lane` and
-  `jfh_gapbuf`. Toggle coverage is measured outside CI only, because it
-  halves the simulation speed.
+- Coverage: one cover bin is not hit, because a pool refusal from the
+  floor cannot happen. `make coverage` lists 26 lines and branch points not
+  reached. Among them is the turn between the two lines' deferred
+  candidates in `jfh_arb_lane` when both are ready in the same cycle, which
+  may be unreachable (both are of one feed, whose decision in flight holds
+  the other),
+  the zero request burst of `jfh_recover` (taken as one, without a test),
+  and points in `jfh_gapbuf`, `jfh_gapbuf_rsv` and `jfh_line_rx` that were
+  not analysed. `doc/verification.rst` gives the reasons as of the coverage
+  work; its line numbers predate the last changes to `jfh_arb`,
+  `jfh_gapbuf` and `jfh_gapbuf_rsv`. Toggle coverage is measured outside CI
+  only, because it halves the simulation speed.
 - Mutants M05 (`jfh_out_walk`) and M20 (`jfh_gapbuf_link`) are waived with
   their reasons in `dv/mutants/waived.tsv`. eqy proves M20 equivalent only
   at the proof build, where both scan directions give the same grant, and
