@@ -102,7 +102,7 @@ figures say which state of the design they were taken on.
 | throughput, both lines of every pair at full rate, 96-byte frames, large build | nothing lost, output keeps up | 3,840 frames and 10,945 output beats in 6,485 cycles, nothing buffered or lost | `make test`, `throughput` |
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
-| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (best -203.8 ps at the small build) | `make synth`, `make pnr` |
+| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) | `make synth`, `make pnr` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.6 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed by their recorded tests, 2 waived with reasons, none survives | `make mutants` |
@@ -164,6 +164,7 @@ files. Each row names the state of the design it was taken on.
 | `jfh_arb`, first attempt | small | 413,801 | 37,499 | 55,346.2 | -450.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, second attempt (feed view formed from the feed registers) | small | 404,625 | 35,939 | 53,814.3 | -203.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, third attempt (loss close registered) | small | 415,007 | 37,387 | 55,302.4 | -321.7 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_arb`, fourth attempt, this design | small | 417,994 | 38,199 | 55,844.1 | -62.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_gapbuf`, first attempt (with 32 fakeram7_256x256 and 16 fakeregfile_128x64) | small | 312,770 | 35,133 | 131,720.7 | -2,194.8 ps (missed) | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf`, second attempt, this design | small | 308,775 | 38,264 | 132,026.7 | +455.0 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf_rsv` | small | 7,127 | 456 | 881.9 | +756.5 ps | `make synth UNIT=jfh_gapbuf_rsv BUILD_SIZE=small` |
@@ -180,8 +181,12 @@ state. The run took 30 minutes and 6.9 GB. The third `jfh_arb` attempt
 moved the close port from -203.8 ps to +73.9 ps, but the lanes fell to
 -321.7 ps on a path from a fresh header's admission in the line buffer
 through the decision into the line buffer's read enable, and the feed table
-stayed at -158.2 ps on the same admission path. `jfh_arb` runs took 22 to 48
-minutes and 1.4 GB.
+stayed at -158.2 ps on the same admission path. The fourth attempt, on this
+design, reads a decision's end state from its queued header only and picks
+headers in arrival order. It misses by 62.0 ps from a header's input
+(`rx_arb_hdr`) through the line buffer's admission into the decision's
+registered serial compares, and the
+feed table by 10.6 ps. `jfh_arb` runs took 22 to 48 minutes and 1.4 GB.
 
 The whole small build took 88 minutes and 7.9 GB. Its worst path ran from a
 line buffer's allocation pointer through the buffer decision (the
@@ -248,15 +253,11 @@ failing.
   timing changes of `jfh_arb`. It is not yet found or fixed. Seed 10 was
   added to the suite when the decision order of a pair was changed to
   arrival order, which fixed seeds 1 and 8.
-- The clock is missed by `jfh_arb` at the small build after three attempts.
-  The best figure is the second attempt's -203.8 ps. The third attempt
-  registers the loss close and takes the close port to +73.9 ps, but misses
-  by 321.7 ps on a path from a fresh header's admission in the line buffer
-  through the decision's class into the line buffer's read enable, and by
-  158.2 ps from the same admission into the feed table's dependency set.
-  The decision now reads a frame's end state from its queued header only,
-  which takes the admission off both paths, and the pick follows arrival
-  order. Neither change has been synthesized.
+- The clock is missed by `jfh_arb` at the small build after four attempts,
+  by 62.0 ps on this design. The path runs from a frame header's input
+  (`rx_arb_hdr`, 640 ps external delay) through the line buffer's
+  admission and the lane's candidate select into the decision's registered
+  serial compares (`cmp_s2_q`). The feed table misses by 10.6 ps.
 - The whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`) was
   synthesized once, before the `jfh_gapbuf` timing changes, and missed by
   2,610.2 ps on the reservation chain of that design. `jfh_arb` and
