@@ -1,6 +1,16 @@
 export DESIGN_NAME = jfh_csr
 
-# the unit has about 5,000 ports, so the die is sized for its pins rather than its cells
-export CORE_UTILIZATION = 22
+# The unit has about 5,000 ports, so the die is sized for its pins. The pins
+# use two layers each way to keep the die small, because the detailed
+# router's memory grows with the die area.
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 110 110
+export CORE_AREA = 5 5 105 105
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
+# its configuration inputs end at flops, so hold repair needs more buffers than the default cap
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))../cts_repair.tcl
 
 include $(dir $(DESIGN_CONFIG))../common.mk
