@@ -6,7 +6,6 @@ export DESIGN_NICKNAME ?= jfh_top
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
 export BUILD_SIZE ?= large
 JFH_FILE_LIST = $(JFH_ROOT)/rtl/jfh_$(BUILD_SIZE).f
 export VERILOG_FILES = $(addprefix $(JFH_ROOT)/,$(shell grep '^rtl/' $(JFH_FILE_LIST)))
@@ -25,3 +24,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# the flow's keep-size estimate has no cost for a black box, so such a run is flattened
+ifeq ($(strip $(SYNTH_BLACKBOXES)),)
+export SYNTH_HIERARCHICAL = 1
+else
+export SYNTH_HIERARCHICAL = 0
+endif
