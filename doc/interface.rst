@@ -265,14 +265,15 @@ closes the head hole, F moves to the start of the next kept hole, or to N
 when no hole is left. A hole revealed while two are already kept is not kept,
 and from then on F moves only as far as the data before it has been handed
 to the output. That is, F is the larger of the end of the last kept hole to
-close and D, where D is one past the last sequence of the last END good or
-GAP record of the feed handed to the pair's output unit. A record is handed
-over before it appears at the output port, so under backpressure D can lead
-the port by the records that the output unit holds. The hole becomes the
-head gap when D reaches its start. Recovery frames are accepted against
-this F, so a response that arrives while buffered data before such a hole is still
-draining is accepted with the part below F trimmed. Once no hole is open and
-the feed has nothing buffered, F and N agree again.
+close and D, where D is one past the last sequence of the last frame or GAP
+record of the feed handed to the pair's output unit. A record is handed over
+before it appears at the output port, by at most the records given under
+Drain point and the port. The hole becomes the head gap when D reaches its
+start and every record of the feed before it has been handed over. Recovery
+frames are accepted against this F, so a response that arrives while
+buffered data before such a hole is still draining is accepted with the part
+below F trimmed. Once no hole is open and the feed has nothing buffered, F
+and N agree again.
 
 A request is issued when the round robin picks its feed, and its range is
 taken from the feed's state at that moment. No request is issued while the
@@ -331,6 +332,80 @@ newer session, that is a session change with one SES record, and when it
 brings the older one, its frames are stale. The feed therefore ends on the
 newer session whichever line comes first, with exactly one SES record when
 it saw the older session and none when it did not.
+
+Drain point and the port
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+D moves when a record of the buffer is handed to the pair's output unit, and
+the record appears at the output port later. A frame is handed over with its
+header, before all of its words have been read, so D covers all of its messages
+from that cycle. The output unit holds at most three segments, each a frame
+(its MSG records and END), a GAP or an SES: two in its segment queue and one
+whose last beat waits in the output register. A GAP or SES is taken only
+when the frame before it has queued its END. The port's D is one past the
+last sequence of the last END, GAP or SES record of the feed that has
+transferred. Whatever ``app_fh_tready`` does, D leads the port by at most
+the amounts below, where M = 484 is the most messages a frame can carry
+(1,452 bytes of messages under the 1,500-byte IP limit, at least 3 bytes
+each). The queues have the same depths in every build, so the small and
+large builds have the same figures.
+
+==========================================================  ======  =====
+lead of D over the port                                     bound   value
+==========================================================  ======  =====
+END, GAP and SES records handed over, not yet transferred   3       3
+MSG records handed over, not yet transferred                M + 4   488
+sequences from the port's D to D, GAP ranges left out       2M + 3  971
+==========================================================  ======  =====
+
+The last figure is reached with a frame of M messages whose END waits in the
+output register, a frame of at most three messages queued behind it, and a
+frame of M messages just handed over. The MSG figure is reached with at most
+four messages of one frame not yet transferred and a frame of M messages
+behind it. A GAP record adds its count to the lead, but F has passed its
+range before the GAP is handed over, and a cut-through END good sets D to an
+e that F passed at the frame's decision, so neither changes a decision. An
+SES record that has been handed over has at most four records of its pair
+ahead of it at the port.
+
+D enters the rules only through F while a hole is not kept, through the head
+gap of a hole that is not kept, and through the refusal of a newer session
+until the SES record is handed over. A count that applies the rules with the
+port's D in place of D can therefore differ from the block's counters by at
+most the amounts below. A frame meets the lead when its range holds a
+sequence at or after the port's D and before D.
+
+======================  ========================================================
+counter                 difference from a count kept with the port's D, at most
+======================  ========================================================
+``LINE_DUPLICATES``     one per frame that meets the lead, on any line including
+                        the recovery line, and one per frame of a newer session
+                        decided while an SES record is handed over and not yet
+                        transferred
+``LINE_TRIMMED``        per frame that meets the lead, the number of its
+                        sequences in the lead, at most 971
+``LINE_OVERFLOWS``      one per frame that meets the lead, and the reservations
+                        that the early return of pages below allows
+``FEED_GAPS``           one per frame of a newer session counted above
+``FEED_RECOVERED``      one per hole that is not kept
+``FEED_LOST``           one per hole that is not kept
+``FEED_REQUESTS``       ``retries + 1`` per hole that is not kept
+======================  ========================================================
+
+For example, a recovery frame counted as a duplicate because it ends at or
+before D, where the port's D would make it a head fill, covers at most 971
+sequences at or after the port's D, and at most 488 messages whose MSG
+records have not yet transferred. A hole that is not kept becomes the head
+gap, and starts its hold, while at most the three segments before it are
+still in the output unit, so its fill or loss can move between
+``FEED_RECOVERED`` and ``FEED_LOST``.
+
+Pages go back to the quota and the pool when the drain has read past them,
+before their records are handed over. Besides the pages of frames skipped as
+covered, which leave no record, a page that has gone back can still hold
+rows of the three segments in the output unit and of the four rows queued in
+the drain behind them, so a reservation can be granted that a page count
+kept at the port would refuse.
 
 Enable and disable
 ~~~~~~~~~~~~~~~~~~
