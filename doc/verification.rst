@@ -1,5 +1,5 @@
-Top-level verification
-======================
+Verification
+============
 
 The top-level testbench drives ``jfh_top`` from behavioral models of the
 MACs, the PTP time unit, firmware on APB, the application and the retransmit
@@ -72,7 +72,8 @@ count to the design, each from the observation point named.
   drain point D, and a hole opened while the FIFO was full becomes the head
   gap only when D reaches its start. The model takes D from the record
   stream, as the sequence after the feed's last END good or GAP, so it sees D
-  a few cycles after the block does.
+  later than the block does, by at most the lead that the interface
+  specification gives under Drain point and the port.
 * A request carries the range that the head gap had when it was issued, at
   most 6 cycles before its first beat is valid, however long
   ``req_fh_tready`` then holds it. The model decides a frame at its ingress
@@ -497,22 +498,272 @@ and none places a counter read in the same cycle as one of its events. A
 framing-error frame that ends early is checked by its END record only, not by
 the zero bytes that complete its last MSG record.
 
+Unit testbenches
+----------------
+
+``jfh_arb`` and ``jfh_gapbuf`` each have a testbench of their own, in
+``dv/units/arb`` and ``dv/units/gapbuf``. Each drives the unit's ports from
+behavioral models of the units around it, runs from random initial state
+with assertions and the bound checkers of the unit on, and compares the
+unit's outputs with a reference kept in the testbench from the
+specification. ``make test`` builds each testbench at the small and proof
+builds (``make -C dv/units/arb test``, ``make -C dv/units/gapbuf test``)
+and runs every test below at the small build with seed 1. A run is named
+after its unit and test (``arb_in_order``). Random tests run at seeds 1, 2
+and 3 (``arb_random_s2``), and the listed tests run again at the proof build
+(``gapbuf_proof_dr2``).
+
+The ``jfh_arb`` testbench sends frame headers and message words on every
+line, models the cut-through channel of ``jfh_out`` with a ``tready`` duty
+cycle, the reservations, write ports and drain of ``jfh_gapbuf`` with the
+drain point it exports, and the loss declarations of ``jfh_recover``. Its
+reference applies the decision rules to every header in arrival order and
+keeps each feed's N, F, holes, session, epoch, locks and backlog. Every
+feed's delivered ranges must follow each other exactly. At a checkpoint the
+view of every started feed must match the reference, no lock may be held
+while the lines are idle, and every frame must have been decided and cut
+through or written.
+
+===================  ==============================================================
+test                 what it checks
+===================  ==============================================================
+in_order             line A in order with line B's copies 1 to 12 cycles behind;
+                     each range delivered once
+straddle             line B's frames straddle N, cut through and then appended
+                     behind a held output
+replay               the cut-through winner aborts after messages went out, ends
+                     early on a framing error, or aborts while buffered, and the
+                     deferred copy delivers the range; after a good winner the
+                     copy is a duplicate
+fill                 line B fills a hole; recovery frames are taken only at the
+                     head gap, and a second copy, a newer session and a range
+                     past N are dropped
+overflow             three holes with a hole FIFO of two; the view shows the
+                     overflow, the drain's report makes the third the head gap,
+                     and the flag clears with the backlog
+heartbeat            heartbeats open holes that line B fills, and a heartbeat's
+                     hole declared lost
+session              a session change with a sequence reset while holes are open;
+                     one SES record and one epoch close
+enable               a recovery frame before the first live frame, disable with
+                     buffered data and with a frame in flight, enable again with
+                     the output held so that only D drains the first frame
+loss                 a loss after a partial fill, and a response after the loss
+dr3                  A and B headers of one feed 0 to 3 cycles apart, both orders
+                     and straddling
+tail_rule            under a tail lock, a fill that closes the last hole moves F
+                     only to the saved N
+fill_owner           a recovery fill waits until line B's fill of the same feed
+                     has retired behind a slow write port
+line_buffer          three 1,400-byte frames on both lines, B 3 and 0 cycles
+                     behind; no overflow
+overflow_count       line A's buffer overflows behind a stalled cut-through frame,
+                     and a refused reservation; every overflow is counted and
+                     line B supplies the ranges
+reset                reset with frames on every path; no transfer in the first
+                     cycle after it, and a frame from that cycle on
+abort_1514           line A aborts every 1,514-byte frame at the wire rate and
+                     line B, one cycle behind, carries it intact; no hole opens
+abort_96             the same with 96-byte frames
+abort_512            the same with 512-byte frames
+abort_stalled        ``abort_1514`` with the output held, so aborted copies are
+                     closed short
+abort_cut_stalled    ``abort_1514`` with the output stopped for 3,000 cycles inside
+                     line A's first cut-through frame; line B has no overflow
+skew_latency         cut-through start after line A's header, alone and with line
+                     B 0 to 15 cycles behind, for 12- to 1,440-byte areas; never
+                     later than alone
+tail_hole_fill       a fill of a hole that the tail-lock frame opened waits for
+                     that frame's END, and the view keeps F and N meanwhile
+loss_fill            a loss declared while the head hole's recovery fill is in
+                     flight waits for it, is dropped when the fill ends good and
+                     leaves the next hole, and applies when the fill ends bad
+loss_epoch           a loss of the old epoch held across a session change is
+                     dropped and leaves the new epoch's hole [1,6)
+third_epoch          a third session is refused while the first epoch drains
+                     behind a held output, then taken, with its first sequences
+                     as the head gap
+session_order        sessions ordered by value with the newer or the older first,
+                     and a heartbeat of a newer session opening [1, s)
+pick_order           a header queued behind its own line's deferred copy is decided
+                     before the other line's later copy of the same range, for
+                     both lines, leads of 0 to 3 and gaps of 0 to 10 cycles
+random               A/B traffic on three feeds of both pairs with aborts, losses
+                     on one line and output holds; delivery only
+random_recovery      both lines sometimes lose a frame, which a recovery response
+                     (at times behind an aborted copy) fills or a loss closes;
+                     also at seed 10, a known failure
+===================  ==============================================================
+
+At the proof build the ``jfh_arb`` testbench runs ``in_order``,
+``straddle``, ``dr3``, ``fill``, ``heartbeat`` and ``reset``.
+
+The ``jfh_gapbuf`` testbench drives the reservation, write and close ports
+and the drain point sets as ``jfh_arb`` does, and takes the drain channels
+with ready duty cycles and holds. Its reference gives, per
+feed, the records that the frames written, the drain point and the closes
+must produce, and every header on a drain channel is compared with it. At a
+checkpoint every feed's drain point must be exported, the lists empty, every
+page back on the free list, and the free and pool page counts at their idle
+values.
+
+===================  ==============================================================
+test                 what it checks
+===================  ==============================================================
+basic                every feed appends in order on its pair lane
+ports                frames on every write port, holes, markers, frames that end
+                     bad, and fills on the recovery lane and on the pair lane
+dr1                  a buffered frame and a fill both ready; the lower sequence
+                     goes first, in both orders of arrival
+dr2                  appends after cut-through drain point sets across the 64-bit
+                     wrap, a loss, and a loss ahead of D that waits until a
+                     cut-through END brings D to it
+dr4                  a heartbeat marker waits for the fill or the loss of the hole
+                     below it, and a fill reaches past a marker
+dr8                  END good and bad long after the frame's words, with the
+                     banks loaded; a rewound fill and then the good one
+dr12                 every write and drain port at one-message frames; drain idle
+                     at most 2 cycles (known failure)
+dr13                 one fill covering 47 buffered frames; drain idle at most 2
+trim                 frames trimmed by D over long messages; five frames out,
+                     drain idle at most 2
+quota                a 16-page quota: the 17th one-page frame is refused, and 31
+                     half-page frames fit where the 32nd is refused
+floor                one feed takes its floor and the whole pool, another exactly
+                     its floor; free and pool page counts checked
+all_pages            every page in use, the next reservation refused, and every
+                     page back after the drain
+rsv_cycle            reservations of one cycle: the quota is exact over a feed's
+                     pair lane and the recovery lane in both orders of refusal, a
+                     lane refused for the pool also refuses a later lane, a fill
+                     within its floor is granted, and a request alone takes the
+                     last pool page
+close_loss           a loss's GAP waits for the data below the range, and for the
+                     fill of a hole below it
+close_epoch          an epoch close with an old hole and a heartbeat hole gives two
+                     GAP records and one SES, and the new epoch goes on
+close_disable        a disable with holes and buffered data gives three GAP
+                     records, busy until the lists drain, then a fresh enable
+hole_report          a hole past the FIFO is reported once when D reaches it, and
+                     not while the head lock is held
+reset                reset with writes, drains and reservations in flight; every
+                     page free and the drain channel idle, then a frame from the
+                     first cycle after reset
+random               appends with overlaps, holes, markers, fills on either lane
+                     with aborted copies, losses, late and bad ENDs and
+                     cut-through drain point sets, under drain backpressure
+===================  ==============================================================
+
+At the proof build the ``jfh_gapbuf`` testbench runs ``basic``, ``dr1``,
+``dr2``, ``dr4``, ``trim``, ``close_loss``, ``close_epoch``, ``reset`` and
+``random``.
+
+Bound checkers
+--------------
+
+Assertions sit in checker modules in ``dv/sva``, bound into the RTL modules
+below, so every testbench that builds a module runs its checker. The port
+checker of the top-level testbench, ``jfh_top_chk``, is described above.
+
+========================  ======================  =================================================
+checker                   bound into              checks
+========================  ======================  =================================================
+``jfh_line_rx_chk``       ``jfh_line_rx``         ``tready`` low in reset, high from the first cycle
+                                                  after it and never lowered; the early feed one
+                                                  cycle ahead of its header; headers at least eight
+                                                  cycles apart with an area within the limit; words
+                                                  only inside a frame, status on the last word, the
+                                                  word count of a good frame; counter events
+``jfh_arb_chk``           ``jfh_arb``             cut-through starts only to an idle output and
+                                                  between frames; write-port headers only with a
+                                                  granted reservation; stable channel beats; drain
+                                                  point sets in the feed's epoch; the locks exclusive;
+                                                  backlog never negative; F_fill never after N; the
+                                                  hole FIFO in order, below N and within its depth;
+                                                  a declaration taken only with the head lock free,
+                                                  and its loss close one cycle later, never while a
+                                                  loss is pending
+``jfh_arb_linebuf_chk``   ``jfh_arb_linebuf``     queue pointers in order; one header RAM write and
+                                                  one fetch at a time; headers read back from the RAM
+                                                  as written; a buffered frame ends once, after its
+                                                  header and before its retirement
+``jfh_gapbuf_chk``        ``jfh_gapbuf``          page ownership and conservation, drain reads of
+                                                  written rows of held pages, D never after F, a
+                                                  pending loss cleared only at its GAP, and the drain
+                                                  channel handshake (gap buffer reference, section
+                                                  Checks)
+``jfh_gapbuf_drain_chk``  ``jfh_gapbuf_drain``    list queue depths and head registers, and a list
+                                                  head update landing while its feed is held
+``jfh_gapbuf_rsv_chk``    ``jfh_gapbuf_rsv``      grants within the quota and the exact pool, a
+                                                  request without growth granted, no feed on two
+                                                  pair lanes, an idle feed busy until its floor has
+                                                  left the pool sum
+``jfh_recover_chk``       ``jfh_recover``         offered requests keep their fields and leave only
+                                                  when their gap moves on; a pick reaches
+                                                  ``jfh_req_tx`` four cycles later and is taken at
+                                                  once; a token bucket kept on its own; every head
+                                                  gap ends within its bound; a request before the
+                                                  hold needs every enabled line past F; counter
+                                                  events one cycle after their cause
+``jfh_req_tx_chk``        ``jfh_req_tx``          beats held under backpressure, ``tkeep`` and eight
+                                                  beats per frame, one frame per request with its
+                                                  first beat two cycles after the take, quiet in
+                                                  reset, and the IPv4 checksum, lengths, payload and
+                                                  source port of every frame
+``jfh_out_chk``           ``jfh_out``             output beats held under backpressure and quiet in
+                                                  reset, a constant ``tuser`` within a record, the
+                                                  framing and fields of every record kind, both input
+                                                  channels' handshakes, and the feed busy tracking
+``jfh_csr_chk``           ``jfh_csr``             APB requester and slave rules, ``pslverr`` for
+                                                  unmapped and read-only accesses, ``FLOOR`` changed
+                                                  only while every feed is idle, cycle conversions
+                                                  one cycle after their registers, the feed clear at
+                                                  an enable, configuration held while enabled or
+                                                  busy, PAIR in range
+``jfh_csr_counter_chk``   ``jfh_csr_counter``     zero after reset, and every event counted exactly
+                                                  two cycles later
+``jfh_formal_chk``        ``jfh_top``             the proved properties as concurrent SVA: order per
+                                                  pair, page ownership and no leak, and the gap life
+                                                  bound (see Formal proofs)
+========================  ======================  =================================================
+
 Coverage
 --------
 
 ``make coverage`` runs every suite with ``COVERAGE=1`` and then reports. The
 small top-level testbench and both unit testbenches are then built with
-Verilator line and user coverage, and ``dv/coverage.vlt`` turns coverage off
-outside ``rtl/``. Every test writes its own database. ``dv/coverage.sh``
-merges them with ``verilator_coverage``, reports each unit's figures, lists
-every line and branch point that no test reached in
+Verilator line and user coverage. Every test writes its own database.
+``dv/coverage.sh`` merges them with ``verilator_coverage``, reports each
+unit's figures, lists every line and branch point that no test reached in
 ``build/coverage/uncovered.txt`` and lists every cover bin with its count. It
 fails when a suite left no database or a figure cannot be read, and it
 reports a line or branch figure of ``rtl/`` below the target of 90 % as
-missed. The proof-build runs of the unit testbenches are left out of the
-merge, because their sizes give other branch points. The large build, which
-runs ``throughput`` only, is not counted. The top-level coverage build is
-compiled at ``-O0`` to keep its compile time down.
+missed. The top-level coverage build is compiled at ``-O0`` to keep its
+compile time down.
+
+These parts are left out of the figures. No pragma inside ``rtl/`` turns
+coverage off.
+
+=================================  ==========================  =====================================
+left out                           by                          reason
+=================================  ==========================  =====================================
+every file under ``dv/``:          ``coverage_off`` for        the figures are of ``rtl/`` only. The
+testbenches, models, checkers and  ``*/dv/*`` in               bins of the cover modules are still
+cover modules                      ``dv/coverage.vlt``         counted
+points whose source file is not    ``dv/coverage.sh``          the same
+under ``rtl/``
+runs of the unit testbenches at    ``dv/coverage.sh``, which   their sizes give other branch points
+the proof build (``*_proof_*``)    skips their databases
+the large and proof builds of the  ``dv/Makefile``, which      none is given. The large build runs
+top-level testbench                builds them without         ``throughput`` only
+                                   coverage
+toggle coverage of the top-level   ``dv/Makefile``             it halves the simulation speed, so
+testbench in ``make coverage``                                 it is measured outside CI, by
+                                                               ``make coverage-toggle``
+toggle coverage of the unit        the unit Makefiles          none is given. The Makefiles take
+testbenches                                                    toggle coverage from the top-level
+                                                               testbench alone
+=================================  ==========================  =====================================
 
 Verilator keeps its coverage points per generated copy of a module, that is
 per parameter set and often per instance, and the unit and top-level builds
@@ -665,68 +916,83 @@ shared machine (566 s and 642 s). Simulation is the cost: ``basic`` and
 600 in the coverage build under the same load, so the top-level suite takes
 about twice as long. It stays outside CI for that reason.
 
-These lines and branch points were not reached.
+These lines and branch points were not reached. Each is named by its module
+and the block, signal or arm in the current sources, because line numbers
+move with every edit.
 
-=========================================  ==================================================
-point                                      reason
-=========================================  ==================================================
-``jfh_csr`` line 221, default arm of the   unreachable: a write outside the global map is
-global register write                      refused before the decode
-``jfh_gapbuf`` line 612, default arm of    unreachable: every close kind has its own arm
-the close kinds
-``jfh_gapbuf_drain`` lines 489 and 1220,   unreachable: the issuer and emitter states are
-default arms                               all decoded
-``jfh_gapbuf_write`` line 339, default     unreachable: the write port states are all
-arm                                        decoded
-``jfh_gapbuf_rsv`` line 109                unreachable: a release never exceeds the pages
-                                           the feed holds, and the guard only keeps the count
-                                           from wrapping
-``jfh_gapbuf_rsv`` line 139, else          unreachable in the small build: its 8 feeds fill
-                                           every group of the floor sum
-``jfh_line_rx`` line 183, beat count       unreachable: a frame of the longest allowed size
-saturated                                  ends before the count saturates
-``jfh_recover`` line 122, ``REQ_BURST``    not specified: the interface does not say what a
-of zero                                    bucket depth of zero means, so no test can check
-                                           it against the model
-``jfh_recover`` line 234, offer held       unreachable: a request is picked only when
-                                           ``jfh_req_tx`` is ready, and nothing else can
-                                           take it before the offer three cycles later
-``jfh_recover_feed`` lines 153 and 154,    unreachable: the idle and done phases last one
-default arm of the phase update            cycle, and a new head gap is handled first
-``jfh_recover_feed`` line 108, pressure    reachable, no test: a refusal in the cycle in
-as a gap opens                             which a new head gap is seen
-``jfh_recover_feed`` lines 128 and 129,    reachable, no test: the send phase lasts four
-pressure in the send phase                 cycles, and no refusal has fallen into it
-``jfh_arb_feed`` line 329                  reachable, not reached: ``cover_holes`` closes
-                                           the last hole with a fill sent during a long
-                                           tail-lock frame, and still does not reach it
-``jfh_arb_feed`` lines 344 and 347         reachable, no test: a drain report of a hole past
-                                           the FIFO while the FIFO is empty (the same case as
-                                           ``cg_hole_fifo.report_opens_gap``)
-``jfh_arb_lane`` line 247                  reachable, no test: retried candidates of both
-                                           lines ready in the same cycle
-``jfh_arb_linebuf`` lines 334 to 383 and   reachable, no test: a candidate header fetched
-460                                        again from the header RAM, with three or more
-                                           frames queued on a line behind a deferred one
-``jfh_gapbuf`` lines 672 to 674 and 680    not analysed: the silent flush of a feed's lists
-``jfh_gapbuf_store`` line 160              not analysed: a bank write held back by reads
-                                           for several cycles
-``jfh_gapbuf_write`` lines 222 and 318     not analysed: the release and handoff states
-to 335                                     with a spare page still held
-``jfh_line_rx`` line 520                   not analysed: the last beat of the message area
-                                           without the frame end
-=========================================  ==================================================
+==============================================  ==================================================
+point                                           reason
+==============================================  ==================================================
+``jfh_csr``, global register write under        unreachable: a write outside the global map is
+``write_commit``, default arm                   refused before the decode
+``jfh_gapbuf``, case of ``arb_gb_close.kind``,  unreachable: every close kind has its own arm
+default arm
+``jfh_gapbuf_issue``, ``issuer_q``, and         unreachable: the issuer and emitter states are
+``jfh_gapbuf_emit``, ``emitter_q``, default     all decoded
+arms
+``jfh_gapbuf_write``, ``state_q``, default arm  unreachable: the write port states are all
+                                                decoded
+``jfh_gapbuf_rsv``, guard of a feed's page      unreachable: a release never exceeds the pages
+count against a return larger than the count    the feed holds, and the guard only keeps the count
+                                                from wrapping. In the current source the guard
+                                                shares one condition with the feed clear
+                                                (``base_next``) and has no arm of its own
+``jfh_gapbuf_rsv``, pool sum by groups of       unreachable in the small build: its 8 feeds fill
+feeds, the arm for a slot past ``NFEEDS``       the one group of ``GROUP`` (8) feeds
+``jfh_line_rx``, beat count ``beat_q``          unreachable: a frame of the longest allowed size
+saturated at ``BeatMax``                        ends before the count saturates
+``jfh_recover``, ``token_capacity`` for a       reachable, no test: the interface takes a
+``REQ_BURST`` of zero                           ``REQ_BURST`` of zero as one, and no test writes
+                                                zero
+``jfh_recover``, ``rec_tx_valid_q``, the arm    unreachable: a request is picked only when
+that holds an offer neither taken nor           ``jfh_req_tx`` is ready, and nothing else can
+withdrawn                                       take it before the offer three cycles later
+``jfh_recover_feed``, ``phase_d``, default arm  unreachable: the idle and done phases last one
+                                                cycle, and a new head gap is handled first
+``jfh_recover_feed``, pressure as a new head    reachable, no test in that run: a refusal in the
+gap is seen (``head_new``)                      cycle in which a new head gap is seen
+``jfh_recover_feed``, pressure in               reachable, no test in that run: the send phase
+``PHASE_SEND``                                  lasts four cycles, and no refusal had fallen into
+                                                it
+``jfh_arb_feed``, declared loss of the last     reachable, not reached in that run:
+hole while a tail lock is held (F_fill from     ``cover_holes`` closes the last hole with a fill
+the lock's saved N)                             sent during a long tail-lock frame, and does not
+                                                reach it
+``jfh_arb_feed``, drain report of a hole past   reachable, no test in that run: a drain report
+the FIFO (``gb_arb_hole_valid``), its           while the FIFO is empty (the same case as
+``unkept`` and ``gap_hi`` updates               ``cg_hole_fifo.report_opens_gap``)
+``jfh_arb_lane``, pick between retried          reachable, no test: retried candidates of both
+candidates of both lines (``retry_turn_q``)     lines ready in the same cycle
+``jfh_arb_linebuf``, fetch sequencer, a         reachable, no test in that run: three or more
+candidate header fetched again from the         frames queued on a line behind a deferred one
+header RAM (``cand_fetch_q``)
+``jfh_arb_linebuf``, a word of a frame in       not analysed
+progress that is not written (``word_old``
+without ``word_write``)
+``jfh_gapbuf``, drain action of a feed being    not analysed
+flushed (``flush_q``), and a loss target taken
+from D because D has passed the range's end
+``jfh_gapbuf_store``, write starvation count    not analysed: a bank write held back by reads
+``starve_q``                                    for several cycles
+``jfh_gapbuf_write``, ``W_RELEASE`` with rows   not analysed: the release and handoff states
+still staged, and ``W_HANDOFF`` and             with a spare page still held
+``W_RELEASE`` with ``spare_valid_q``
+``jfh_line_rx``, output select of the area      not analysed: recorded as the last beat of the
+channel, its ``frame_end`` branch               message area without the frame end
+==============================================  ==================================================
 
 The tests added after these figures were run with ``COVERAGE=1`` on their
-own, and the line numbers below are those of the current sources.
-``pool_race`` reaches both points of ``jfh_recover_feed`` (pressure as a gap
-opens, 5 times, and in the send phase, 4 times). ``cover_report`` reaches the
-drain report of ``jfh_arb_feed`` with the FIFO empty (line 341) and
-``cover_losstail`` the loss of the last hole under a tail lock (line 332).
-``cover_retry`` alone reaches every line and branch of ``jfh_arb_linebuf``
-from line 300 to 483. The pick between retried candidates of both lines
-ready in one cycle (``jfh_arb_lane`` line 264) was not reached with line
-B's copy 0 to 15 cycles behind line A's, both candidates being of one feed.
+own. ``pool_race`` reaches both points of ``jfh_recover_feed`` (pressure as
+a gap opens, 5 times, and in the send phase, 4 times). ``cover_report``
+reaches the drain report of ``jfh_arb_feed`` with the FIFO empty, and
+``cover_losstail`` the loss of the last hole under a tail lock.
+``cover_retry`` alone reaches every line and branch of the header fetch of
+``jfh_arb_linebuf``: the candidate and write-header fields, the fetch
+sequencer and the header RAM reads. The pick between retried candidates of
+both lines ready in one cycle (``retry_turn_q`` in ``jfh_arb_lane``) was
+not reached with line B's copy 0 to 15 cycles behind line A's, both
+candidates being of one feed. The points listed by later ``make coverage``
+runs have not been analysed one by one against this table.
 
 Of the 99 cover bins, 97 were hit. These were not.
 
