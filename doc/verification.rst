@@ -345,6 +345,13 @@ hazard_epoch       an old-epoch loss falls due while the session change is in   
 hazard_epochfill   the same with the old hole filled by the server                 AR-4
 hazard_sessions    S2 and then S3 arrive while S1 is buffered behind a stalled     AR-5
                    output; two SES records, S3's first sequences recovered
+abort_hole_copy    a frame that opens the hole [h, h+2) ends bad, and word 7 of    first arrival
+                   the other line's copy of exactly [h, h+2) comes 0, 1, 2, 3      and replay
+                   and 8 cycles after its ``tlast``; line A and line B opening
+                   the hole, on pair 0 with the output ready and on pair 1 with
+                   the output held low through each bad frame; every range once
+                   and in order, the hole from the copy, no request or GAP, every
+                   counter against the model
 =================  ==============================================================  =================
 
 The edge tests drive the limits of the frame format, the sequence space and
@@ -789,24 +796,24 @@ mutant, and two are waived.
 ======  ==============================================  ==============================================
 row     fault                                           disposition
 ======  ==============================================  ==============================================
-M04     output register loaded only when empty and      ``mutant_outready``: with ``app_fh_tready``
+M04     output register loaded only when empty and      ``out_offer_stalled``: with ``app_fh_tready``
         ready                                           held low and the output register empty, the
                                                         next record's first beat must still be offered
 M05     no word advance when the next field lies past   waived
         the word
-M08     a frame counted as overlapping a lock only      ``mutant_lockabort``: line B's copies of
+M08     a frame counted as overlapping a lock only      ``append_abort_replay``: line B's copies of
         when it overlaps both locks                     appended line A frames that end bad wait for
                                                         them and replay the range
-M18     a feed held for a pending loss only once its    ``mutant_lossstall``: two pairs of holes are
+M18     a feed held for a pending loss only once its    ``loss_behind_backlog``: two pairs of holes are
         GAP has been issued                             lost while the data before them waits for a
                                                         slowed or stopped output
 M20     link reads served round robin in the other      waived
         direction
-M29     the line enable written by every line           ``mutant_linectrl``: ``LINE_CTRL`` enables
+M29     the line enable written by every line           ``line_ctrl_enable``: ``LINE_CTRL`` enables
         register except ``LINE_CTRL``                   read back and take effect on the traffic
-M30     ``FEED_SESSION`` low word answered as a         ``mutant_session``: every feed's session reads
+M30     ``FEED_SESSION`` low word answered as a         ``session_readback``: every feed's session reads
         high-word read                                  back, also after a session change
-M35     token bucket one deep unless ``REQ_BURST`` is   ``mutant_burst``: six gaps behind a full
+M35     token bucket one deep unless ``REQ_BURST`` is   ``request_burst``: six gaps behind a full
         zero                                            bucket of four tokens get four or five
                                                         requests within 300 cycles
 ======  ==============================================  ==============================================
@@ -829,10 +836,10 @@ M20     The scan direction of the link-read round robin is reversed. In the proo
         the drain target.
 ======  ==========================================================================
 
-``mutant_trim`` and ``mutant_trimseq`` trim short messages on the
+``trim_straddle_inflight`` and ``trim_straddle_serial`` trim short messages on the
 cut-through and the drained path, the first with the frames of the two
 lines overlapping in flight and the second with one frame at a time.
-``mutant_trim`` is in the known-failure list: the testbench decides a
+``trim_straddle_inflight`` is in the known-failure list: the testbench decides a
 deferred frame ahead of the frame that blocked it when the deferred one
 ends first, so its per-line duplicate and trim counts differ from the
 block's, whose records match the specification.

@@ -20,10 +20,10 @@ RULE_TESTS := review_sr6_96 review_sr6_512 review_sr6_stall session_afirst sessi
               session_heartbeat buffer_reenable reset_first
 DRAIN_TESTS := drain_alternate drain_trim drain_backlog drain_lists
 HAZARD_TESTS := hazard_latency hazard_tail hazard_quota hazard_quotabad hazard_epoch \
-                hazard_epochfill hazard_sessions
+                hazard_epochfill hazard_sessions abort_hole_copy
 COVER_TESTS := cover_reqvlan cover_rules cover_withdraw cover_pressure cover_lines cover_holes
-MUTANT_TESTS := mutant_outready mutant_trim mutant_trimseq mutant_lossstall mutant_lockabort \
-                mutant_burst mutant_linectrl mutant_session
+SURVIVOR_TESTS := out_offer_stalled trim_straddle_inflight trim_straddle_serial loss_behind_backlog \
+                  append_abort_replay request_burst line_ctrl_enable session_readback
 EDGE_TESTS := edge_wrap edge_bigjump edge_sizes edge_match edge_recfcs edge_dr1 edge_dr2 edge_reset \
               edge_lineoff edge_heartbeat edge_stress edge_apb edge_disable edge_timers edge_storm \
               edge_bothbad edge_inflight
@@ -33,7 +33,7 @@ COVER_TESTS += cover_report cover_retry cover_losstail
 # the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
 PROOF_TESTS := proof_dr2 proof_wrap
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
-               $(COVER_TESTS) $(EDGE_TESTS) $(MUTANT_TESTS)
+               $(COVER_TESTS) $(EDGE_TESTS) $(SURVIVOR_TESTS)
 SMALL_TESTS += $(SESSION_TESTS)
 SMALL_TESTS += $(POOL_TESTS)
 

@@ -1556,12 +1556,50 @@ def case_hazard_sessions():
     return case
 
 
+ABORT_HOLE_OFFSETS = (0, 1, 2, 3, 8)
+
+
+def abort_hole_rounds(case, feed, lines, opener, time):
+    """The opener loses [h, h+2) and its next frame, which opens that hole, ends bad. Word 7 of
+    the other line's copy of [h, h+2) comes a set number of cycles after the bad frame's tlast,
+    and that line's copy of the bad frame follows."""
+    copier = opener ^ 1
+    for offset in ABORT_HOLE_OFFSETS:
+        seq, m = numbered(case, feed, 4, 20, 40)
+        lead = frame(feed, seq, m)
+        start = lines.put(opener, time, lead)
+        lines.put(copier, start + 3, lead)
+        seq, m = numbered(case, feed, 2, 8, 30)
+        hole = frame(feed, seq, m)
+        seq, m = numbered(case, feed, 5, 30, 50)
+        bad = frame(feed, seq, m)
+        bad_start = lines.put(opener, start + beats(lead) + 2, bad, 1)
+        bad_last = bad_start + beats(bad) - 1
+        copy_start = bad_last + offset - 7
+        assert lines.put(copier, copy_start, hole) == copy_start
+        end = lines.put(copier, copy_start + beats(hole) + 2, bad) + beats(bad)
+        time = end + 150
+    return time
+
+
+def case_abort_hole_copy():
+    case = Case("abort_hole_copy", 70, "a frame that opens a hole ends bad, and the other line's "
+                "copy of exactly the hole is decided 0 to 8 cycles after its tlast")
+    lines = Lines(case)
+    # pair 0 runs with its output ready, pair 1 stalls through every bad frame
+    for index in range(2):
+        feed = case.feed(index, index, hold=2000, retries=0)
+        time = abort_hole_rounds(case, feed, lines, 2 * index, 0)
+        abort_hole_rounds(case, feed, lines, 2 * index + 1, time)
+    return case
+
+
 def drain_hazard_cases():
     return [case_drain_alternate(), case_drain_trim(), case_drain_backlog(), case_drain_lists(),
             case_hazard_latency(), case_hazard_tail(),
             case_hazard_quota("hazard_quota", 67, 0),
             case_hazard_quota("hazard_quotabad", 67, 1),
-            case_hazard_epoch(), case_hazard_sessions()]
+            case_hazard_epoch(), case_hazard_sessions(), case_abort_hole_copy()]
 
 
 # coverage cases: logic that the other cases leave unreached
@@ -2490,11 +2528,12 @@ def proof_cases():
     return [case_proof_wrap(), case_proof_dr2()]
 
 
-# mutant cases: behaviour that the deliberate test bugs of dv/mutants change
+# survivor cases: behaviour that mutants of dv/mutants changed while every other test passed
 
 
-def case_mutant_outready():
-    case = Case("mutant_outready", 91, "in-order frames reach pair 0 while app_fh_tready is held low")
+def case_out_offer_stalled():
+    case = Case("out_offer_stalled", 91,
+                "in-order frames reach pair 0 while app_fh_tready is held low")
     feed = case.feed(0, 0)
     lines = Lines(case)
     time = 0
@@ -2523,8 +2562,8 @@ def trim_stream(case, feed, total):
     return first, store, cuts
 
 
-def case_mutant_trim():
-    case = Case("mutant_trim", 92,
+def case_trim_straddle_inflight():
+    case = Case("trim_straddle_inflight", 92,
                 "A and B cut one stream of short messages into different frames, so each line's "
                 "frames straddle the other's")
     feed = case.feed(0, 0)
@@ -2541,8 +2580,8 @@ def case_mutant_trim():
     return case
 
 
-def case_mutant_trimseq():
-    case = Case("mutant_trimseq", 98,
+def case_trim_straddle_serial():
+    case = Case("trim_straddle_serial", 98,
                 "A and B cut one stream of short messages into different frames and send them "
                 "one at a time, so each straddling frame meets no frame in flight")
     feed = case.feed(0, 0)
@@ -2566,8 +2605,8 @@ def case_mutant_trimseq():
     return case
 
 
-def case_mutant_lossstall():
-    case = Case("mutant_lossstall", 93,
+def case_loss_behind_backlog():
+    case = Case("loss_behind_backlog", 93,
                 "two holes declared lost while buffered data before them waits for the output")
     case.globals["RECOV_TIMEOUT"] = 1500
     feed = case.feed(0, 0, hold=0, retries=0)
@@ -2584,8 +2623,8 @@ def case_mutant_lossstall():
     return case
 
 
-def case_mutant_lockabort():
-    case = Case("mutant_lockabort", 94,
+def case_append_abort_replay():
+    case = Case("append_abort_replay", 94,
                 "appended frames of line A end bad while B's copies, four cycles behind, wait "
                 "for them")
     feed = case.feed(0, 0, hold=0, retries=3)
@@ -2602,8 +2641,8 @@ def case_mutant_lockabort():
     return case
 
 
-def case_mutant_burst():
-    case = Case("mutant_burst", 95, "six feeds gapped at once behind a full bucket of four tokens")
+def case_request_burst():
+    case = Case("request_burst", 95, "six feeds gapped at once behind a full bucket of four tokens")
     case.globals["REQ_RATE"] = 1500
     case.globals["REQ_BURST"] = 4
     case.globals["RECOV_TIMEOUT"] = 60000
@@ -2612,8 +2651,8 @@ def case_mutant_burst():
     return case
 
 
-def case_mutant_linectrl():
-    case = Case("mutant_linectrl", 96,
+def case_line_ctrl_enable():
+    case = Case("line_ctrl_enable", 96,
                 "three phases of in-order traffic with quiet spells for LINE_CTRL writes")
     feeds = [case.feed(0, 0), case.feed(1, 1)]
     lines = Lines(case)
@@ -2631,8 +2670,8 @@ def case_mutant_linectrl():
     return case
 
 
-def case_mutant_session():
-    case = Case("mutant_session", 97, "four feeds on two pairs, then a session change on feed 0")
+def case_session_readback():
+    case = Case("session_readback", 97, "four feeds on two pairs, then a session change on feed 0")
     feeds = [case.feed(i, i % 2, session=0x5345535331A0B0C0 + (i << 40)) for i in range(4)]
     lines = Lines(case)
     time = 0
@@ -2650,11 +2689,11 @@ def case_mutant_session():
     return case
 
 
-def mutant_cases():
-    return [case_mutant_outready(), case_mutant_trim(), case_mutant_trimseq(),
-            case_mutant_lossstall(),
-            case_mutant_lockabort(), case_mutant_burst(), case_mutant_linectrl(),
-            case_mutant_session()]
+def survivor_cases():
+    return [case_out_offer_stalled(), case_trim_straddle_inflight(), case_trim_straddle_serial(),
+            case_loss_behind_backlog(),
+            case_append_abort_replay(), case_request_burst(), case_line_ctrl_enable(),
+            case_session_readback()]
 
 
 # gap-buffer pool: frames that fill whole pages, floors, quotas and same-cycle reservations
@@ -2884,7 +2923,7 @@ def main():
     case_session_skew().write(args.folder)
     for case in proof_cases():
         case.write(args.folder)
-    for case in mutant_cases():
+    for case in survivor_cases():
         case.write(args.folder)
     for case in pool_cases():
         case.write(args.folder)

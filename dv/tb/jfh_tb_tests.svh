@@ -584,7 +584,7 @@ class jfh_tests;
   `include "jfh_tb_tests_hazard.svh"
   `include "jfh_tb_tests_cover.svh"
   `include "jfh_tb_tests_edge.svh"
-  `include "jfh_tb_tests_mutant.svh"
+  `include "jfh_tb_tests_survivor.svh"
   `include "jfh_tb_tests_session.svh"
   `include "jfh_tb_tests_pool.svh"
 
@@ -627,7 +627,7 @@ class jfh_tests;
         if (!handled) run_hazard(name, handled);
         if (!handled) run_cover(name, handled);
         if (!handled) run_edge(name, handled);
-        if (!handled) run_mutant(name, handled);
+        if (!handled) run_survivor(name, handled);
         if (!handled) run_session(name, handled);
         if (!handled) run_pool(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));

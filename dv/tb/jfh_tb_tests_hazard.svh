@@ -245,6 +245,106 @@
     end
   endtask
 
+  // stalls of pair 1 by line and frame id
+  longint stall_from[int];
+  longint stall_until[int];
+
+  // Each feed's opener line loses [h, h+2), and its next frame [h+2, h+7), which opens that hole,
+  // ends bad. Word 7 of the other line's copy of [h, h+2) comes 0, 1, 2, 3 or 8 cycles after
+  // that frame's tlast, so the copy is decided just after the END bad has reverted the feed.
+  // Feed 0 runs on pair 0 with its output ready, and feed 1 on pair 1, whose output is held
+  // low from the first beat of every bad frame to 60 cycles after its tlast.
+  task automatic test_abort_hole_copy();
+    int offsets[5] = '{0, 1, 2, 3, 8};
+    bit running = 1'b1;
+    review_start("abort_hole_copy", 1'b0);
+    fork
+      while (running) begin
+        jfh_frame current;
+        @(negedge env.vif.clk);
+        for (int line = 2; line < 4; line++) begin
+          current = env.macs[line].current;
+          if (current != null && current.fcs && !stall_from.exists(line * 100000 + current.id))
+          begin
+            env.outs[1].stall_left = (current.data.size() + 7) / 8 + 60;
+            stall_from[line*100000+current.id] = cycle;
+            stall_until[line*100000+current.id] = cycle + env.outs[1].stall_left;
+          end
+        end
+      end
+    join_none
+    env.drain(20000, 2000000);
+    running = 1'b0;
+    finish_checks();
+    check_status_idle();
+    if (env.server.requests != 0)
+      fail($sformatf("abort hole: %0d requests, expected none", env.server.requests));
+
+    for (int f = 0; f < 2; f++) begin
+      int lines[longint];
+      int round = 0;
+      review_expect_stream(f, review_range(1000, 1110));
+      review_committed_lines(f, lines);
+      foreach (env.ingress_log[i]) begin
+        jfh_frame bad = env.ingress_log[i];
+        jfh_frame copy;
+        int opener;
+        int offset;
+        int key;
+        if (bad.kind != FRAME_COUNTED || bad.feed != f || !bad.fcs_error) continue;
+        opener = 2 * f + round / 5;
+        offset = offsets[round%5];
+        round++;
+        if (bad.line != opener || bad.seq != 1000 + 11 * (round - 1) + 6) begin
+          fail($sformatf("abort hole: %s is not the bad frame of round %0d", bad.describe(),
+                         round));
+          continue;
+        end
+        foreach (env.ingress_log[j]) begin
+          jfh_frame frame = env.ingress_log[j];
+          if (frame.kind == FRAME_COUNTED && frame.feed == f && frame.line == (opener ^ 1) &&
+              frame.seq == bad.seq - 2)
+            copy = frame;
+        end
+        if (copy == null) begin
+          fail($sformatf("abort hole: no copy of the hole before %s", bad.describe()));
+          continue;
+        end
+        note($sformatf(
+             "abort hole: feed %0d, %s ends at %0d, copy %s word 7 at %0d",
+             f,
+             bad.describe(),
+             bad.last_cycle,
+             copy.describe(),
+             copy.word7_cycle
+             ));
+        if (copy.word7_cycle - bad.last_cycle != offset)
+          fail($sformatf(
+               "abort hole: the copy's word 7 is %0d cycles after the bad tlast, expected %0d",
+               copy.word7_cycle - bad.last_cycle,
+               offset
+               ));
+        for (longint seq = copy.seq; seq < copy.seq + 2; seq++)
+          if (!lines.exists(seq) || lines[seq] != copy.line)
+            fail($sformatf(
+                 "abort hole: feed %0d sequence %0d was not delivered from line %0d's copy",
+                 f,
+                 seq,
+                 copy.line
+                 ));
+
+        // pair 1 is held from the bad frame's first beat until the copy has ended
+        key = bad.line * 100000 + bad.id;
+        if (f == 1 && (!stall_from.exists(key) || stall_from[key] > bad.first_cycle ||
+                       stall_until[key] <= copy.last_cycle))
+          fail($sformatf("abort hole: pair 1 was not stalled through %s and its copy",
+                         bad.describe()));
+      end
+      if (round != 10)
+        fail($sformatf("abort hole: feed %0d had %0d bad frames, expected 10", f, round));
+    end
+  endtask
+
   task automatic run_hazard(string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -255,6 +355,7 @@
       "hazard_epoch": test_hazard_epoch(name, 1'b0);
       "hazard_epochfill": test_hazard_epoch(name, 1'b1);
       "hazard_sessions": test_hazard_sessions();
+      "abort_hole_copy": test_abort_hole_copy();
       default: handled = 1'b0;
     endcase
   endtask

@@ -1,24 +1,24 @@
   // samples taken after the drive step, so tready is the value for the coming edge
-  task automatic mutant_sample();
+  task automatic sample_after_drive();
     @(negedge env.vif.clk);
     #1ns;
   endtask
 
   // A source must not wait for tready before it raises tvalid, so with the output register empty
   // and the application holding tready low, the next record's first beat must still be offered.
-  task automatic test_mutant_outready();
-    setup("mutant_outready");
+  task automatic test_out_offer_stalled();
+    setup("out_offer_stalled");
     start_traffic();
     for (int window = 0; window < 5; window++) begin
       bit previous_valid;
       bit previous_ready;
       bit offered = 1'b0;
-      do mutant_sample(); while (env.vif.fh_app_tvalid[0] === 1'b1);
+      do sample_after_drive(); while (env.vif.fh_app_tvalid[0] === 1'b1);
       env.outs[0].stall_left = 300;
       previous_valid = 1'b0;
       previous_ready = 1'b1;
       repeat (300) begin
-        mutant_sample();
+        sample_after_drive();
         if (env.vif.fh_app_tvalid[0] === 1'b1 && !previous_valid && !previous_ready)
           offered = 1'b1;
         previous_valid = env.vif.fh_app_tvalid[0] === 1'b1;
@@ -26,7 +26,7 @@
       end
       if (!offered)
         fail($sformatf(
-             "mutant_outready: no record offered on pair 0 during stall %0d of 300 cycles", window
+             "out_offer_stalled: no record offered on pair 0 during stall %0d of 300 cycles", window
              ));
       repeat (200) @(negedge env.vif.clk);
     end
@@ -36,7 +36,7 @@
 
   // Straddling frames on both lines are trimmed on the cut-through and on the drained path. The
   // output alternates between full rate and slow_percent, so that frames are buffered in turns.
-  task automatic test_mutant_trim(string name, int slow_percent);
+  task automatic test_trim_straddle(string name, int slow_percent);
     longint trimmed = 0;
     int cut_trimmed = 0;
     int drained_trimmed = 0;
@@ -79,7 +79,7 @@
                      name));
   endtask
 
-  task automatic mutant_wait_lost(int f, longint target);
+  task automatic wait_feed_lost(int f, longint target);
     longint value;
     longint start = cycle;
     do begin
@@ -92,7 +92,7 @@
   endtask
 
   // the model's open holes of a feed reach count, or drop to none when count is zero
-  task automatic mutant_wait_holes(int f, int count);
+  task automatic wait_model_holes(int f, int count);
     longint start = cycle;
     while (count == 0 ? env.model.state[f].hole_start.size() > 0 :
            env.model.state[f].hole_start.size() < count) begin
@@ -108,47 +108,49 @@
   // its GAP must wait for that data and the data after the hole must wait for the GAP. The
   // testbench learns of a loss from its GAP record, so the output lets each GAP out before the
   // next request.
-  task automatic test_mutant_lossstall();
-    setup("mutant_lossstall");
+  task automatic test_loss_behind_backlog();
+    setup("loss_behind_backlog");
     env.server.answer = 1'b0;
     start_traffic();
 
     // output slowed from the first hole until both holes are lost
-    mutant_wait_holes(0, 1);
+    wait_model_holes(0, 1);
     env.outs[0].ready_percent = 8;
-    mutant_wait_lost(0, 2);
+    wait_feed_lost(0, 2);
     repeat (300) @(negedge env.vif.clk);
     env.outs[0].ready_percent = 100;
 
     // output stopped from the third GAP until the fourth hole is lost
     while (env.board.gap_records[0] < 3) @(negedge env.vif.clk);
     env.outs[0].stall_left = 1000000;
-    mutant_wait_lost(0, 4);
+    wait_feed_lost(0, 4);
     repeat (100) @(negedge env.vif.clk);
     env.outs[0].stall_left = 0;
 
     env.drain(20000, 2000000);
     finish_checks(1'b0);
     if (env.board.gap_records[0] != 4)
-      fail($sformatf("mutant_lossstall: %0d GAP records, expected 4", env.board.gap_records[0]));
+      fail($sformatf("loss_behind_backlog: %0d GAP records, expected 4", env.board.gap_records[0]));
   endtask
 
   // line B's copy of an appended frame waits for line A's frame and replays it when it ends bad
-  task automatic test_mutant_lockabort();
-    test_recovery("mutant_lockabort", 1'b1, 2000, 100, 100);
+  task automatic test_append_abort_replay();
+    test_recovery("append_abort_replay", 1'b1, 2000, 100, 100);
     if (env.model.line_fcs_aborts[0] != 5)
       fail($sformatf(
-           "mutant_lockabort: %0d FCS aborts on line 0, expected 5", env.model.line_fcs_aborts[0]));
+           "append_abort_replay: %0d FCS aborts on line 0, expected 5",
+           env.model.line_fcs_aborts[0]
+           ));
   endtask
 
   // A full bucket lets REQ_BURST requests out together, and at most one more token can arrive
   // within a window shorter than REQ_RATE.
-  task automatic test_mutant_burst();
+  task automatic test_request_burst();
     longint window = 300;
     longint at[$];
     int burst;
     int together = 0;
-    setup("mutant_burst");
+    setup("request_burst");
     env.server.answer = 1'b1;
     env.server.round_trip = 300;
     monitor_recovery();
@@ -160,12 +162,12 @@
     at.sort();
     burst = int'(env.global_cfg.req_burst);
     if (at.size() < 6) begin
-      fail($sformatf("mutant_burst: %0d requests for 6 gaps", at.size()));
+      fail($sformatf("request_burst: %0d requests for 6 gaps", at.size()));
       return;
     end
     foreach (at[i]) if (at[i] - at[0] < window) together++;
     note($sformatf(
-         "mutant_burst: %0d requests within %0d cycles of the first, REQ_BURST %0d, REQ_RATE %0d",
+         "request_burst: %0d requests within %0d cycles of the first, REQ_BURST %0d, REQ_RATE %0d",
          together,
          window,
          burst,
@@ -173,7 +175,7 @@
          ));
     if (together < burst || together > burst + 1)
       fail($sformatf(
-           "mutant_burst: %0d requests within %0d cycles of the first, the full bucket allows %0d or %0d",
+           "request_burst: %0d requests within %0d cycles of the first, the full bucket allows %0d or %0d",
            together,
            window,
            burst,
@@ -181,7 +183,7 @@
            ));
   endtask
 
-  task automatic mutant_expect_line_ctrl(int line, logic [31:0] expected);
+  task automatic expect_line_ctrl(int line, logic [31:0] expected);
     logic [31:0] value;
     env.apb.read(env.line_reg(line, LINE_CTRL), value);
     if (value != expected)
@@ -189,9 +191,9 @@
   endtask
 
   // a cleared LINE_CTRL enable makes its line ignore all traffic, and setting it again restores it
-  task automatic test_mutant_linectrl();
+  task automatic test_line_ctrl_enable();
     longint start;
-    setup("mutant_linectrl");
+    setup("line_ctrl_enable");
     start_traffic();
     start = cycle;
 
@@ -199,27 +201,27 @@
     until_cycle(start + 1700);
     env.enable_line(1, 1'b0);
     env.apb.write(env.line_reg(1, LINE_FRAMES), 32'h0, 1'b1);
-    mutant_expect_line_ctrl(0, 1);
-    mutant_expect_line_ctrl(1, 0);
+    expect_line_ctrl(0, 1);
+    expect_line_ctrl(1, 0);
 
     // line 0 off and line 1 back for the third
     until_cycle(start + 4600);
     env.enable_line(1, 1'b1);
     env.enable_line(0, 1'b0);
-    mutant_expect_line_ctrl(0, 0);
-    mutant_expect_line_ctrl(1, 1);
-    mutant_expect_line_ctrl(2, 1);
+    expect_line_ctrl(0, 0);
+    expect_line_ctrl(1, 1);
+    expect_line_ctrl(2, 1);
 
     env.drain();
     finish_checks();
     if (env.model.line_frames[0] == env.model.line_frames[2] ||
         env.model.line_frames[1] == env.model.line_frames[3])
-      fail("mutant_linectrl: the disabled lines counted as many frames as the enabled ones");
+      fail("line_ctrl_enable: the disabled lines counted as many frames as the enabled ones");
   endtask
 
   // FEED_SESSION reads back each feed's session, low word first
-  task automatic test_mutant_session();
-    setup("mutant_session");
+  task automatic test_session_readback();
+    setup("session_readback");
     start_traffic();
     env.drain();
     finish_checks();
@@ -238,17 +240,17 @@
       fail($sformatf("%0d SES records for feed 0, expected 1", env.board.ses_records[0]));
   endtask
 
-  task automatic run_mutant(string name, output bit handled);
+  task automatic run_survivor(string name, output bit handled);
     handled = 1'b1;
     case (name)
-      "mutant_outready": test_mutant_outready();
-      "mutant_trim": test_mutant_trim("mutant_trim", 50);
-      "mutant_trimseq": test_mutant_trim("mutant_trimseq", 20);
-      "mutant_lossstall": test_mutant_lossstall();
-      "mutant_lockabort": test_mutant_lockabort();
-      "mutant_burst": test_mutant_burst();
-      "mutant_linectrl": test_mutant_linectrl();
-      "mutant_session": test_mutant_session();
+      "out_offer_stalled": test_out_offer_stalled();
+      "trim_straddle_inflight": test_trim_straddle("trim_straddle_inflight", 50);
+      "trim_straddle_serial": test_trim_straddle("trim_straddle_serial", 20);
+      "loss_behind_backlog": test_loss_behind_backlog();
+      "append_abort_replay": test_append_abort_replay();
+      "request_burst": test_request_burst();
+      "line_ctrl_enable": test_line_ctrl_enable();
+      "session_readback": test_session_readback();
       default: handled = 1'b0;
     endcase
   endtask
