@@ -347,12 +347,16 @@ hazard_epochfill   the same with the old hole filled by the server              
 hazard_sessions    S2 and then S3 arrive while S1 is buffered behind a stalled     AR-5
                    output; two SES records, S3's first sequences recovered
 abort_hole_copy    a frame that opens the hole [h, h+2) ends bad, and word 7 of    first arrival
-                   the other line's copy of exactly [h, h+2) comes 0, 1, 2, 3      and replay
-                   and 8 cycles after its ``tlast``; line A and line B opening
-                   the hole, on pair 0 with the output ready and on pair 1 with
-                   the output held low through each bad frame; every range once
-                   and in order, the hole from the copy, no request or GAP, every
-                   counter against the model
+                   the other line's copy of exactly [h, h+2) comes 3 cycles        and replay
+                   before to 15 cycles after its ``tlast``, so that the copy's
+                   word 7, and also its first beat, come 0 to 8 cycles after
+                   it; line A and line B opening the hole, with F at N and
+                   behind a head gap that the server fills after the last
+                   round, on pair 0 with the output ready and on pair 1 with
+                   the output held low through each bad frame; every range
+                   once and in order, the hole from the copy, one request and
+                   no GAP per feed, every counter against the model (known
+                   failure, see the known-failure list)
 =================  ==============================================================  =================
 
 The edge tests drive the limits of the frame format, the sequence space and
@@ -441,10 +445,25 @@ duplicates and overflows of each such pair as one sum, for the reason given
 above for ``stall``. In ``edge_storm`` up to ten holes are open past the hole
 FIFO under backpressure, where F follows D. The block moves D when a record is
 handed to ``jfh_out``, and the model when the record leaves the port, so a
-response that races the drain may be a fill for the model and a duplicate for
-the block. There the recovery line's duplicates must be at least the model's
-and each feed's ``RECOVERED`` at most the model's, and the recovery line's
-trimmed messages and overflows are not compared. The proof-build tests run on their own testbench build
+frame whose range reaches into the lead of D over the port may be decided
+differently by the two. The interface specification bounds the counters'
+difference (section Drain point and the port), and ``edge_storm`` checks
+every counter within that bound. The testbench takes the port's D of each
+feed from its END good, GAP and SES records, and D at most three of these
+records of the pair ahead. A frame is taken as decided from 8 cycles before
+its word 7 to 8 cycles after the end of every frame of its feed on another
+line that was arriving at its word 7, and after the decision of the frame
+before it on its own line. It meets the lead when its range reaches into
+the interval from the port's D at the start of that window to the most that
+D can be at its end. Each line's duplicates and overflows (for a stalled
+pair, their sum) may then differ from the model's by the line's frames that
+meet the lead, and its trimmed messages by their sequences in the lead, at
+most 971 per frame. Each feed's ``RECOVERED`` and ``LOST`` may differ by the
+holes that the model did not keep in its FIFO. Frames, FCS aborts,
+malformed frames, gaps and requests are compared exactly, and the case has
+one session per feed, which the test checks, so the bound's term for newer
+sessions is zero. The log gives each bound with the count it was checked
+on. The proof-build tests run on their own testbench build
 (2 lines, 2 feeds, 8 pages of 64 bytes), in which the retransmit server keys
 its messages by the low 8 bits of session and sequence.
 
@@ -1070,15 +1089,15 @@ M05     no word advance when the next field lies past   waived
 M08     a frame counted as overlapping a lock only      ``append_abort_replay``: line B's copies of
         when it overlaps both locks                     appended line A frames that end bad wait for
                                                         them and replay the range
-M18     a feed held for a pending loss only once its    ``loss_behind_backlog``: two pairs of holes are
-        GAP has been issued                             lost while the data before them waits for a
-                                                        slowed or stopped output
+M18     a feed held for a pending loss only once its    ``loss_behind_backlog``: two pairs of holes
+        GAP has been issued                             are lost while the data before them waits
+                                                        for a slowed or stopped output
 M20     link reads served round robin in the other      waived
         direction
 M29     the line enable written by every line           ``line_ctrl_enable``: ``LINE_CTRL`` enables
         register except ``LINE_CTRL``                   read back and take effect on the traffic
-M30     ``FEED_SESSION`` low word answered as a         ``session_readback``: every feed's session reads
-        high-word read                                  back, also after a session change
+M30     ``FEED_SESSION`` low word answered as a         ``session_readback``: every feed's session
+        high-word read                                  reads back, also after a session change
 M35     token bucket one deep unless ``REQ_BURST`` is   ``request_burst``: six gaps behind a full
         zero                                            bucket of four tokens get four or five
                                                         requests within 300 cycles
@@ -1102,13 +1121,11 @@ M20     The scan direction of the link-read round robin is reversed. In the proo
         the drain target.
 ======  ==========================================================================
 
-``trim_straddle_inflight`` and ``trim_straddle_serial`` trim short messages on the
-cut-through and the drained path, the first with the frames of the two
-lines overlapping in flight and the second with one frame at a time.
-``trim_straddle_inflight`` is in the known-failure list: the testbench decides a
-deferred frame ahead of the frame that blocked it when the deferred one
-ends first, so its per-line duplicate and trim counts differ from the
-block's, whose records match the specification.
+``trim_straddle_inflight`` and ``trim_straddle_serial`` trim short messages
+on the cut-through and the drained path, the first with the frames of the
+two lines overlapping in flight and the second with one frame at a time.
+Both pass, with every per-line count equal to the model's, since the model
+decides a deferred frame after the frame that blocked it.
 
 Results
 ~~~~~~~

@@ -163,6 +163,8 @@ package jfh_model_pkg;
     longint               feed_gaps       [];
     longint               feed_lost       [];
     longint               feed_recovered  [];
+    // holes revealed while the hole FIFO was full, or after it overflowed, per feed
+    longint               feed_unkept     [];
     string                notes           [$ ];
 
     // page accounting of the gap buffer, for tests whose buffered frames fill whole pages
@@ -200,6 +202,7 @@ package jfh_model_pkg;
       feed_gaps = new[nfeeds];
       feed_lost = new[nfeeds];
       feed_recovered = new[nfeeds];
+      feed_unkept = new[nfeeds];
       feed_pages = new[nfeeds];
     endfunction
 
@@ -412,7 +415,10 @@ package jfh_model_pkg;
       st.hole_start.push_back(first);
       st.hole_end.push_back(last_end);
       st.hole_in_fifo.push_back(!st.hole_overflow && holes_in_fifo(f) < HOLE_DEPTH);
-      if (!st.hole_in_fifo[$]) st.hole_overflow = 1'b1;
+      if (!st.hole_in_fifo[$]) begin
+        st.hole_overflow = 1'b1;
+        feed_unkept[f]++;
+      end
       feed_gaps[f]++;
     endfunction
 

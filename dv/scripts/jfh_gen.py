@@ -1556,13 +1556,15 @@ def case_hazard_sessions():
     return case
 
 
-ABORT_HOLE_OFFSETS = (0, 1, 2, 3, 8)
+# word 7 of the copy from 3 cycles before to 15 after the bad tlast, so both its word 7 and its
+# first beat come 0 to 8 cycles after that tlast
+ABORT_HOLE_OFFSETS = range(-3, 16)
 
 
 def abort_hole_rounds(case, feed, lines, opener, time):
     """The opener loses [h, h+2) and its next frame, which opens that hole, ends bad. Word 7 of
-    the other line's copy of [h, h+2) comes a set number of cycles after the bad frame's tlast,
-    and that line's copy of the bad frame follows."""
+    the other line's copy of [h, h+2) comes each offset after the bad frame's tlast, and that
+    line's copy of the bad frame follows."""
     copier = opener ^ 1
     for offset in ABORT_HOLE_OFFSETS:
         seq, m = numbered(case, feed, 4, 20, 40)
@@ -1583,13 +1585,23 @@ def abort_hole_rounds(case, feed, lines, opener, time):
 
 
 def case_abort_hole_copy():
-    case = Case("abort_hole_copy", 70, "a frame that opens a hole ends bad, and the other line's "
-                "copy of exactly the hole is decided 0 to 8 cycles after its tlast")
+    case = Case("abort_hole_copy", 70, "a frame that opens a hole ends bad, and word 7 of the other "
+                "line's copy of exactly the hole comes 3 cycles before to 15 after its tlast, "
+                "with F at N and behind a head gap")
+    case.globals["RECOV_TIMEOUT"] = 40000
     lines = Lines(case)
     # pair 0 runs with its output ready, pair 1 stalls through every bad frame
     for index in range(2):
         feed = case.feed(index, index, hold=2000, retries=0)
         time = abort_hole_rounds(case, feed, lines, 2 * index, 0)
+        time = abort_hole_rounds(case, feed, lines, 2 * index + 1, time)
+        # both lines lose [s+3, s+5), which the server fills after the rounds behind it
+        seq, m = numbered(case, feed, 3, 20, 40)
+        data = frame(feed, seq, m)
+        start = lines.put(2 * index, time, data)
+        lines.put(2 * index + 1, start + 3, data)
+        numbered(case, feed, 2, 8, 30)
+        time = abort_hole_rounds(case, feed, lines, 2 * index, start + beats(data) + 100)
         abort_hole_rounds(case, feed, lines, 2 * index + 1, time)
     return case
 

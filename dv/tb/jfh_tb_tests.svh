@@ -68,48 +68,189 @@ class jfh_tests;
   bit loose_pair[NPAIRS];
 
   // Past the hole FIFO F follows D, which the block moves when a record is handed to jfh_out and
-  // the model only when the record leaves the port. Under backpressure a response that races the
-  // drain can then be a fill for the model and a duplicate for the block. With loose_recovery the
-  // block may count more recovery-line duplicates and fewer recovered gaps than the model, and the
-  // recovery line's trimmed messages and overflows, which follow from those decisions, are not
-  // compared.
-  bit loose_recovery;
+  // the model only when the record leaves the port. With lead_bound every counter that the
+  // interface specification lets differ from a count kept with the port's D (section Drain point
+  // and the port) is checked against the model within that difference, from lead_frames,
+  // lead_sequences and the model's holes that were not kept.
+  bit lead_bound;
 
-  task automatic check_loose(string name, logic [ADDR_W-1:0] addr, longint expected, bit at_least);
+  // most sequences from the port's D to D, and the segments held between the hand-off and the port
+  localparam longint LEAD_SEQUENCES = 971;
+  localparam int LEAD_SEGMENTS = 3;
+
+  // A frame is decided at its word 7, or when every frame of its feed that it waits for has
+  // ended. The decision is taken to fall from LEAD_MARGIN cycles before the one to LEAD_MARGIN
+  // cycles after the other, which covers the feed table's read ahead of word 7 and the decision
+  // pipeline.
+  localparam longint LEAD_MARGIN = 8;
+
+  // per line, the frames that meet the lead and the sequences of theirs in it
+  longint lead_frames[NRX];
+  longint lead_sequences[NRX];
+
+  // per pair, the END, GAP and SES records in port order, with the port's D of their feed after
+  // each
+  longint segment_cycle[NPAIRS][$];
+  int segment_feed[NPAIRS][$];
+  u64_t segment_point[NPAIRS][$];
+  // the first sequence that each feed's stream delivers or reports lost, where D starts
+  u64_t stream_start[int];
+
+  function automatic void collect_segments();
+    stream_start.delete();
+    for (int p = 0; p < NPAIRS; p++) begin
+      u64_t point[int];
+      segment_cycle[p].delete();
+      segment_feed[p].delete();
+      segment_point[p].delete();
+      foreach (env.outs[p].records[i]) begin
+        jfh_record record = env.outs[p].records[i];
+        int f = int'(record.user.feed);
+        if (!stream_start.exists(f) &&
+            (record.user.kind == REC_GAP || (record.user.kind == REC_END && record.user.good)))
+          stream_start[f] = record.user.seq;
+      end
+      foreach (env.outs[p].records[i]) begin
+        jfh_record record = env.outs[p].records[i];
+        int f = int'(record.user.feed);
+        if (record.user.kind == REC_MSG) continue;
+        if (!point.exists(f)) point[f] = stream_start.exists(f) ? stream_start[f] : 0;
+        case (record.user.kind)
+          REC_END:
+          if (record.user.good && record.user.length != 0)
+            point[f] = env.model.wrap(record.user.seq + u64_t'(record.user.length));
+          REC_GAP: point[f] = env.model.wrap(record.user.seq + record.word);
+          default: point[f] = 1;
+        endcase
+        segment_cycle[p].push_back(record.last_cycle);
+        segment_feed[p].push_back(f);
+        segment_point[p].push_back(point[f]);
+      end
+    end
+  endfunction
+
+  // segments of pair p that transferred before cycle at
+  function automatic int segments_before(int p, longint at);
+    int low = 0;
+    int high = segment_cycle[p].size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (segment_cycle[p][middle] < at) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  // the port's D of feed f once the first count segments of its pair have transferred
+  function automatic u64_t port_point(int f, int count);
+    int p = env.model.feed_setup[f].pair;
+    if (count > segment_cycle[p].size()) count = segment_cycle[p].size();
+    for (int i = count - 1; i >= 0; i--) if (segment_feed[p][i] == f) return segment_point[p][i];
+    return stream_start.exists(f) ? stream_start[f] : 0;
+  endfunction
+
+  // A frame meets the lead when its range holds a sequence at or after the port's D and before
+  // D. At a decision D lies at most LEAD_SEGMENTS segments ahead of the port, so the lead of a
+  // frame is taken from the port's D at the start of its decision window to the port's D after
+  // the LEAD_SEGMENTS segments that follow the window's end.
+  function automatic void measure_lead();
+    jfh_frame frames[$];
+    longint decided_by[$];
+    foreach (lead_frames[line]) begin
+      lead_frames[line] = 0;
+      lead_sequences[line] = 0;
+    end
+    collect_segments();
+    // counted frames in the order of their word 7, line A ahead of line B
+    foreach (env.ingress_log[i]) begin
+      jfh_frame frame = env.ingress_log[i];
+      int at;
+      if (frame.kind != FRAME_COUNTED || frame.feed < 0 || !env.board.started[frame.feed]) continue;
+      at = frames.size();
+      while (at > 0 && (frames[at-1].word7_cycle > frame.word7_cycle ||
+                        (frames[at-1].word7_cycle == frame.word7_cycle &&
+                         frames[at-1].line > frame.line)))
+        at--;
+      frames.insert(at, frame);
+    end
+
+    // end of each decision window, after the frames of the feed and of the line it waits for
+    foreach (frames[i]) begin
+      jfh_frame frame = frames[i];
+      longint window_end = frame.word7_cycle + LEAD_MARGIN;
+      for (int j = 0; j < i; j++) begin
+        jfh_frame other = frames[j];
+        longint other_end = (other.last_cycle > decided_by[j]) ? other.last_cycle : decided_by[j];
+        if (other.line == frame.line && decided_by[j] >= frame.word7_cycle &&
+            decided_by[j] + LEAD_MARGIN > window_end)
+          window_end = decided_by[j] + LEAD_MARGIN;
+        if (other.line != frame.line && other.feed == frame.feed &&
+            other.last_cycle >= frame.word7_cycle && other_end + LEAD_MARGIN > window_end)
+          window_end = other_end + LEAD_MARGIN;
+      end
+      decided_by.push_back(window_end);
+    end
+
+    foreach (frames[i]) begin
+      jfh_frame frame = frames[i];
+      int p = env.model.feed_setup[frame.feed].pair;
+      u64_t low = port_point(frame.feed, segments_before(p, frame.word7_cycle - LEAD_MARGIN));
+      u64_t high = port_point(frame.feed, segments_before(p, decided_by[i]) + LEAD_SEGMENTS);
+      u64_t first = env.model.earlier(frame.seq, low) ? low : frame.seq;
+      u64_t last_end = env.model.earlier(high, frame.end_seq()) ? high :
+          env.model.wrap(frame.end_seq());
+      u64_t overlap;
+      if (frame.count == 0 || !env.model.earlier(first, last_end)) continue;
+      overlap = env.model.wrap(last_end - first);
+      lead_frames[frame.line]++;
+      lead_sequences[frame.line] += (overlap > LEAD_SEQUENCES) ? LEAD_SEQUENCES : longint'(overlap);
+    end
+    for (int line = 0; line <= NLINES; line++)
+      note($sformatf(
+           "lead: line %0d, %0d frames meet the lead with %0d sequences in it",
+           line,
+           lead_frames[line],
+           lead_sequences[line]
+           ));
+  endfunction
+
+  task automatic check_within(string name, logic [ADDR_W-1:0] addr, longint expected,
+                              longint slack);
     longint value;
     env.read_counter(addr, value);
-    note($sformatf("counter %s = %0d, model %0d", name, value, expected));
-    if (at_least ? value < expected : value > expected)
+    note($sformatf("counter %s = %0d, model %0d, allowed difference %0d", name, value, expected,
+                   slack));
+    if (value < expected - slack || value > expected + slack)
       fail($sformatf(
-           "counter %s reads %0d, model %0d, expected %s", name, value, expected, at_least ?
-           "at least that" : "at most that"));
+           "counter %s reads %0d, model %0d, more than %0d apart", name, value, expected, slack));
   endtask
 
   task automatic check_counters();
+    if (lead_bound) measure_lead();
     for (int line = 0; line <= NLINES; line++) begin
       string prefix = $sformatf("line %0d ", line);
       bit loose = line < NLINES && loose_pair[line/2];
-      if (line == REC_LINE && loose_recovery) begin
-        env.check_counter({prefix, "frames"}, env.line_reg(line, LINE_FRAMES),
-                          env.model.line_frames[line]);
-        check_loose({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
-                    env.model.line_duplicates[line], 1'b1);
-        env.check_counter({prefix, "fcs aborts"}, env.line_reg(line, LINE_FCS_ABORTS),
-                          env.model.line_fcs_aborts[line]);
-        env.check_counter({prefix, "malformed"}, env.line_reg(line, LINE_MALFORMED),
-                          env.model.line_malformed[line]);
-        continue;
-      end
       env.check_counter({prefix, "frames"}, env.line_reg(line, LINE_FRAMES),
                         env.model.line_frames[line]);
-      if (!loose) begin
-        env.check_counter({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
-                          env.model.line_duplicates[line]);
-        env.check_counter({prefix, "overflows"}, env.line_reg(line, LINE_OVERFLOWS),
-                          env.model.line_overflows[line]);
+      if (lead_bound) begin
+        if (!loose) begin
+          check_within({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
+                       env.model.line_duplicates[line], lead_frames[line]);
+          check_within({prefix, "overflows"}, env.line_reg(line, LINE_OVERFLOWS),
+                       env.model.line_overflows[line], lead_frames[line]);
+        end
+        check_within({prefix, "trimmed"}, env.line_reg(line, LINE_TRIMMED),
+                     env.model.line_trimmed[line], lead_sequences[line]);
+      end else begin
+        if (!loose) begin
+          env.check_counter({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
+                            env.model.line_duplicates[line]);
+          env.check_counter({prefix, "overflows"}, env.line_reg(line, LINE_OVERFLOWS),
+                            env.model.line_overflows[line]);
+        end
+        env.check_counter({prefix, "trimmed"}, env.line_reg(line, LINE_TRIMMED),
+                          env.model.line_trimmed[line]);
       end
-      env.check_counter({prefix, "trimmed"}, env.line_reg(line, LINE_TRIMMED),
-                        env.model.line_trimmed[line]);
       env.check_counter({prefix, "fcs aborts"}, env.line_reg(line, LINE_FCS_ABORTS),
                         env.model.line_fcs_aborts[line]);
       env.check_counter({prefix, "malformed"}, env.line_reg(line, LINE_MALFORMED),
@@ -119,6 +260,7 @@ class jfh_tests;
       longint sum = 0;
       longint expected = 0;
       longint ended_bad = 0;
+      longint lead = 0;
       if (!loose_pair[p]) continue;
       // an overflowed frame that would have ended bad is no duplicate in the model
       foreach (env.ingress_log[i])
@@ -133,14 +275,16 @@ class jfh_tests;
         note($sformatf("line %0d overflows = %0d", line, value));
         sum += value;
         expected += env.model.line_duplicates[line];
+        if (lead_bound) lead += lead_frames[line];
       end
-      if (sum < expected || sum > expected + ended_bad)
+      if (sum < expected - lead || sum > expected + ended_bad + lead)
         fail($sformatf(
-             "pair %0d: duplicates and overflows add up to %0d, model duplicates %0d and %0d frames that ended bad",
+             "pair %0d: duplicates and overflows add up to %0d, model duplicates %0d, %0d frames that ended bad and %0d that meet the lead",
              p,
              sum,
              expected,
-             ended_bad
+             ended_bad,
+             lead
              ));
     end
     for (int f = 0; f < NFEEDS; f++) begin
@@ -149,13 +293,16 @@ class jfh_tests;
       env.check_counter({prefix, "gaps"}, env.feed_reg(f, FEED_GAPS), env.model.feed_gaps[f]);
       env.check_counter({prefix, "requests"}, env.feed_reg(f, FEED_REQUESTS),
                         env.server.feed_requests.exists(f) ? env.server.feed_requests[f] : 0);
-      if (loose_recovery)
-        check_loose({prefix, "recovered"}, env.feed_reg(f, FEED_RECOVERED),
-                    env.model.feed_recovered[f], 1'b0);
-      else
+      if (lead_bound) begin
+        check_within({prefix, "recovered"}, env.feed_reg(f, FEED_RECOVERED),
+                     env.model.feed_recovered[f], env.model.feed_unkept[f]);
+        check_within({prefix, "lost"}, env.feed_reg(f, FEED_LOST), env.model.feed_lost[f],
+                     env.model.feed_unkept[f]);
+      end else begin
         env.check_counter({prefix, "recovered"}, env.feed_reg(f, FEED_RECOVERED),
                           env.model.feed_recovered[f]);
-      env.check_counter({prefix, "lost"}, env.feed_reg(f, FEED_LOST), env.model.feed_lost[f]);
+        env.check_counter({prefix, "lost"}, env.feed_reg(f, FEED_LOST), env.model.feed_lost[f]);
+      end
     end
   endtask
 

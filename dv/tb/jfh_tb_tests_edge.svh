@@ -703,7 +703,7 @@
     setup("edge_storm");
     loose_pair[0] = 1'b1;
     loose_pair[1] = 1'b1;
-    loose_recovery = 1'b1;
+    lead_bound = 1'b1;
     foreach (env.outs[p]) env.outs[p].ready_percent = 55;
     env.req.ready_percent = 60;
     env.server.drop_percent = 35;
@@ -716,10 +716,17 @@
       env.outs[round % 2].stall_left = 400;
     end
     env.drain(20000, 2000000);
+
+    // the bounds on the counters leave out frames of a newer session, which the case has none of
+    foreach (env.ingress_log[i])
+      if (env.ingress_log[i].kind == FRAME_COUNTED &&
+          env.ingress_log[i].session != env.model.state[env.ingress_log[i].feed].session)
+        fail($sformatf("storm: %s carries session %h", env.ingress_log[i].describe(),
+                       env.ingress_log[i].session));
     finish_checks(1'b0);
     for (int f = 0; f < 4; f++)
       note($sformatf(
-           "storm: feed %0d %0d committed, %0d GAP covering %0d, %0d END bad, gaps %0d recovered %0d lost %0d",
+           "storm: feed %0d %0d committed, %0d GAP covering %0d, %0d END bad, gaps %0d recovered %0d lost %0d, %0d holes not kept",
            f,
            env.board.committed[f],
            env.board.gap_records[f],
@@ -727,7 +734,8 @@
            env.board.end_bad[f],
            env.model.feed_gaps[f],
            env.model.feed_recovered[f],
-           env.model.feed_lost[f]
+           env.model.feed_lost[f],
+           env.model.feed_unkept[f]
            ));
   endtask
 

@@ -245,21 +245,29 @@
     end
   endtask
 
-  // stalls of pair 1 by line and frame id
+  // stalls of pair 1 by line and frame id, and the cycles at which each line's duplicates rose
   longint stall_from[int];
   longint stall_until[int];
+  longint duplicate_seen[4][$];
+  // a fork sees a class member change, where it would keep its own copy of a task's variable
+  bit watching;
 
   // Each feed's opener line loses [h, h+2), and its next frame [h+2, h+7), which opens that hole,
-  // ends bad. Word 7 of the other line's copy of [h, h+2) comes 0, 1, 2, 3 or 8 cycles after
-  // that frame's tlast, so the copy is decided just after the END bad has reverted the feed.
-  // Feed 0 runs on pair 0 with its output ready, and feed 1 on pair 1, whose output is held
-  // low from the first beat of every bad frame to 60 cycles after its tlast.
+  // ends bad. The offset of the other line's copy of [h, h+2) is measured from the bad frame's
+  // tlast to the copy's word 7. It runs from -3 to 15 cycles in each of four phases, so the
+  // copy's word 7, and also its first beat, come 0 to 8 cycles after the tlast, and the copy is
+  // decided around the END bad that reverts the feed. Line A opens the holes in phases 1 and 3
+  // and line B in phases 2 and 4. In phases 3 and 4 both lines have lost [s, s+2) before them,
+  // which the server fills only after the last round, so every frame is appended behind that
+  // head gap. Feed 0 runs on pair 0 with its output ready, and feed 1 on pair 1, whose output is
+  // held low from the first beat of every bad frame to 60 cycles after its tlast.
   task automatic test_abort_hole_copy();
-    int offsets[5] = '{0, 1, 2, 3, 8};
-    bit running = 1'b1;
-    review_start("abort_hole_copy", 1'b0);
+    int rounds = 19;
+    int phases = 4;
+    watching = 1'b1;
+    review_start("abort_hole_copy", 1'b1, 12000);
     fork
-      while (running) begin
+      while (watching) begin
         jfh_frame current;
         @(negedge env.vif.clk);
         for (int line = 2; line < 4; line++) begin
@@ -272,18 +280,33 @@
           end
         end
       end
+      begin
+        logic [31:0] seen[4] = '{default: '0};
+        while (watching) begin
+          for (int line = 0; line < 4; line++) begin
+            logic [31:0] value;
+            env.apb.read(env.line_reg(line, LINE_DUPLICATES), value);
+            for (logic [31:0] count = seen[line]; count < value; count++)
+              duplicate_seen[line].push_back(cycle);
+            seen[line] = value;
+          end
+        end
+      end
     join_none
     env.drain(20000, 2000000);
-    running = 1'b0;
+    watching = 1'b0;
+    repeat (20) @(negedge env.vif.clk);
     finish_checks();
     check_status_idle();
-    if (env.server.requests != 0)
-      fail($sformatf("abort hole: %0d requests, expected none", env.server.requests));
+    if (env.server.requests != 2)
+      fail($sformatf("abort hole: %0d requests, expected one per feed", env.server.requests));
 
     for (int f = 0; f < 2; f++) begin
       int lines[longint];
       int round = 0;
-      review_expect_stream(f, review_range(1000, 1110));
+      longint last_bad = 0;
+      jfh_frame fill;
+      review_expect_stream(f, review_range(1000, 1000 + phases * rounds * 11 + 5));
       review_committed_lines(f, lines);
       foreach (env.ingress_log[i]) begin
         jfh_frame bad = env.ingress_log[i];
@@ -291,11 +314,14 @@
         int opener;
         int offset;
         int key;
+        if (bad.kind == FRAME_COUNTED && bad.feed == f && bad.line == REC_LINE && fill == null)
+          fill = bad;
         if (bad.kind != FRAME_COUNTED || bad.feed != f || !bad.fcs_error) continue;
-        opener = 2 * f + round / 5;
-        offset = offsets[round%5];
+        opener = 2 * f + (round / rounds) % 2;
+        offset = round % rounds - 3;
         round++;
-        if (bad.line != opener || bad.seq != 1000 + 11 * (round - 1) + 6) begin
+        last_bad = bad.last_cycle;
+        if (bad.line != opener) begin
           fail($sformatf("abort hole: %s is not the bad frame of round %0d", bad.describe(),
                          round));
           continue;
@@ -324,6 +350,20 @@
                copy.word7_cycle - bad.last_cycle,
                offset
                ));
+        // a counter read sees a decision a few cycles after it, and the lines are read in turn
+        begin
+          longint from = (copy.word7_cycle < bad.last_cycle ? copy.word7_cycle : bad.last_cycle) - 2;
+          longint upto = (copy.word7_cycle > bad.last_cycle ? copy.word7_cycle : bad.last_cycle) + 30;
+          foreach (duplicate_seen[copy.line][d])
+            if (duplicate_seen[copy.line][d] >= from && duplicate_seen[copy.line][d] <= upto)
+              fail($sformatf(
+                   "abort hole: feed %0d, phase %0d, %s with word 7 %0d cycles after the bad tlast was counted as a duplicate",
+                   f,
+                   (round - 1) / rounds + 1,
+                   copy.describe(),
+                   offset
+                   ));
+        end
         for (longint seq = copy.seq; seq < copy.seq + 2; seq++)
           if (!lines.exists(seq) || lines[seq] != copy.line)
             fail($sformatf(
@@ -340,8 +380,16 @@
           fail($sformatf("abort hole: pair 1 was not stalled through %s and its copy",
                          bad.describe()));
       end
-      if (round != 10)
-        fail($sformatf("abort hole: feed %0d had %0d bad frames, expected 10", f, round));
+      if (round != phases * rounds)
+        fail($sformatf("abort hole: feed %0d had %0d bad frames, expected %0d", f, round,
+                       phases * rounds));
+
+      // the head gap of phases 3 and 4 stays open through their rounds
+      if (fill == null || fill.word7_cycle <= last_bad)
+        fail($sformatf("abort hole: feed %0d's head gap was filled before its last round", f));
+      else if (!lines.exists(fill.seq) || lines[fill.seq] != REC_LINE)
+        fail($sformatf("abort hole: feed %0d sequence %0d did not come from the server", f,
+                       fill.seq));
     end
   endtask
 

@@ -28,7 +28,7 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | 64-bit AXI4-Stream ingress per line with an FCS flag, Ethernet with one optional 802.1Q tag, IPv4 with header checksum, UDP and the feed framing | `basic`, `errors`, `pairs`, `cover_reqvlan`, `edge_sizes` |
 | feed matching by group and port per pair, and by port range on the recovery line | `pairs`, `recover`, `edge_match` |
 | first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512`, `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `cover_retry`, `append_abort_replay`, `abort_hole_copy` |
-| message-level trimming of overlapping and straddling frames | `straddle`, `opposite`, `edge_sizes`, `edge_wrap`, `trim_straddle_serial` |
+| message-level trimming of overlapping and straddling frames | `straddle`, `opposite`, `edge_sizes`, `edge_wrap`, `trim_straddle_inflight`, `trim_straddle_serial` |
 | serial sequence order across the 64-bit wrap, and across the 8-bit wrap of the proof build | `edge_wrap`, `proof_wrap`, `proof_dr2` |
 | paged gap buffer on fakeram7_256x256 macros with per-feed quotas, a reserved floor and a shared pool, with the requests of one cycle decided together | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill`, `cover_pressure`, `pool_pressure`, `pool_samecycle`, `pool_race` |
 | drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists`, `edge_dr1`, `edge_dr2` |
@@ -253,6 +253,17 @@ failing.
   timing changes of `jfh_arb`. It is not yet found or fixed. Seed 10 was
   added to the suite when the decision order of a pair was changed to
   arrival order, which fixed seeds 1 and 8.
+- `abort_hole_copy`: the top-level form of the same fault. With a head gap
+  open, line A's append [h+2, h+7) opens the hole [h, h+2) and ends bad,
+  and line B's copy of exactly [h, h+2) has its word 7 from 3 cycles before
+  to 1 cycle after A's `tlast`. `jfh_arb` counts the copy as a duplicate, so
+  line B's later [h+2, h+7) opens the hole for real and the range comes
+  only from recovery. Per such round the block counts one more duplicate on
+  line B and one more gap than the model, and the server's response is a
+  fill for the block where the model finds a duplicate. The same holds with
+  the lines swapped and with the output stalled. With F at N, and at every
+  offset from 2 to 15 cycles, the copy is delivered as the specification
+  states.
 - The clock is missed by `jfh_arb` at the small build after four attempts,
   by 62.0 ps on this design. The path runs from a frame header's input
   (`rx_arb_hdr`, 640 ps external delay) through the line buffer's
@@ -312,11 +323,11 @@ failing.
   epoch close, which turns each into a GAP record, rather than as explicit
   loss ranges.
 - The drain point D moves when a record is handed to `jfh_out`, before it
-  appears at the output port. The reference model cannot see the hand-off,
-  so in `edge_storm` (output ready 55 % of the time, up to 10 open holes)
-  the recovery line's duplicates may exceed the model's and a feed's
-  RECOVERED may fall below it, and the recovery line's trimmed and overflow
-  counts are not compared. The record streams are compared exactly. No
-  bound on these differences is checked.
+  appears at the output port, and the reference model follows the port. In
+  `edge_storm` (output ready 55 % of the time, up to 10 open holes) the
+  duplicates, overflows and trimmed messages of each line and the RECOVERED
+  and LOST counts of each feed are therefore checked within the difference
+  that the interface specification allows for that lead, not exactly. The
+  record streams and every other counter are compared exactly.
 - The Murphi plan of heartbeats and sessions ran 739 s on a loaded machine,
   past the five-minute limit; it ran 249 s on an idle machine.
