@@ -249,7 +249,7 @@
   longint stall_from[int];
   longint stall_until[int];
   longint duplicate_seen[4][$];
-  // a fork sees a class member change, where it would keep its own copy of a task's variable
+  // the forks read a class member, because they would keep their own copy of a task's variable
   bit watching;
 
   // Each feed's opener line loses [h, h+2), and its next frame [h+2, h+7), which opens that hole,

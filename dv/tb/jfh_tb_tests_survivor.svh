@@ -34,25 +34,32 @@
     finish_checks();
   endtask
 
+  // the fork reads a class member, because it would keep its own copy of a task's variable
+  bit alternating;
+
   // Straddling frames on both lines are trimmed on the cut-through and on the drained path. The
   // output alternates between full rate and slow_percent, so that frames are buffered in turns.
   task automatic test_trim_straddle(string name, int slow_percent);
     longint trimmed = 0;
     int cut_trimmed = 0;
     int drained_trimmed = 0;
-    bit running = 1'b1;
+    alternating = 1'b1;
     setup(name);
     start_traffic();
     fork
-      while (running) begin
+      begin
+        while (alternating) begin
+          env.outs[0].ready_percent = 100;
+          repeat (1200) @(negedge env.vif.clk);
+          if (!alternating) break;
+          env.outs[0].ready_percent = slow_percent;
+          repeat (800) @(negedge env.vif.clk);
+        end
         env.outs[0].ready_percent = 100;
-        repeat (1200) @(negedge env.vif.clk);
-        env.outs[0].ready_percent = slow_percent;
-        repeat (800) @(negedge env.vif.clk);
       end
     join_none
     while (!env.ingress_idle()) @(negedge env.vif.clk);
-    running = 1'b0;
+    alternating = 1'b0;
     env.outs[0].ready_percent = 100;
     env.drain();
     finish_checks();
