@@ -195,8 +195,10 @@ step  condition                                         outcome
 ====  ================================================  ==========================================
 1     feed disabled or still draining after a disable   dropped, not counted
 2     range overlaps a frame of the feed that is still  deferred until that frame ends, then
-      arriving on another line, or the decision would   decided again
-      change what that frame changed
+      arriving on another line, the decision would      decided again
+      change what that frame changed, or step 11 would
+      drop a frame that ends after the N which that
+      frame found
 3     first frame after enable                          the feed adopts the frame's session, and
                                                         N and F become s; then step 7 applies
 4     session older than the current one                stale: dropped, counted as duplicate
@@ -244,8 +246,11 @@ in the same cycle are decided A first. If the winner ends good, the deferred
 copy is dropped and counted as a duplicate. If the winner ends bad, every
 record it produced is void, the feed returns exactly to its state before the
 winner, and the deferred copy is decided as the first arrival, so the range
-is delivered from it. A winner's END bad therefore never loses a range that
-the other line delivered good.
+is delivered from it. A frame of the other line that lies below the
+winner's range and ends after the N that the winner found, that is, reaches
+into the hole that the winner opened, is deferred in the same way, because
+the winner's END bad removes that hole. A winner's END bad therefore never loses a range
+that the other line delivered good.
 
 Gaps and recovery
 ~~~~~~~~~~~~~~~~~
@@ -449,6 +454,9 @@ line
 live frame and a drained frame for a pair   the live frame is cut through only if its feed has
                                             nothing buffered and the output is idle; otherwise
                                             it is buffered. Either way the feed's order holds
+a frame inside the hole that a live append  the frame is decided after the append's END, as
+of the other line opened, and that append's a duplicate after END good and as new data after
+END                                         END bad
 recovery fill and a live append, one feed   a fill that ends at or before the N that the
                                             append found proceeds without waiting. Any other
                                             fill, including one of a hole that the append

@@ -363,7 +363,9 @@ decision may have read the lock as still held. The holder's frame started
 before its decision, so its END is always a word of a frame already in
 progress and never comes with a new header. A decision that a held lock
 affects is a deferral, and one that the lock does not affect gives the same
-outcome either way, so the stale read costs at most a retry. The write stage
+outcome either way, so the stale read costs at most a retry. A frame that
+step 11 would drop inside the hole of a held tail lock counts as affected
+(see the feed rules below). The write stage
 applies the snapshot's outcome to the entry as it stands after that cycle's
 ENDs (saved values and the hole FIFO position come from the current entry).
 
@@ -406,6 +408,13 @@ Feed rules that settle open cases
 * A fill passes a tail lock only when it ends at or before the N that the
   lock saved. A fill of a hole that the tail-lock frame opened would
   otherwise close a hole that the frame's END bad removes again.
+* A live frame that step 11 would drop waits for a held tail lock when it
+  ends after the N that the lock saved (``end_le_tail_saved``, the compare
+  that a fill under the lock uses). It lies in the hole that the tail frame
+  opened, and that frame's END bad makes it new data. Decided as a
+  duplicate, it would be lost from both lines whenever the tail frame
+  aborts, and its decision would depend on whether the END came before or
+  after the table read.
 * A session newer than the current one is a session change only while D is
   of the current epoch and no epoch close is pending. Otherwise the frame is
   dropped and counted as a duplicate, because a second toggle of the epoch bit

@@ -19,20 +19,19 @@ Results
 ========================================  ==========  ============  ==========  ========
 run                                       states      rules fired   check time  result
 ========================================  ==========  ============  ==========  ========
-feed model, heartbeat and session plan    7,123,363   46,464,696    739 s       passed
-feed model, plan of single frames         9,393,458   59,394,205    see below   passed
-feed model, plan of three sessions        1,110,481   6,950,721     192 s       passed
-feed table pipeline model                 6,453       92,796        30 s        passed
+feed model, heartbeat and session plan    7,118,177   46,441,536    332 s       passed
+feed model, plan of single frames         9,372,904   59,256,271    426 s       passed
+feed model, plan of three sessions        1,109,375   6,946,305     24 s        passed
+feed table pipeline model                 72,622      1,506,544     175 s       passed
 ========================================  ==========  ============  ==========  ========
 
 The runs used two checker threads on a machine shared with other builds, so
-the wall-clock times above are long. The plan of three sessions took 33 s of
-CPU time and the pipeline model 11 s. The plan of single frames was paused
-for part of its run, so its time is not given. The first two plans reach
-nearly the state counts of the earlier model (7,123,363 and 9,393,763), whose
-runs took 249 s and 281 s on an idle 8-core machine of the project, so they stay
-close to the five-minute limit. The times exclude compiling the generated C,
-which takes about a minute for each feed run. A cover point that is never
+the wall-clock times above are long. The plans took 225 s, 286 s and 35 s of
+CPU time and the pipeline model 125 s. The first two plans reach nearly the
+state counts of the earlier model (7,123,363 and 9,393,763), whose runs took
+249 s and 281 s on an idle 8-core machine of the project, so they stay close
+to the five-minute limit. The times exclude compiling the generated C, which
+takes about a minute for each feed run. A cover point that is never
 reached counts as an error.
 
 Feed model
@@ -126,6 +125,10 @@ Decisions made in the model
 * A fill passes a held tail lock only when it ends at or before the N that
   the lock saved, and a recovery frame lands only when it also ends at or
   before N. Both rules were added after counterexamples 1 and 2 below.
+* A live frame that would be dropped between F and N waits for a held tail
+  lock when it ends after the N that the lock saved, so that the tail
+  frame's END bad does not lose it. The rule was added after counterexample
+  9.
 * Sessions are small integers ordered by value, and the feed starts on the
   session of its first frame. An older session is stale, and a newer one is
   a session change unless the old epoch is still closing, in which case the
@@ -186,10 +189,11 @@ forwarding. Every cycle is one rule, in this order:
    it stood in this cycle.
 
 A decision that drops or defers a frame writes nothing and holds nothing
-back. Lines A and B each carry [1,2) and [2,4), and the recovery line a
-response [1,2) while a hole is open, so headers of the three lines reach the
-same feed zero to three cycles apart in every order, and ENDs fall between a
-read and its write.
+back. Lines A and B each carry [1,2), [2,3) and [3,4), and the recovery line
+a response [1,2) while a hole is open, so headers of the three lines reach
+the same feed zero to three cycles apart in every order, ENDs fall between a
+read and its write, and a frame of one line can lie inside the hole that a
+tail-lock frame of the other line opened.
 
 At every write the model classifies the frame again on the entry as it
 stands and requires the same outcome, and requires the write of the
@@ -207,11 +211,15 @@ no hold behind a writing decision               decision differs from the curren
                                                 entry, case 5
 read in the cycle of a write not held back      decision differs from the current
                                                 entry, case 6
+a duplicate inside a held tail frame's hole     decision differs from the current
+dropped, not deferred                           entry, case 9
 ==============================================  ====================================
 
-The two failing variants are not shipped. They are obtained by removing the
-hold or the ``dirty`` test from the firing step, and show that the checks
-catch a missing hold.
+The failing variants are not shipped. The first two are obtained by removing
+the hold or the ``dirty`` test from the firing step, and show that the checks
+catch a missing hold. They were run on the earlier plan, in which each live
+line carried [1,2) and [2,4). The third removes the deferral of step 11's
+drop from the classification and was run on the plan of three frames.
 
 Counterexamples
 ---------------
@@ -292,3 +300,15 @@ showed with the rule as it stood.
    1's value, the drain treated the buffered frame of session 2 as part of
    the closing epoch, and a message of session 2 was committed before its
    SES record.
+
+9. **Duplicate inside the hole of a tail frame that aborts.** Stimulus: both
+   lines lose [1,2), B loses [2,3) too, and B's [3,4) is appended with hole
+   [1,3) and ends bad. A's [2,3) arrives around that END. Expected: A's
+   frame is decided after B's END, as new data when the END is bad.
+   Observed: A's frame lay between F and N and was dropped as a duplicate
+   when its read saw B's tail lock, and taken as new data when the read came
+   after the END, so the outcome turned on the cycle of the END relative to
+   the table read. When the lock was truly held, the range was lost from
+   both lines at B's END bad, against the rule that a winner's END bad never
+   loses what the other line delivered. The unit tests ``arb_end_race`` and
+   ``arb_random_recovery_s10`` cover it.

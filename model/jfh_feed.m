@@ -385,6 +385,9 @@ begin
     case ACT_APPEND, ACT_MARKER: return tail.held;
     -- a fill may pass the tail lock only below the N that lock saved, never into the hole it opened
     case ACT_FILL: return head.held | (tail.held & s + c > tail.saved.n);
+    -- a duplicate inside the hole that the tail frame opened is new data after its END bad
+    case ACT_DROP: return who != LR & started & fses = ses & c > 0 & tail.held &
+                          s + c > tail.saved.n;
     else return false;
   endswitch;
 end;

@@ -3,7 +3,7 @@
 
 const
   MAXS: 5;
-  PL: 2;            -- frames per live line
+  PL: 3;            -- frames per live line
 
 type
   seq_t: 0..MAXS;
@@ -51,17 +51,17 @@ var
   d: seq_t;
   accepted: array [seq_t] of boolean;
 
--- A and B carry [1,2) and [2,4), the recovery line a response for [1,2)
+-- A and B carry [1,2), [2,3) and [3,4), the recovery line a response for [1,2)
 function frame_s(l: line_t; i: 0..PL-1): seq_t;
 begin
   if l = LR then return 1; endif;
-  if i = 0 then return 1; else return 2; endif;
+  return i + 1;
 end;
 
 function frame_e(l: line_t; i: 0..PL-1): seq_t;
 begin
   if l = LR then return 2; endif;
-  if i = 0 then return 2; else return 4; endif;
+  return i + 2;
 end;
 
 function plan_len(l: line_t): 0..PL;
@@ -143,6 +143,8 @@ begin
     if x.tail != NOBODY then return ACT_DEFER; endif;
     return ACT_APPEND;
   endif;
+  -- inside the hole that the tail frame opened
+  if x.tail != NOBODY & e > x.tail_n then return ACT_DEFER; endif;
   return ACT_DROP;
 end;
 

@@ -237,6 +237,9 @@ module jfh_arb_decide
       klass = CLASS_FILL;
     end else if (cmp_s2_q.start_ge_expected || cmp_s2_q.end_gt_expected) begin
       klass = CLASS_APPEND;
+    end else if (cmp_s2_q.tail_held && !cmp_s2_q.end_le_tail_saved) begin
+      // reaches past the N that the tail lock saved, so that frame's END bad makes it new data
+      klass = CLASS_DEFER;
     end else begin
       klass = CLASS_DUP;
     end

@@ -4,13 +4,13 @@ BUILD ?= build
 OUT ?= $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/units/arb
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
-# seed 10 keeps a listed failure of the random recovery run in the suite
+# seed 10 keeps a frame inside the hole of a tail frame that ends bad in the suite
 RECOVERY_SEEDS ?= $(SEEDS) 10
 TESTS := in_order straddle replay fill overflow heartbeat session enable loss dr3 tail_rule \
   fill_owner line_buffer overflow_count reset abort_1514 abort_96 abort_512 abort_stalled \
   abort_cut_stalled
 TESTS += skew_latency tail_hole_fill loss_fill loss_epoch third_epoch session_order
-TESTS += pick_order
+TESTS += pick_order end_race
 PROOF_TESTS := in_order straddle dr3 fill heartbeat reset
 TB := $(CURDIR)/jfh_arb_tb_pkg.sv $(CURDIR)/jfh_arb_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)

@@ -277,6 +277,7 @@ module jfh_arb_tb;
     int trim;
     bit moves_expected;
     bit moves_fill;
+    bit below_expected;
     m = model[frame.feed];
     s = frame.seq;
     e = frame.end_seq();
@@ -351,6 +352,7 @@ module jfh_arb_tb;
     f_now = m.frontier(gb_drain[frame.feed], gb_drain_epoch[frame.feed]);
     moves_expected = 1'b0;
     moves_fill = 1'b0;
+    below_expected = 1'b0;
     if (frame.count == 0) begin
       outcome = seq_before(m.expected, s) ? OUT_MARKER : OUT_DROP;
       moves_expected = (outcome == OUT_MARKER);
@@ -386,6 +388,7 @@ module jfh_arb_tb;
       moves_expected = 1'b1;
     end else begin
       outcome = OUT_DUPLICATE;
+      below_expected = 1'b1;
     end
 
     // locks held by frames still arriving
@@ -394,6 +397,9 @@ module jfh_arb_tb;
         )) || (m.tail_holder != null && m.tail_holder.line != frame.line && m.overlaps(
             m.tail_holder, frame
         )) || (moves_expected && m.tail_holder != null) || (moves_fill && m.head_holder != null) ||
+            (below_expected && m.tail_holder != null && !seq_at_or_before(
+            e, m.tail_holder.saved_expected
+        )) ||
             (outcome == OUT_FILL && m.tail_holder != null && !seq_at_or_before(
             e, m.tail_holder.saved_expected
         )) || (outcome == OUT_FILL && m.fill_holder != null && lane_of_line(

@@ -906,8 +906,54 @@ task automatic test_pick_order();
   checkpoint("pick order");
 endtask
 
+// a frame inside the hole that the other line's tail frame opened, arriving from two cycles
+// before to three cycles after that frame's END bad; from its END on the frame is new data
+task automatic test_end_race();
+  seq_t s;
+  enable_feed(0, 0);
+  s = 1000;
+  for (int holder = LINE_A; holder <= LINE_B; holder++) begin
+    for (int offset = -2; offset <= 3; offset++) begin
+      jfh_arb_frame start;
+      jfh_arb_frame tail;
+      jfh_arb_frame middle;
+      jfh_arb_frame fill;
+      int other;
+      other = 1 - holder;
+
+      // both lines deliver [s, s+2) and lose [s+2, s+3)
+      start = make_frame(holder, 0, s, 2);
+      send(start);
+      send(copy_frame(start, other));
+      wait_rx();
+
+      // the holder loses [s+3, s+5) and its [s+5, s+10) opens hole [s+2, s+5) and ends bad
+      tail = sized_frame(holder, 0, s + 5, 5, 200);
+      tail.fcs_error = 1'b1;
+      middle = make_frame(other, 0, s + 3, 2);
+      send(tail);
+      send(middle, tail.words_to_send + offset - 1);
+      wait_rx();
+
+      // the other line delivers the rest, and recovery fills from s+2
+      send(copy_frame(tail, other));
+      wait_rx();
+      fill = make_frame(REC_LINE, 0, s + 2, 8);
+      send(fill);
+      settle();
+      if (offset >= 0 && !middle.seen_write) begin
+        fail($sformatf("holder %0d offset %0d: %s not written", holder, offset, middle.describe()));
+      end
+      s += 10;
+    end
+  end
+  expect_delivered(0, s, "end race");
+  checkpoint("end race");
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
+    "end_race": test_end_race();
     "skew_latency": test_skew_latency();
     "tail_hole_fill": test_tail_hole_fill();
     "loss_fill": test_loss_fill();

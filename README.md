@@ -144,10 +144,10 @@ scenario, an undecided or timed-out run, or a run short of its depth fails
 
 | Murphi model | states | result | make target |
 |---|---|---|---|
-| feed rules, heartbeat and session plan | 7,123,363 | passed | `make model` |
-| feed rules, plan of single frames | 9,393,458 | passed | `make model` |
-| feed rules, three sessions (third session refused while the old epoch drains) | 1,110,481 | passed | `make model` |
-| feed table pipeline, holds as built | 6,453 | passed | `make model` |
+| feed rules, heartbeat and session plan | 7,118,177 | passed | `make model` |
+| feed rules, plan of single frames | 9,372,904 | passed | `make model` |
+| feed rules, three sessions (third session refused while the old epoch drains) | 1,109,375 | passed | `make model` |
+| feed table pipeline, holds as built | 72,622 | passed | `make model` |
 
 Synthesis runs one unit at a time (Yosys with the slang front end, ASAP7,
 OpenSTA at the slow corner at 2.56 ns with 25 % input and output delays,
@@ -242,17 +242,6 @@ failing.
   commits just ahead of the drain reaches the drain channel about 8 cycles
   after its commit (action and pick registers, bank read, merger, emitter
   and any bank wait). Every top-level drain test meets the target.
-- `arb_random_recovery_s10`: in the random recovery run of the `jfh_arb`
-  unit testbench at seed 10, line A's frame [96,101) opens the hole [94,96)
-  and ends bad, and line B's [94,96) arrives in the next cycle. The
-  reference model appends B's frame, but `jfh_arb` counts it as a duplicate
-  and never writes it, so the model's backlog stays at 4. The seed passes
-  on the design before the loss close was registered and before the lock
-  holder's END was taken from the frame's last word alone, and fails with
-  and without the arrival-order pick, so the fault came in with those
-  timing changes of `jfh_arb`. It is not yet found or fixed. Seed 10 was
-  added to the suite when the decision order of a pair was changed to
-  arrival order, which fixed seeds 1 and 8.
 - The clock is missed by `jfh_arb` at the small build after four attempts,
   by 62.0 ps on this design. The path runs from a frame header's input
   (`rx_arb_hdr`, 640 ps external delay) through the line buffer's
@@ -318,5 +307,7 @@ failing.
   RECOVERED may fall below it, and the recovery line's trimmed and overflow
   counts are not compared. The record streams are compared exactly. No
   bound on these differences is checked.
-- The Murphi plan of heartbeats and sessions ran 739 s on a loaded machine,
-  past the five-minute limit; it ran 249 s on an idle machine.
+- The Murphi plans of heartbeats and sessions and of single frames ran
+  332 s and 426 s on a loaded machine, past the five-minute limit. The
+  earlier model's runs of the same plans took 249 s and 281 s on an idle
+  machine.
