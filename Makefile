@@ -9,7 +9,7 @@ ELAB_BUILDS = large small proof
 
 .PHONY: ci lint lint-format lint-verilator lint-slang elab test coverage coverage-report coverage-toggle \
         model synth pnr \
-        mutants formal gate
+        mutants formal gate unit-seeds
 
 # the checks are independent, so they run side by side; the tests count coverage on the way
 ci:
@@ -46,6 +46,16 @@ elab-%:
 
 test:
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/run_suites.sh
+
+# the random unit tests at seeds 1 to UNIT_SEEDS, SEED_JOBS runs at a time, outside CI
+UNIT_SEEDS ?= 200
+SEED_JOBS ?= 3
+
+unit-seeds:
+	@status=0; for unit in gapbuf arb; do \
+	  UNIT_SEEDS=$(UNIT_SEEDS) SEED_JOBS=$(SEED_JOBS) $(MAKE) --no-print-directory -C dv/units/$$unit \
+	    seeds BUILD=$(BUILD) JOBS=$(JOBS) || status=1; \
+	done; exit $$status
 
 coverage:
 	$(MAKE) test COVERAGE=1

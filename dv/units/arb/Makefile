@@ -26,7 +26,7 @@ VFLAGS += --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt -CFLAGS -O0
 RUN_FLAGS += +verilator+coverage+file+$(OUT)/cov/$$name.dat
 endif
 
-.PHONY: test build clean
+.PHONY: test build seeds clean
 
 build: $(OUT)/small/Vjfh_arb_tb $(OUT)/proof/Vjfh_arb_tb
 
@@ -64,6 +64,10 @@ test: | $(OUT)
 	for s in $(RECOVERY_SEEDS); do run small random_recovery $$s arb_random_recovery_s$$s; done; \
 	for t in $(PROOF_TESTS); do run proof $$t 1 arb_proof_$$t; done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# the random tests at seeds 1 to UNIT_SEEDS, outside CI
+seeds: $(OUT)/small/Vjfh_arb_tb
+	@../seeds.sh $(OUT) Vjfh_arb_tb arb small:random small:random_recovery
 
 clean:
 	rm -rf $(OUT)

@@ -1,5 +1,7 @@
 ROOT := $(abspath ../../..)
-OUT ?= $(ROOT)/build/units/gapbuf
+BUILD ?= build
+# a relative build folder is taken from the repository root, as make test runs from there
+OUT ?= $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/units/gapbuf
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
 TESTS := basic ports dr1 dr2 dr4 dr8 dr12 dr13 trim quota floor all_pages close_loss close_epoch \
@@ -18,7 +20,7 @@ VFLAGS += --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt -CFLAGS -O1
 RUN_FLAGS += +verilator+coverage+file+$(OUT)/cov/$$name.dat
 endif
 
-.PHONY: test build clean
+.PHONY: test build seeds clean
 
 build: $(OUT)/small/Vjfh_gapbuf_tb $(OUT)/proof/Vjfh_gapbuf_tb
 
@@ -56,6 +58,10 @@ test: | $(OUT)
 	for t in $(PROOF_TESTS); do run proof $$t 1 gapbuf_proof_$$t; done; \
 	for s in $(SEEDS); do run proof random $$s gapbuf_proof_random_s$$s; done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# the random tests at seeds 1 to UNIT_SEEDS, outside CI
+seeds: build
+	@../seeds.sh $(OUT) Vjfh_gapbuf_tb gapbuf small:random proof:random
 
 clean:
 	rm -rf $(OUT)
