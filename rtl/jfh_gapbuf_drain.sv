@@ -484,7 +484,7 @@ module jfh_gapbuf_drain
     for (int l = 0; l < 2; l++) begin
       head_trimmed[l] = seq_before(head_hdr[l].seq, point_q);
       head_extends[l] = seq_before(point_q, head_end[l]);
-      head_trim[l] = COUNT_W'(point_q - head_hdr[l].seq);
+      head_trim[l] = COUNT_W'(seq_t'(point_q - head_hdr[l].seq));
       head_accepted[l] = consumed_q[l] + dr_rows_t'(head_rows[l]);
     end
   end
@@ -787,7 +787,7 @@ module jfh_gapbuf_drain
       token_in.kind = SEG_GAP;
       token_in.loss = 1'b1;
       token_in.seq = point_q;
-      token_in.value = WORD_W'(loss_target - point_q);
+      token_in.value = WORD_W'(seq_t'(loss_target - point_q));
       token_in.set_point = 1'b1;
       token_in.point_epoch = epoch_q;
       token_in.point = loss_target;
@@ -796,7 +796,7 @@ module jfh_gapbuf_drain
       token_in.kind = SEG_GAP;
       token_in.loss = cur_q.act.loss;
       token_in.seq = cur_q.act.first;
-      token_in.value = WORD_W'(cur_q.act.target - cur_q.act.first);
+      token_in.value = WORD_W'(seq_t'(cur_q.act.target - cur_q.act.first));
       token_in.set_point = 1'b1;
       token_in.point_epoch = epoch_q;
       token_in.point = cur_q.act.target;
