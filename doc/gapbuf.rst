@@ -57,7 +57,15 @@ when the drain stopped exactly at the end of its fetched rows, and the next
 stream then reads it first. A position is a page and a row, and row
 ``PAGE_ROWS`` marks the end of a page. A list is empty when its head equals
 its tail. An empty list gives its last page back once no write port holds
-it, so a drained feed holds no pages.
+it and no drain serves its feed, so a drained feed holds no pages.
+
+A frame that joins an empty list which still holds its last page starts in
+that page, or in a new page linked from it when the tail is at the page end.
+While no drain serves the feed, the head moves to the frame's start and a
+page left behind is given back at once. While a drain serves the feed, the
+head stays at the old tail, because the drain has loaded it as its position,
+and the drain gives the old page back when it follows the link. Moving the
+head and giving the page back there too would release the page twice.
 
 Free list
 ~~~~~~~~~

@@ -523,11 +523,15 @@ module jfh_gapbuf
               empty_now = !list_q[f][l].has_page || (head_now == list_q[f][l].tail);
               list_q[f][l].has_page <= 1'b1;
               list_q[f][l].tail <= write_list_end[lane];
+              // A drain serving the feed has loaded the old tail as the list head, and
+              // gives its page back when it follows the link, so the head stays there.
               if (empty_now) begin
-                list_q[f][l].head  <= write_list_start[lane];
                 list_q[f][l].known <= 1'b1;
                 list_q[f][l].cache <= write_list_head[lane];
-                if (list_q[f][l].has_page &&
+                if (!list_q[f][l].has_page || !serving[f]) begin
+                  list_q[f][l].head <= write_list_start[lane];
+                end
+                if (list_q[f][l].has_page && !serving[f] &&
                     (write_list_start[lane].page != list_q[f][l].tail.page)) begin
                   orphan_valid_q[f][l] <= 1'b1;
                   orphan_page_q[f][l]  <= list_q[f][l].tail.page;

@@ -4,6 +4,8 @@ BUILD ?= build
 OUT ?= $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/units/gapbuf
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
+# proof-build seeds 12 and 24 found a page released twice and a trim across the 8-bit wrap
+PROOF_SEEDS ?= $(SEEDS) 12 24
 TESTS := basic ports dr1 dr2 dr4 dr8 dr12 dr13 trim quota floor all_pages close_loss close_epoch \
   close_disable hole_report reset rsv_cycle
 PROOF_TESTS := basic dr1 dr2 dr4 trim close_loss close_epoch reset
@@ -56,7 +58,7 @@ test: | $(OUT)
 	for t in $(TESTS); do run small $$t 1 gapbuf_$$t; done; \
 	for s in $(SEEDS); do run small random $$s gapbuf_random_s$$s; done; \
 	for t in $(PROOF_TESTS); do run proof $$t 1 gapbuf_proof_$$t; done; \
-	for s in $(SEEDS); do run proof random $$s gapbuf_proof_random_s$$s; done; \
+	for s in $(PROOF_SEEDS); do run proof random $$s gapbuf_proof_random_s$$s; done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 # the random tests at seeds 1 to UNIT_SEEDS, outside CI
