@@ -129,6 +129,9 @@ module jfh_gapbuf_tb;
   jfh_gb_frame rsv_previous[NLANES];
   bit rsv_strict[NLANES];
   bit rsv_expect[NLANES];
+  bit rsv_may[NLANES];
+  bit list_loose[NFEEDS][LIST_COUNT];
+  bit list_was_full[NFEEDS][LIST_COUNT];
   jfh_gb_frame write_queue[NLANES][$];
   jfh_gb_frame write_frame[NLANES];
   int write_phase[NLANES];
@@ -173,40 +176,52 @@ module jfh_gapbuf_tb;
     return csr_feed_cfg[f].enable || view_busy[f] || gb_csr_feed_busy[f];
   endfunction
 
-  function automatic int used_pages(int f);
-    return feed_ref[f].held_pages() + feed_ref[f].reserved_pages;
+  // An emptied list keeps its last page while a writer or a drain holds it, and frames that
+  // join it then start in that page, so until the list has been given back its pages are known
+  // only to within one.
+  function automatic int used_pages(int f, bit high = 0);
+    int loose;
+    loose = 0;
+    if (high) foreach (list_loose[f][l]) loose += int'(list_loose[f][l]);
+    return feed_ref[f].held_pages() + feed_ref[f].reserved_pages + loose;
   endfunction
 
-  function automatic int unused_floor(int f);
+  function automatic int unused_floor(int f, bit high = 0);
     int floor_pages;
     floor_pages = int'(csr_cfg.floor_pages);
     if (!floor_active(f)) return 0;
-    return (used_pages(f) < floor_pages) ? floor_pages - used_pages(f) : 0;
+    return (used_pages(f, high) < floor_pages) ? floor_pages - used_pages(f, high) : 0;
   endfunction
 
-  function automatic int pool_pages();
+  function automatic int pool_pages(bit high = 0);
     int pool;
     pool = NPAGES;
-    for (int g = 0; g < NFEEDS; g++) pool -= used_pages(g) + unused_floor(g);
+    for (int g = 0; g < NFEEDS; g++) pool -= used_pages(g, high) + unused_floor(g, high);
     return pool;
   endfunction
 
   // one lane of a cycle: the quota sees the pages granted to the feed in lower lanes, the pool
-  // sees the growth of every lower lane that passed its quota check
+  // sees the growth of every lower lane that passed its quota check; high gives whether the
+  // request must be granted, low whether it may be
   function automatic bit reservation_fits(int f, int pages, int earlier, int pool_left,
-                                          inout int ahead);
+                                          inout int ahead, input bit high);
+    int low_used;
+    int high_used;
     int used;
+    int quota;
     int floor_pages;
     int growth;
     int lower;
-    used = used_pages(f) + earlier;
-    if (used + pages > int'(csr_feed_cfg[f].quota_kib) * 4) return 0;
+    low_used = used_pages(f, 0) + earlier;
+    high_used = used_pages(f, 1) + earlier;
+    used = high ? high_used : low_used;
+    quota = int'(csr_feed_cfg[f].quota_kib) * 4;
     floor_pages = floor_active(f) ? int'(csr_cfg.floor_pages) : 0;
     growth = ((used + pages > floor_pages) ? used + pages : floor_pages) -
         ((used > floor_pages) ? used : floor_pages);
     lower = ahead;
-    ahead += growth;
-    return growth == 0 || lower + growth <= pool_left;
+    if ((high ? low_used : high_used) + pages <= quota) ahead += growth;
+    return used + pages <= quota && (growth == 0 || lower + growth <= pool_left);
   endfunction
 
   function automatic bit pair_has_work(int p);
@@ -308,7 +323,7 @@ module jfh_gapbuf_tb;
                head.describe()
                ));
         end
-        if (seq_t'(hdr.trim) != trim) begin
+        if (64'(hdr.trim) != 64'(trim)) begin
           fail($sformatf(
                "feed %0d frame %0d trim %0d, expected %0d (D=%0d)",
                f,
@@ -343,7 +358,7 @@ module jfh_gapbuf_tb;
       end
       SEG_GAP: begin
         if (r.loss_pending && r.drain_seq == r.loss_first) begin
-          if (hdr.seq != r.loss_first || seq_t'(hdr.value) != r.loss_end - r.loss_first) begin
+          if (hdr.seq != r.loss_first || hdr.value != 64'(seq_t'(r.loss_end - r.loss_first))) begin
             fail($sformatf(
                  "feed %0d GAP first %0d count %0d, expected loss %0d count %0d",
                  f,
@@ -359,7 +374,7 @@ module jfh_gapbuf_tb;
                 r.drain_seq, r.lists[r.lower_head()][0].seq
             )) begin
           head = r.lists[r.lower_head()][0];
-          if (hdr.seq != r.drain_seq || seq_t'(hdr.value) != head.seq - r.drain_seq) begin
+          if (hdr.seq != r.drain_seq || hdr.value != 64'(seq_t'(head.seq - r.drain_seq))) begin
             fail($sformatf(
                  "feed %0d close GAP first %0d count %0d, expected %0d count %0d",
                  f,
@@ -601,13 +616,28 @@ module jfh_gapbuf_tb;
         end
       end
 
+      // lists that have emptied, until their last page has surely been given back
+      for (int f = 0; f < NFEEDS; f++) begin
+        for (int l = 0; l < LIST_COUNT; l++) begin
+          if (feed_ref[f].lists[l].size() != 0) begin
+            list_was_full[f][l] = 1'b1;
+          end else begin
+            if (list_was_full[f][l]) list_loose[f][l] = 1'b1;
+            list_was_full[f][l] = 1'b0;
+            if (!writes_of_feed(f, 0) && cycle - last_drain_activity > QUIET_CYCLES) begin
+              list_loose[f][l] = 1'b0;
+            end
+          end
+        end
+      end
+
       // reservation answers
       for (int l = 0; l < NLANES; l++) begin
         if (rsv_previous[l] != null) begin
           jfh_gb_frame frame;
           frame = rsv_previous[l];
           if (gb_arb_rsv_ok[l]) begin
-            if (!rsv_expect[l] && (rsv_strict[l] || used_pages(
+            if (!rsv_may[l] && (rsv_strict[l] || used_pages(
                     frame.feed
                 ) > int'(csr_feed_cfg[frame.feed].quota_kib) * 4)) begin
               fail($sformatf(
@@ -667,20 +697,29 @@ module jfh_gapbuf_tb;
 
       // reservations presented in the ended cycle, decided together
       begin
-        int earlier[NFEEDS];
-        int pool_left;
-        int ahead;
-        pool_left = pool_pages();
-        ahead = 0;
-        foreach (earlier[f]) earlier[f] = 0;
+        int earlier_must[NFEEDS];
+        int earlier_may [NFEEDS];
+        int pool_must;
+        int pool_may;
+        int ahead_must;
+        int ahead_may;
+        pool_must  = pool_pages(1);
+        pool_may   = pool_pages(0);
+        ahead_must = 0;
+        ahead_may  = 0;
+        foreach (earlier_must[f]) earlier_must[f] = 0;
+        foreach (earlier_may[f]) earlier_may[f] = 0;
         for (int l = 0; l < NLANES; l++) begin
           if (rsv_current[l] != null) begin
             jfh_gb_frame frame;
             frame = rsv_current[l];
-            rsv_expect[l] =
-                reservation_fits(frame.feed, frame.pages, earlier[frame.feed], pool_left, ahead);
+            rsv_expect[l] = reservation_fits(frame.feed, frame.pages, earlier_must[frame.feed],
+                                             pool_must, ahead_must, 1);
+            rsv_may[l] = reservation_fits(frame.feed, frame.pages, earlier_may[frame.feed],
+                                          pool_may, ahead_may, 0);
             rsv_strict[l] = (cycle - last_drain_activity > QUIET_CYCLES) && (last_retire != cycle);
-            if (rsv_expect[l]) earlier[frame.feed] += frame.pages;
+            if (rsv_may[l]) earlier_must[frame.feed] += frame.pages;
+            if (rsv_expect[l]) earlier_may[frame.feed] += frame.pages;
           end
         end
         for (int l = 0; l < NLANES; l++) begin
@@ -1117,6 +1156,8 @@ module jfh_gapbuf_tb;
     hole_reports = 0;
     last_drain_activity = 0;
     last_retire = 0;
+    list_loose = '{default: 0};
+    list_was_full = '{default: 0};
     write_gap_percent = 10;
     hdr_ready_percent = 70;
     word_ready_percent = 80;
