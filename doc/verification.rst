@@ -492,7 +492,10 @@ Not yet covered
 ---------------
 
 Only ``proof_wrap`` and ``proof_dr2`` run the proof build at the top level.
-Every test runs with one seed. No test reaches a counter's wrap at 2\ :sup:`48`,
+Every top-level test runs with one seed. The random tests of the ``jfh_gapbuf``
+and ``jfh_arb`` unit testbenches run at a few fixed seeds in CI, and
+``make unit-seeds`` runs them at seeds 1 to 200 outside CI, with the results
+in the README. No test reaches a counter's wrap at 2\ :sup:`48`,
 and none places a counter read in the same cycle as one of its events. A
 framing-error frame that ends early is checked by its END record only, not by
 the zero bytes that complete its last MSG record.

@@ -81,6 +81,7 @@ summary.
 | `make coverage-toggle` | the small top-level tests built with line, user and toggle coverage, and the report with a toggle column (outside CI) |
 | `make formal` | SymbiYosys and abc proofs at the proof build |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv` against their catching tests |
+| `make unit-seeds` | the random tests of the `jfh_gapbuf` and `jfh_arb` unit testbenches at seeds 1 to `UNIT_SEEDS` (200), `SEED_JOBS` (3) runs at a time, with a summary per unit in `build/units/<unit>/seeds/summary.txt` (outside CI) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth UNIT=<module> BUILD_SIZE=large\|small` | Yosys and OpenSTA at the slow corner (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit at the small build with the OpenROAD flow (outside CI) |
@@ -106,6 +107,31 @@ figures say which state of the design they were taken on.
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.6 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed by their recorded tests, 2 waived with reasons, none survives | `make mutants` |
+
+The random tests of the unit testbenches also ran at seeds 1 to 200 each
+with `make unit-seeds`, outside CI, on this design and on 8 cores beside other
+builds. CI runs seeds 1 to 3 of each, seed 10 of `arb_random_recovery`, and
+seeds 12 and 24 of `gapbuf_proof_random`. The 400 runs took 4.8 minutes for
+`jfh_gapbuf` and under one minute for `jfh_arb`, three at a time, after the
+unit binaries were built.
+
+| test | unit, build | seeds | passed | failed | failing seeds | make target |
+|---|---|---|---|---|---|---|
+| `gapbuf_random` | `jfh_gapbuf`, small | 200 | 200 | 0 | none | `make unit-seeds` |
+| `gapbuf_proof_random` | `jfh_gapbuf`, proof | 200 | 200 | 0 | none | `make unit-seeds` |
+| `arb_random` | `jfh_arb`, small | 200 | 200 | 0 | none | `make unit-seeds` |
+| `arb_random_recovery` | `jfh_arb`, small | 200 | 191 | 9 | 10, 64, 88, 131, 150, 154, 162, 169, 185 | `make unit-seeds` |
+
+The first run of `gapbuf_proof_random` failed at 16 of the 200 seeds, all
+at the proof build. Nine trimmed a frame across the 8-bit sequence wrap,
+because the drain widened the difference of two sequences before
+truncating it, which gave a trim of thousands of messages (and would have
+given a wrong GAP count). Two released a page twice: a frame joined an
+emptied list that still held its last page while a drain served the feed,
+and both the list and the drain gave that page back. Five were refusals
+that the unit model wrongly expected to be granted, because it did not
+know that an emptied list may keep its last page. Both faults of
+`jfh_gapbuf` are fixed, and seeds 24 and 12 joined the suite.
 
 Coverage merges the top-level tests of the small build with the unit tests
 of `jfh_gapbuf` and `jfh_arb`. A line, branch arm or toggle counts once per
@@ -252,7 +278,18 @@ failing.
   and without the arrival-order pick, so the fault came in with those
   timing changes of `jfh_arb`. It is not yet found or fixed. Seed 10 was
   added to the suite when the decision order of a pair was changed to
-  arrival order, which fixed seeds 1 and 8.
+  arrival order, which fixed seeds 1 and 8. `make unit-seeds` fails the
+  same test at eight more seeds, which are not in the suite. Seeds 64, 88
+  and 150 have the shape of seed 10, with B's copy of the hole decided in
+  the cycle of A's END bad or the next, and at 88 and 150 the model's
+  stuck backlog then flags later cut-through frames. At 154 and 162 B's
+  copy arrives two cycles before A's END bad, and `jfh_arb` defers it and
+  then appends it, while the model drops it against A's speculative N. At
+  169 `jfh_arb` cuts B's copy through after A's END bad, while the model
+  still counts A's aborted write in its backlog. At 131 and 185 the first
+  frame after enable ends bad, and the testbench matches the one D setting
+  to the withdrawn expectation of that frame and reports the other as
+  missing.
 - The clock is missed by `jfh_arb` at the small build after four attempts,
   by 62.0 ps on this design. The path runs from a frame header's input
   (`rx_arb_hdr`, 640 ps external delay) through the line buffer's
