@@ -182,8 +182,8 @@ module jfh_arb_decide
   assign val.next_start = st.holes[eff_next].first;
   assign val.tail_saved = st.tail.saved_expected;
   assign val.epoch = st.epoch;
-  assign val.trim_frontier = COUNT_W'(frontier - lane_decide_hdr_s1.seq);
-  assign val.trim_expected = COUNT_W'(st.expected - lane_decide_hdr_s1.seq);
+  assign val.trim_frontier = COUNT_W'(seq_t'(frontier - lane_decide_hdr_s1.seq));
+  assign val.trim_expected = COUNT_W'(seq_t'(st.expected - lane_decide_hdr_s1.seq));
 
   // compare stage registers
   always_ff @(posedge clk or negedge rst_n) begin
