@@ -182,8 +182,8 @@ module jfh_arb_decide
   assign val.next_start = st.holes[eff_next].first;
   assign val.tail_saved = st.tail.saved_expected;
   assign val.epoch = st.epoch;
-  assign val.trim_frontier = COUNT_W'(frontier - lane_decide_hdr_s1.seq);
-  assign val.trim_expected = COUNT_W'(st.expected - lane_decide_hdr_s1.seq);
+  assign val.trim_frontier = COUNT_W'(seq_t'(frontier - lane_decide_hdr_s1.seq));
+  assign val.trim_expected = COUNT_W'(seq_t'(st.expected - lane_decide_hdr_s1.seq));
 
   // compare stage registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,6 +237,9 @@ module jfh_arb_decide
       klass = CLASS_FILL;
     end else if (cmp_s2_q.start_ge_expected || cmp_s2_q.end_gt_expected) begin
       klass = CLASS_APPEND;
+    end else if (cmp_s2_q.tail_held && !cmp_s2_q.end_le_tail_saved) begin
+      // reaches past the N that the tail lock saved, so that frame's END bad makes it new data
+      klass = CLASS_DEFER;
     end else begin
       klass = CLASS_DUP;
     end

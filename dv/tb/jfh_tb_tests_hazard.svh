@@ -245,6 +245,154 @@
     end
   endtask
 
+  // stalls of pair 1 by line and frame id, and the cycles at which each line's duplicates rose
+  longint stall_from[int];
+  longint stall_until[int];
+  longint duplicate_seen[4][$];
+  // the forks read a class member, because they would keep their own copy of a task's variable
+  bit watching;
+
+  // Each feed's opener line loses [h, h+2), and its next frame [h+2, h+7), which opens that hole,
+  // ends bad. The offset of the other line's copy of [h, h+2) is measured from the bad frame's
+  // tlast to the copy's word 7. It runs from -3 to 15 cycles in each of four phases, so the
+  // copy's word 7, and also its first beat, come 0 to 8 cycles after the tlast, and the copy is
+  // decided around the END bad that reverts the feed. Line A opens the holes in phases 1 and 3
+  // and line B in phases 2 and 4. In phases 3 and 4 both lines have lost [s, s+2) before them,
+  // which the server fills only after the last round, so every frame is appended behind that
+  // head gap. Feed 0 runs on pair 0 with its output ready, and feed 1 on pair 1, whose output is
+  // held low from the first beat of every bad frame to 60 cycles after its tlast.
+  task automatic test_abort_hole_copy();
+    int rounds = 19;
+    int phases = 4;
+    watching = 1'b1;
+    review_start("abort_hole_copy", 1'b1, 12000);
+    fork
+      while (watching) begin
+        jfh_frame current;
+        @(negedge env.vif.clk);
+        for (int line = 2; line < 4; line++) begin
+          current = env.macs[line].current;
+          if (current != null && current.fcs && !stall_from.exists(line * 100000 + current.id))
+          begin
+            env.outs[1].stall_left = (current.data.size() + 7) / 8 + 60;
+            stall_from[line*100000+current.id] = cycle;
+            stall_until[line*100000+current.id] = cycle + env.outs[1].stall_left;
+          end
+        end
+      end
+      begin
+        logic [31:0] seen[4] = '{default: '0};
+        while (watching) begin
+          for (int line = 0; line < 4; line++) begin
+            logic [31:0] value;
+            env.apb.read(env.line_reg(line, LINE_DUPLICATES), value);
+            for (logic [31:0] count = seen[line]; count < value; count++)
+              duplicate_seen[line].push_back(cycle);
+            seen[line] = value;
+          end
+        end
+      end
+    join_none
+    env.drain(20000, 2000000);
+    watching = 1'b0;
+    repeat (20) @(negedge env.vif.clk);
+    finish_checks();
+    check_status_idle();
+    if (env.server.requests != 2)
+      fail($sformatf("abort hole: %0d requests, expected one per feed", env.server.requests));
+
+    for (int f = 0; f < 2; f++) begin
+      int lines[longint];
+      int round = 0;
+      longint last_bad = 0;
+      jfh_frame fill;
+      review_expect_stream(f, review_range(1000, 1000 + phases * rounds * 11 + 5));
+      review_committed_lines(f, lines);
+      foreach (env.ingress_log[i]) begin
+        jfh_frame bad = env.ingress_log[i];
+        jfh_frame copy;
+        int opener;
+        int offset;
+        int key;
+        if (bad.kind == FRAME_COUNTED && bad.feed == f && bad.line == REC_LINE && fill == null)
+          fill = bad;
+        if (bad.kind != FRAME_COUNTED || bad.feed != f || !bad.fcs_error) continue;
+        opener = 2 * f + (round / rounds) % 2;
+        offset = round % rounds - 3;
+        round++;
+        last_bad = bad.last_cycle;
+        if (bad.line != opener) begin
+          fail($sformatf("abort hole: %s is not the bad frame of round %0d", bad.describe(),
+                         round));
+          continue;
+        end
+        foreach (env.ingress_log[j]) begin
+          jfh_frame frame = env.ingress_log[j];
+          if (frame.kind == FRAME_COUNTED && frame.feed == f && frame.line == (opener ^ 1) &&
+              frame.seq == bad.seq - 2)
+            copy = frame;
+        end
+        if (copy == null) begin
+          fail($sformatf("abort hole: no copy of the hole before %s", bad.describe()));
+          continue;
+        end
+        note($sformatf(
+             "abort hole: feed %0d, %s ends at %0d, copy %s word 7 at %0d",
+             f,
+             bad.describe(),
+             bad.last_cycle,
+             copy.describe(),
+             copy.word7_cycle
+             ));
+        if (copy.word7_cycle - bad.last_cycle != offset)
+          fail($sformatf(
+               "abort hole: the copy's word 7 is %0d cycles after the bad tlast, expected %0d",
+               copy.word7_cycle - bad.last_cycle,
+               offset
+               ));
+        // a counter read sees a decision a few cycles after it, and the lines are read in turn
+        begin
+          longint from = (copy.word7_cycle < bad.last_cycle ? copy.word7_cycle : bad.last_cycle) - 2;
+          longint upto = (copy.word7_cycle > bad.last_cycle ? copy.word7_cycle : bad.last_cycle) + 30;
+          foreach (duplicate_seen[copy.line][d])
+            if (duplicate_seen[copy.line][d] >= from && duplicate_seen[copy.line][d] <= upto)
+              fail($sformatf(
+                   "abort hole: feed %0d, phase %0d, %s with word 7 %0d cycles after the bad tlast was counted as a duplicate",
+                   f,
+                   (round - 1) / rounds + 1,
+                   copy.describe(),
+                   offset
+                   ));
+        end
+        for (longint seq = copy.seq; seq < copy.seq + 2; seq++)
+          if (!lines.exists(seq) || lines[seq] != copy.line)
+            fail($sformatf(
+                 "abort hole: feed %0d sequence %0d was not delivered from line %0d's copy",
+                 f,
+                 seq,
+                 copy.line
+                 ));
+
+        // pair 1 is held from the bad frame's first beat until the copy has ended
+        key = bad.line * 100000 + bad.id;
+        if (f == 1 && (!stall_from.exists(key) || stall_from[key] > bad.first_cycle ||
+                       stall_until[key] <= copy.last_cycle))
+          fail($sformatf("abort hole: pair 1 was not stalled through %s and its copy",
+                         bad.describe()));
+      end
+      if (round != phases * rounds)
+        fail($sformatf("abort hole: feed %0d had %0d bad frames, expected %0d", f, round,
+                       phases * rounds));
+
+      // the head gap of phases 3 and 4 stays open through their rounds
+      if (fill == null || fill.word7_cycle <= last_bad)
+        fail($sformatf("abort hole: feed %0d's head gap was filled before its last round", f));
+      else if (!lines.exists(fill.seq) || lines[fill.seq] != REC_LINE)
+        fail($sformatf("abort hole: feed %0d sequence %0d did not come from the server", f,
+                       fill.seq));
+    end
+  endtask
+
   task automatic run_hazard(string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -255,6 +403,7 @@
       "hazard_epoch": test_hazard_epoch(name, 1'b0);
       "hazard_epochfill": test_hazard_epoch(name, 1'b1);
       "hazard_sessions": test_hazard_sessions();
+      "abort_hole_copy": test_abort_hole_copy();
       default: handled = 1'b0;
     endcase
   endtask

@@ -1,7 +1,11 @@
 ROOT := $(abspath ../../..)
-OUT ?= $(ROOT)/build/units/gapbuf
+BUILD ?= build
+# a relative build folder is taken from the repository root, as make test runs from there
+OUT ?= $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/units/gapbuf
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
+# proof-build seeds 12 and 24 found a page released twice and a trim across the 8-bit wrap
+PROOF_SEEDS ?= $(SEEDS) 12 24
 TESTS := basic ports dr1 dr2 dr4 dr8 dr12 dr13 trim quota floor all_pages close_loss close_epoch \
   close_disable hole_report reset rsv_cycle
 PROOF_TESTS := basic dr1 dr2 dr4 trim close_loss close_epoch reset
@@ -18,7 +22,7 @@ VFLAGS += --coverage-line --coverage-user $(ROOT)/dv/coverage.vlt -CFLAGS -O1
 RUN_FLAGS += +verilator+coverage+file+$(OUT)/cov/$$name.dat
 endif
 
-.PHONY: test build clean
+.PHONY: test build seeds clean
 
 build: $(OUT)/small/Vjfh_gapbuf_tb $(OUT)/proof/Vjfh_gapbuf_tb
 
@@ -54,8 +58,12 @@ test: | $(OUT)
 	for t in $(TESTS); do run small $$t 1 gapbuf_$$t; done; \
 	for s in $(SEEDS); do run small random $$s gapbuf_random_s$$s; done; \
 	for t in $(PROOF_TESTS); do run proof $$t 1 gapbuf_proof_$$t; done; \
-	for s in $(SEEDS); do run proof random $$s gapbuf_proof_random_s$$s; done; \
+	for s in $(PROOF_SEEDS); do run proof random $$s gapbuf_proof_random_s$$s; done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# the random tests at seeds 1 to UNIT_SEEDS, outside CI
+seeds: build
+	@../seeds.sh $(OUT) Vjfh_gapbuf_tb gapbuf small:random proof:random
 
 clean:
 	rm -rf $(OUT)

@@ -27,17 +27,17 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 |---|---|
 | 64-bit AXI4-Stream ingress per line with an FCS flag, Ethernet with one optional 802.1Q tag, IPv4 with header checksum, UDP and the feed framing | `basic`, `errors`, `pairs`, `cover_reqvlan`, `edge_sizes` |
 | feed matching by group and port per pair, and by port range on the recovery line | `pairs`, `recover`, `edge_match` |
-| first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512`, `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `cover_retry`, `mutant_lockabort` |
-| message-level trimming of overlapping and straddling frames | `straddle`, `opposite`, `edge_sizes`, `edge_wrap`, `mutant_trimseq` |
+| first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512`, `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `cover_retry`, `append_abort_replay`, `abort_hole_copy` |
+| message-level trimming of overlapping and straddling frames | `straddle`, `opposite`, `edge_sizes`, `edge_wrap`, `trim_straddle_inflight`, `trim_straddle_serial` |
 | serial sequence order across the 64-bit wrap, and across the 8-bit wrap of the proof build | `edge_wrap`, `proof_wrap`, `proof_dr2` |
 | paged gap buffer on fakeram7_256x256 macros with per-feed quotas, a reserved floor and a shared pool, with the requests of one cycle decided together | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill`, `cover_pressure`, `pool_pressure`, `pool_samecycle`, `pool_race` |
 | drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists`, `edge_dr1`, `edge_dr2` |
-| gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `mutant_burst` |
-| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `mutant_lossstall` |
+| gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `request_burst` |
+| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog` |
 | heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
-| sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `mutant_session` |
-| one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `mutant_outready` |
-| APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `mutant_linectrl` |
+| sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `session_readback` |
+| one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
+| APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable` |
 | reset in mid-traffic, and the first frame after reset | `reset`, `reset_first`, `edge_reset` |
 
 Builds: large (16 lines, 32 feeds, 1 MiB), small (4 lines, 8 feeds,
@@ -81,6 +81,7 @@ summary.
 | `make coverage-toggle` | the small top-level tests built with line, user and toggle coverage, and the report with a toggle column (outside CI) |
 | `make formal` | SymbiYosys and abc proofs at the proof build |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv` against their catching tests |
+| `make unit-seeds` | the random tests of the `jfh_gapbuf` and `jfh_arb` unit testbenches at seeds 1 to `UNIT_SEEDS` (200), `SEED_JOBS` (3) runs at a time, with a summary per unit in `build/units/<unit>/seeds/summary.txt` (outside CI) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth UNIT=<module> BUILD_SIZE=large\|small` | Yosys and OpenSTA at the slow corner (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit at the small build with the OpenROAD flow (outside CI) |
@@ -106,6 +107,31 @@ figures say which state of the design they were taken on.
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.6 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed by their recorded tests, 2 waived with reasons, none survives | `make mutants` |
+
+The random tests of the unit testbenches also ran at seeds 1 to 200 each
+with `make unit-seeds`, outside CI, on this design and on 8 cores beside other
+builds. CI runs seeds 1 to 3 of each, seed 10 of `arb_random_recovery`, and
+seeds 12 and 24 of `gapbuf_proof_random`. The 400 runs took 4.8 minutes for
+`jfh_gapbuf` and under one minute for `jfh_arb`, three at a time, after the
+unit binaries were built.
+
+| test | unit, build | seeds | passed | failed | failing seeds | make target |
+|---|---|---|---|---|---|---|
+| `gapbuf_random` | `jfh_gapbuf`, small | 200 | 200 | 0 | none | `make unit-seeds` |
+| `gapbuf_proof_random` | `jfh_gapbuf`, proof | 200 | 200 | 0 | none | `make unit-seeds` |
+| `arb_random` | `jfh_arb`, small | 200 | 200 | 0 | none | `make unit-seeds` |
+| `arb_random_recovery` | `jfh_arb`, small | 200 | 191 | 9 | 10, 64, 88, 131, 150, 154, 162, 169, 185 | `make unit-seeds` |
+
+The first run of `gapbuf_proof_random` failed at 16 of the 200 seeds, all
+at the proof build. Nine trimmed a frame across the 8-bit sequence wrap,
+because the drain widened the difference of two sequences before
+truncating it, which gave a trim of thousands of messages (and would have
+given a wrong GAP count). Two released a page twice: a frame joined an
+emptied list that still held its last page while a drain served the feed,
+and both the list and the drain gave that page back. Five were refusals
+that the unit model wrongly expected to be granted, because it did not
+know that an emptied list may keep its last page. Both faults of
+`jfh_gapbuf` are fixed, and seeds 24 and 12 joined the suite.
 
 Coverage merges the top-level tests of the small build with the unit tests
 of `jfh_gapbuf` and `jfh_arb`. A line, branch arm or toggle counts once per
@@ -144,10 +170,10 @@ scenario, an undecided or timed-out run, or a run short of its depth fails
 
 | Murphi model | states | result | make target |
 |---|---|---|---|
-| feed rules, heartbeat and session plan | 7,123,363 | passed | `make model` |
-| feed rules, plan of single frames | 9,393,458 | passed | `make model` |
-| feed rules, three sessions (third session refused while the old epoch drains) | 1,110,481 | passed | `make model` |
-| feed table pipeline, holds as built | 6,453 | passed | `make model` |
+| feed rules, heartbeat and session plan | 7,118,177 | passed | `make model` |
+| feed rules, plan of single frames | 9,372,904 | passed | `make model` |
+| feed rules, three sessions (third session refused while the old epoch drains) | 1,109,375 | passed | `make model` |
+| feed table pipeline, holds as built | 72,622 | passed | `make model` |
 
 Synthesis runs one unit at a time (Yosys with the slang front end, ASAP7,
 OpenSTA at the slow corner at 2.56 ns with 25 % input and output delays,
@@ -242,17 +268,17 @@ failing.
   commits just ahead of the drain reaches the drain channel about 8 cycles
   after its commit (action and pick registers, bank read, merger, emitter
   and any bank wait). Every top-level drain test meets the target.
-- `arb_random_recovery_s10`: in the random recovery run of the `jfh_arb`
-  unit testbench at seed 10, line A's frame [96,101) opens the hole [94,96)
-  and ends bad, and line B's [94,96) arrives in the next cycle. The
-  reference model appends B's frame, but `jfh_arb` counts it as a duplicate
-  and never writes it, so the model's backlog stays at 4. The seed passes
-  on the design before the loss close was registered and before the lock
-  holder's END was taken from the frame's last word alone, and fails with
-  and without the arrival-order pick, so the fault came in with those
-  timing changes of `jfh_arb`. It is not yet found or fixed. Seed 10 was
-  added to the suite when the decision order of a pair was changed to
-  arrival order, which fixed seeds 1 and 8.
+- `abort_hole_copy`: the top-level form of the same fault. With a head gap
+  open, line A's append [h+2, h+7) opens the hole [h, h+2) and ends bad,
+  and line B's copy of exactly [h, h+2) has its word 7 from 3 cycles before
+  to 1 cycle after A's `tlast`. `jfh_arb` counts the copy as a duplicate, so
+  line B's later [h+2, h+7) opens the hole for real and the range comes
+  only from recovery. Per such round the block counts one more duplicate on
+  line B and one more gap than the model, and the server's response is a
+  fill for the block where the model finds a duplicate. The same holds with
+  the lines swapped and with the output stalled. With F at N, and at every
+  offset from 2 to 15 cycles, the copy is delivered as the specification
+  states.
 - The clock is missed by `jfh_arb` at the small build after four attempts,
   by 62.0 ps on this design. The path runs from a frame header's input
   (`rx_arb_hdr`, 640 ps external delay) through the line buffer's
@@ -312,11 +338,13 @@ failing.
   epoch close, which turns each into a GAP record, rather than as explicit
   loss ranges.
 - The drain point D moves when a record is handed to `jfh_out`, before it
-  appears at the output port. The reference model cannot see the hand-off,
-  so in `edge_storm` (output ready 55 % of the time, up to 10 open holes)
-  the recovery line's duplicates may exceed the model's and a feed's
-  RECOVERED may fall below it, and the recovery line's trimmed and overflow
-  counts are not compared. The record streams are compared exactly. No
-  bound on these differences is checked.
-- The Murphi plan of heartbeats and sessions ran 739 s on a loaded machine,
-  past the five-minute limit; it ran 249 s on an idle machine.
+  appears at the output port, and the reference model follows the port. In
+  `edge_storm` (output ready 55 % of the time, up to 10 open holes) the
+  duplicates, overflows and trimmed messages of each line and the RECOVERED
+  and LOST counts of each feed are therefore checked within the difference
+  that the interface specification allows for that lead, not exactly. The
+  record streams and every other counter are compared exactly.
+- The Murphi plans of heartbeats and sessions and of single frames ran
+  332 s and 426 s on a loaded machine, past the five-minute limit. The
+  earlier model's runs of the same plans took 249 s and 281 s on an idle
+  machine.
