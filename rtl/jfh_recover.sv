@@ -81,6 +81,8 @@ module jfh_recover
   feed_t loss_pick_feed;
   logic loss_offer_valid_q;
   feed_t loss_offer_feed_q;
+  logic loss_offer_epoch_q;
+  seq_t loss_offer_first_q;
   logic loss_take;
 
   // lines of each feed's pair
@@ -280,10 +282,20 @@ module jfh_recover
     end
   end
 
+  // The head gap is tagged at the pick, a cycle ahead of the offer, so the view's frontier does
+  // not run into jfh_arb's loss compares in the same cycle. A hole that closes in between makes
+  // jfh_arb drop the declaration, as it drops any stale one.
+  always_ff @(posedge clk) begin
+    if (loss_pick_valid) begin
+      loss_offer_epoch_q <= arb_feed_view[loss_pick_feed].epoch;
+      loss_offer_first_q <= arb_feed_view[loss_pick_feed].frontier;
+    end
+  end
+
   assign rec_arb_loss_valid = loss_offer_valid_q && feed_loss_request[loss_offer_feed_q];
   assign rec_arb_loss.feed = loss_offer_feed_q;
-  assign rec_arb_loss.epoch = arb_feed_view[loss_offer_feed_q].epoch;
-  assign rec_arb_loss.first = arb_feed_view[loss_offer_feed_q].frontier;
+  assign rec_arb_loss.epoch = loss_offer_epoch_q;
+  assign rec_arb_loss.first = loss_offer_first_q;
   assign loss_take = rec_arb_loss_valid && arb_rec_loss_ready;
 
   always_comb begin
