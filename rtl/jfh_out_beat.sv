@@ -49,6 +49,7 @@ module jfh_out_beat
   slot_t next_slot;
   logic [COUNT_W-1:0] cur_remain;
   logic cur_exhausted;
+  seq_t seg_seq;
   seq_t cur_seq;
   slot_t occupancy;
   logic avail0;
@@ -66,7 +67,8 @@ module jfh_out_beat
   assign next_slot = cur_slot + 1'b1;
   assign cur_remain = first_q ? walk_beat_item.length : remain_q;
   assign cur_exhausted = !first_q && exhausted_q;
-  assign cur_seq = fresh_q ? walk_beat_seg.seq : seq_q;
+  assign seg_seq = walk_beat_seg.seq + seq_t'(walk_beat_seg.trim);
+  assign cur_seq = fresh_q ? seg_seq : seq_q;
   assign occupancy = walk_beat_write_slot - release_slot_q;
   assign avail0 = (cur_slot - release_slot_q) < occupancy;
   assign avail1 = (next_slot - release_slot_q) < occupancy;
@@ -125,7 +127,7 @@ module jfh_out_beat
         beat_user.timestamp = walk_beat_seg.aux;
       end
       REC_END: begin
-        beat_user.seq = walk_beat_seg.seq;
+        beat_user.seq = seg_seq;
         beat_user.length = walk_beat_item.length;
         beat_user.timestamp = walk_beat_seg.aux;
         beat_user.good = !walk_beat_item.status.fcs_error && !walk_beat_item.status.framing_error;
@@ -135,7 +137,7 @@ module jfh_out_beat
       end
       default: begin
         beat_data = walk_beat_seg.aux;
-        beat_user.seq = walk_beat_seg.seq;
+        beat_user.seq = seg_seq;
       end
     endcase
   end

@@ -25,9 +25,11 @@ package jfh_out_pkg;
     jfh_status_t status;
   } jfh_out_item_t;
 
+  // the trim is added behind the segment queue, off the cut-through start path
   typedef struct packed {
     feed_t feed;
     seq_t seq;
+    logic [COUNT_W-1:0] trim;
     logic [WORD_W-1:0] aux;
     logic buffered;
   } jfh_out_seg_t;

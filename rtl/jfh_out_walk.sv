@@ -88,10 +88,11 @@ module jfh_out_walk
     walk_beat_seg.feed = hdr.feed;
     walk_beat_seg.buffered = 1'b1;
     walk_beat_seg.seq = hdr.seq;
+    walk_beat_seg.trim = '0;
     walk_beat_seg.aux = hdr.value;
     case (hdr.kind)
       SEG_FRAME: begin
-        walk_beat_seg.seq = hdr.seq + seq_t'(hdr.trim);
+        walk_beat_seg.trim = hdr.trim;
         walk_beat_seg.aux = hdr.timestamp;
         walk_beat_seg.buffered = hdr.buffered;
       end
