@@ -241,7 +241,9 @@ loss that ``jfh_recover`` declared is reported by neither, because
 
 ``jfh_recover`` declares a gap lost with ``rec_arb_loss_valid`` and
 ``rec_arb_loss`` (``jfh_loss_t``: the feed, and the epoch and frontier that
-the view showed for it). The declaration is offered again every cycle while
+the view showed for it in the cycle of the pick, one cycle before the offer,
+so that the view's frontier does not reach ``jfh_arb``'s loss compares in the
+cycle it is formed). The declaration is offered again every cycle while
 the view shows the same head hole with the head lock free, and it may move to
 another feed or drop without being taken. ``rec_tx_valid`` may also drop before
 ``tx_rec_ready`` takes it, when the feed's gap has moved on, which is how a
