@@ -103,7 +103,7 @@ figures say which state of the design they were taken on.
 | throughput, both lines of every pair at full rate, 96-byte frames, large build | nothing lost, output keeps up | 3,840 frames and 10,945 output beats in 6,485 cycles, nothing buffered or lost | `make test`, `throughput` |
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
-| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) | `make synth`, `make pnr` |
+| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.6 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed by their recorded tests, 2 waived with reasons, none survives | `make mutants` |
@@ -194,9 +194,17 @@ files. Each row names the state of the design it was taken on.
 | `jfh_gapbuf`, first attempt (with 32 fakeram7_256x256 and 16 fakeregfile_128x64) | small | 312,770 | 35,133 | 131,720.7 | -2,194.8 ps (missed) | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf`, second attempt, this design | small | 308,775 | 38,264 | 132,026.7 | +455.0 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf_rsv` | small | 7,127 | 456 | 881.9 | +756.5 ps | `make synth UNIT=jfh_gapbuf_rsv BUILD_SIZE=small` |
-| `jfh_gapbuf_rsv` (9 lanes) | large | 36,778 | 1,762 | 4,432.0 | +49.9 ps | `make synth UNIT=jfh_gapbuf_rsv` |
+| `jfh_gapbuf_rsv` (9 lanes, 2 release ports, the parameter's default) | large | 36,778 | 1,762 | 4,432.0 | +49.9 ps | `make synth UNIT=jfh_gapbuf_rsv` |
+| `jfh_gapbuf_rsv` (9 lanes, 9 release ports as in the unit), this design | large | 39,432 | 1,804 | 4,740.5 | +31.7 ps | `make synth UNIT=jfh_gapbuf_rsv VERILOG_TOP_PARAMS="NRELEASE 9"` |
 | `jfh_gapbuf_drain` | small | 82,901 | 11,644 | | +276.5 ps | `make synth UNIT=jfh_gapbuf_drain BUILD_SIZE=small` |
+| `jfh_gapbuf_drain` (with its issuer and emitter), this design | large | 126,442 | 11,816 | 14,492.1 | +270.3 ps | `make synth UNIT=jfh_gapbuf_drain` |
+| `jfh_gapbuf_issue`, this design | large | 28,389 | 919 | 2,766.3 | +661.7 ps | `make synth UNIT=jfh_gapbuf_issue` |
+| `jfh_gapbuf_emit`, this design | large | 20,188 | 3,702 | 2,801.6 | +1,165.7 ps | `make synth UNIT=jfh_gapbuf_emit` |
+| `jfh_gapbuf_write` (one write port), this design | large | 10,656 | 1,995 | 1,490.5 | +1,000.5 ps | `make synth UNIT=jfh_gapbuf_write` |
+| `jfh_gapbuf_link` (16 readers as in the unit), this design | large | 5,932 | 61 | 9,422.9 | +243.7 ps | `make synth UNIT=jfh_gapbuf_link VERILOG_TOP_PARAMS="NREAD 16"` |
+| `jfh_out` (one pair), trim added behind the segment queue, this design | large | 13,635 | 1,469 | 1,711.4 | +334.7 ps | `make synth UNIT=jfh_out` |
 | `jfh_top`, whole build, before the `jfh_gapbuf` timing changes | small | 816,495 | 85,353 | 199,145.3 | -2,610.2 ps (missed) | `make synth UNIT=jfh_top BUILD_SIZE=small` |
+| `jfh_top`, whole build, after the `jfh_gapbuf` timing changes and before the loss tag and trim changes | small | 835,271 | 89,425 | 202,016.9 | -548.6 ps (missed) | `make synth UNIT=jfh_top BUILD_SIZE=small` |
 
 The second `jfh_gapbuf` attempt meets the clock in every module. Its
 reservation unit decides the requests of one cycle together from registered
@@ -214,19 +222,66 @@ headers in arrival order. It misses by 62.0 ps from a header's input
 registered serial compares, and the
 feed table by 10.6 ps. `jfh_arb` runs took 22 to 48 minutes and 1.4 GB.
 
-The whole small build took 88 minutes and 7.9 GB. Its worst path ran from a
-line buffer's allocation pointer through the buffer decision (the
+The first whole small build took 88 minutes and 7.9 GB. Its worst path ran
+from a line buffer's allocation pointer through the buffer decision (the
 reservation request arrives at about 1.2 ns) into the old lane-order
-reservation chain, and the feed table was at -668.4 ps. Every other unit
-met the clock inside the whole build. It was not run again after the
-`jfh_gapbuf` changes. The reset tree is cut at the reset synchronizer's
-output flop, because it is buffered only in layout.
+reservation chain, and the feed table was at -668.4 ps. The reset tree is
+cut at the reset synchronizer's output flop, because it is buffered only in
+layout.
 
-`jfh_arb` and `jfh_gapbuf` were not synthesized at the large build.
-`jfh_gapbuf` needed 6.9 GB at the small build and about four times the
-cells at the large build, more than the machine's 23 GB. `jfh_arb` needed
-1.4 GB at the small build, so the large build would fit, but it was not run
-for lack of time (about four times the cells of a 22-minute run).
+The second whole small build ran on the design after the `jfh_gapbuf`
+timing changes, before the fix of the tail-lock hole fault in `jfh_arb` and
+before the two changes below. It took 112 minutes and 8.0 GB. Every unit
+met the clock inside it except two paths across unit boundaries:
+
+| unit | worst setup slack in the whole build |
+|---|---|
+| `jfh_gapbuf` | +364.1 ps |
+| `jfh_arb` pair lanes | +60.1 ps |
+| `jfh_arb` recovery lane | +497.3 ps |
+| `jfh_arb` feed table | -548.6 ps (missed) |
+| `jfh_line_rx` | +573.6 ps |
+| `jfh_out` walker and beat stage | +479.9 ps and +1,530.8 ps |
+| `jfh_out` segment queue, counted with the top level | -61.0 ps (missed) |
+| `jfh_recover`, `jfh_req_tx`, `jfh_csr` | +770.3 ps, +1,623.2 ps, +1,043.4 ps |
+
+A lane's 62.0 ps miss in the unit run starts at `rx_arb_hdr`, which is a
+flop of `jfh_line_rx`, so it is met in the whole build. The feed table's
+miss was a loop through two units. A feed's state formed the feed view's
+frontier, `jfh_recover` selected it as the loss declaration's tag, and
+every feed of `jfh_arb` compared the tag with its head hole before the
+declaration was applied to the feed's state (3.07 ns). The feed table's
+10.6 ps miss in the unit run is the second half of this path, from
+`rec_arb_loss` at its input delay. `jfh_recover` now takes the tag at the
+pick, one cycle ahead of the offer, so the declaration leaves flops. The
+segment queue's miss ran from the decision's cut-through start in
+`jfh_arb` through `jfh_out`'s header select and the 64-bit add of the trim.
+`jfh_out` now carries the trim through the segment queue and adds it in
+the beat stage. The whole build was not run again after these two changes.
+
+`jfh_gapbuf` as a whole does not fit in the machine's 23 GB at the large
+build (6.9 GB at the small build, and about four times the cells), so its
+modules are synthesized one at a time. A module that the unit instantiates
+with parameters takes them from `VERILOG_TOP_PARAMS`, and `SYNTH_BLACKBOXES`
+leaves named modules as black boxes, for example the unit's own logic with
+`SYNTH_BLACKBOXES="jfh_gapbuf_drain jfh_gapbuf_write jfh_gapbuf_store
+jfh_gapbuf_link jfh_gapbuf_free jfh_gapbuf_rsv"`. Such a run is flattened,
+and OpenSTA treats the black boxes as unconstrained. At the large build the
+drain engine with its issuer and emitter, the issuer and the emitter alone,
+the write port, the link RAM and the reservation unit meet the clock (see
+the table), each within 1.9 GB and 11 minutes. The free list
+(`VERILOG_TOP_PARAMS="NSOURCES 18"`), the store (`"NREAD 16 TAG_W 18"`) and
+the unit's own logic were not run at the large build: the free list passed
+4.4 GB in its first two minutes and was stopped, and the others would not
+fit beside the layout that was running. The drain's worst path leaves
+through its `drain_feed_run` port with +270.3 ps at the 640 ps output
+delay, and its other end is in the unit's own logic, which was not run.
+`jfh_arb` at the large build (`make synth UNIT=jfh_arb`) was started on
+this design, after the tail-lock hole fix, and had not finished when these
+figures were taken. After 55 minutes it was in technology mapping at
+3.9 GB, with about a third of its modules mapped (the 32 feed entries, and
+none of the nine lanes).
+
 Converting the hold time and the recovery timeout to cycles once at the
 register write took `jfh_recover` from 103,451 to 94,337 cells, and
 `jfh_csr`, which now holds the converter, from 78,653 to 83,188 cells.
@@ -279,16 +334,23 @@ failing.
   the lines swapped and with the output stalled. With F at N, and at every
   offset from 2 to 15 cycles, the copy is delivered as the specification
   states.
-- The clock is missed by `jfh_arb` at the small build after four attempts,
-  by 62.0 ps on this design. The path runs from a frame header's input
-  (`rx_arb_hdr`, 640 ps external delay) through the line buffer's
-  admission and the lane's candidate select into the decision's registered
-  serial compares (`cmp_s2_q`). The feed table misses by 10.6 ps.
-- The whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`) was
-  synthesized once, before the `jfh_gapbuf` timing changes, and missed by
-  2,610.2 ps on the reservation chain of that design. `jfh_arb` and
-  `jfh_gapbuf` were not synthesized at the large build (see the synthesis
-  table).
+- The clock is missed by `jfh_arb` alone at the small build after four
+  attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
+  from input ports at the 640 ps input delay. The lane path (from
+  `rx_arb_hdr` through the line buffer's admission and the candidate
+  select into `cmp_s2_q`) is met inside the whole small build at +60.1 ps,
+  because `rx_arb_hdr` leaves a flop of `jfh_line_rx`. The feed table path
+  is the second half of the loss declaration loop.
+- The second whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`)
+  missed by 548.6 ps on the loss declaration loop from a feed's state in
+  `jfh_arb` through `jfh_recover`'s tag select and back into the feed
+  table, and by 61.0 ps from the cut-through start into `jfh_out`'s
+  segment queue. Both were fixed in the RTL (the tag is taken at the pick,
+  the trim is added behind the queue), but the whole build was not run
+  again, so the fixes are not yet confirmed by it. `jfh_arb`
+  has no finished synthesis at the large build, and the free list, the
+  store and the unit's own logic of `jfh_gapbuf` were not synthesized at
+  the large build (see the synthesis table).
 - Layout: `jfh_csr` reached global route (setup +720.3 ps, hold +13.0 ps on
   estimated parasitics) in its second attempt, at 26 % utilisation on a die
   sized for its 4,987 pins, but its detailed route was stopped when the
