@@ -8,7 +8,7 @@ LINT_BUILDS = large small
 ELAB_BUILDS = large small proof
 
 .PHONY: ci lint lint-format lint-verilator lint-slang elab test coverage coverage-report coverage-toggle \
-        model synth pnr \
+        model synth pnr random-seeds \
         mutants formal gate
 
 # the checks are independent, so they run side by side; the tests count coverage on the way
@@ -61,6 +61,12 @@ coverage-toggle:
 
 model:
 	model/run.sh $(BUILD)/model
+
+# the random top-level mix at seeds 1 to SEEDS, outside CI
+SEEDS ?= 200
+
+random-seeds:
+	$(MAKE) -C dv random-seeds SEEDS=$(SEEDS) TB_BUILD=$(abspath $(BUILD))/tb JOBS=$(JOBS)
 
 UNIT ?= jfh_top
 BUILD_SIZE ?= large

@@ -82,12 +82,15 @@ count to the design, each from the observation point named.
   gap at some cycle from 12 cycles before its first beat was valid to 400
   cycles after, and the log notes how late the model came to it.
 * A frame dropped at its header for lack of pages or line-buffer space is
-  known to the model only in ``buffer_full``, which reads the overflow
-  counters of its lines throughout the test. An increase belongs to the
-  line's latest frame whose word 7 came before the read, and every frame is
-  committed 24 cycles after its end so that the read comes first. Elsewhere
-  a pair whose lines can overflow has its duplicates and overflows checked as
-  one sum.
+  known to the model only in ``buffer_full`` and the random mix, which read
+  the overflow counters of their lines throughout the test. An increase
+  belongs to the line's latest frame whose word 7 came before the read, and
+  every frame is committed 24 cycles after its end so that the read comes
+  first. The random mix counts only frames of its feeds under quota
+  pressure, which keep 300 cycles apart on each line, and commits frames and
+  scores records 300 cycles after they end, so that a frame deferred behind
+  the other line's copy is also known in time. Elsewhere a pair whose lines
+  can overflow has its duplicates and overflows checked as one sum.
 * A GAP record applies the loss of the model's head gap when it is seen, so a
   declaration that was dropped because a fill closed the hole or the epoch
   changed leaves no trace.
@@ -468,6 +471,86 @@ pool_race       a quota refusal decided 6 cycles before to 9 cycles after the   
                 declares the gap lost, with its GAP within 200 cycles           is issued
 ==============  ==============================================================  ==================
 
+The random mix runs every path of the block at once on both pairs of the
+small build, with the recovery line, from stimulus drawn with ``$urandom``
+from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
+``random_s1`` to ``random_s5``, and ``make -C dv random-seeds SEEDS=200``
+runs seeds 1 to 200 three at a time outside CI and writes the seeds run,
+passed and failed, with the failing seeds, to ``build/tb/random/summary.txt``.
+A failing seed that is kept in the suite runs as ``random_s<N>``.
+
+Six feeds, three per pair, are enabled. Each run draws ``hold_ns`` (0, 400,
+1,000 or 2,000), ``retries`` (1 or 2), ``RECOV_TIMEOUT`` (3,000 to 5,000 ns),
+the request tag, the token bucket and the first sequence of every feed.
+About 100,000 cycles of traffic follow, in which each frame takes one of
+these shapes.
+
+==========================  ================================================================
+shape                       stimulus
+==========================  ================================================================
+both lines                  A and B carry the frame, B behind or ahead of A by a skew that
+                            changes every 10 to 40 frames: within 8 cycles, 12 to 128 cycles
+                            either way, or 142 to 408 cycles behind
+one line                    the frame is lost on A or on B
+lost on both                the range is lost on both lines, so the next frame opens a hole
+winner aborts               the first copy ends with an FCS error, most often after its
+                            messages were cut through, and the other copy is replayed
+loser aborts                the later copy ends with an FCS error
+both abort                  both copies end bad, so the next frame opens a hole
+straddle                    A sends [s, s+n) and [s+n, s+m), B the same messages shifted by
+                            k, so the later line's first frame straddles N
+heartbeat                   a heartbeat at N on both lines
+heartbeat reveals a hole    the range is lost on both lines and a heartbeat reveals it
+no feed                     a heartbeat to an address of no enabled feed
+==========================  ================================================================
+
+One of the first four feeds changes its session while an unrecoverable hole
+is open, with the end-of-session flag on the frame before the change and the
+new session from sequence 1 or a few sequences later, so a second hole may
+open. Another of them is disabled over APB in mid-run, waits until
+``FEED_STATUS.BUSY`` clears and is enabled again. One feed per pair has a
+quota of 1 or 2 KiB and sends larger frames, so that the gap buffer refuses
+its frames behind a hole or a stalled output, and the refusal declares the
+gap lost. The server answers each gap of the other feeds early (150 to 500
+cycles), late (the first request after its retry was sent, the retry early),
+never, or after the gap was declared lost, and it drops up to 10 % of its
+response frames and splits others. The feeds under quota pressure are never
+answered. The outputs get stalls of 50 to 200 cycles and ``tready`` duty
+cycles of 40 to 100 %, and the request port 70 to 100 %. The generator
+spaces the shapes that can open a hole (every shape but both lines and the
+heartbeat at N) so that at most two of a feed fall within the time a gap can
+live, which keeps the hole FIFO from overflowing in most runs.
+
+Every record of both pairs is scored against the model as described above,
+and at the end every line and feed counter, ``FEED_EXPECTED`` and
+``FEED_STATUS`` are compared. Three rules differ from the other tests, each
+because the specification leaves an order free or the model sees an event
+late:
+
+* The duplicates of the two lines of a pair are compared as one sum, because
+  a frame deferred behind a lock and a fresh copy from the other line may be
+  decided in either order (interface specification, Events that meet), which
+  moves a duplicate from one line to the other. Every other line counter,
+  the overflows included, is compared per line.
+* A request must start at the model's head gap, and its count may stop short
+  of the model's, because a hole that opens between a loss and its GAP
+  record is already in the model's head gap when the model sees the loss.
+* A gap answered after its loss is answered with its first sequence only,
+  so that the late response cannot fill a later hole of the requested range
+  just as that hole's own loss falls due, a race that the model, which sees
+  the loss only at its GAP record, cannot order.
+
+The output and request monitors start at the first rising edge of ``clk``,
+because from random initial state (``+verilator+seed+N`` differs per seed)
+the outputs are undefined until the first edge clears the flops. The refused
+first frame of a feed starts the feed, as rule 3 of the decision table
+applies before its pages are refused, so its range returns as a hole and may
+be the feed's first record as a GAP. The feed that changed its session must have
+given exactly one SES record, and the disable and enable must have taken
+place. The log lists how often each shape, stall, quota refusal and server
+mode occurred. ``+random_quiet_output`` keeps every output ready, to tell
+backpressure effects apart when a seed fails.
+
 Cover points
 ------------
 
@@ -492,7 +575,7 @@ Not yet covered
 ---------------
 
 Only ``proof_wrap`` and ``proof_dr2`` run the proof build at the top level.
-Every test runs with one seed. No test reaches a counter's wrap at 2\ :sup:`48`,
+Every test except the random mix runs with one seed. No test reaches a counter's wrap at 2\ :sup:`48`,
 and none places a counter read in the same cycle as one of its events. A
 framing-error frame that ends early is checked by its END record only, not by
 the zero bytes that complete its last MSG record.

@@ -29,6 +29,9 @@ EDGE_TESTS := edge_wrap edge_bigjump edge_sizes edge_match edge_recfcs edge_dr1 
               edge_bothbad edge_inflight
 SESSION_TESTS := session_skew
 POOL_TESTS := pool_pressure pool_race pool_samecycle
+# the constrained-random mix runs in CI at these seeds, each as a test of its own
+RANDOM_SEEDS := 1 2 3 4 5
+RANDOM_TESTS := $(addprefix random_s,$(RANDOM_SEEDS))
 COVER_TESTS += cover_report cover_retry cover_losstail
 # the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
 PROOF_TESTS := proof_dr2 proof_wrap
@@ -36,6 +39,7 @@ SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HA
                $(COVER_TESTS) $(EDGE_TESTS) $(MUTANT_TESTS)
 SMALL_TESTS += $(SESSION_TESTS)
 SMALL_TESTS += $(POOL_TESTS)
+SMALL_TESTS += $(RANDOM_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv
@@ -67,10 +71,13 @@ endif
 else
 SMALL := small
 endif
-RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000 \
-             +seed=$(SEED) +cases=$(ROOT)/dv/tests/cases
+run_flags = +verilator+rand+reset+2 +verilator+seed+$(1) +verilator+error+limit+1000 \
+            +seed=$(1) +cases=$(ROOT)/dv/tests/cases
+RUN_FLAGS := $(call run_flags,$(SEED))
+# random_s<n> runs at seed n
+test_seed = $(if $(filter random_s%,$(1)),$(patsubst random_s%,%,$(1)),$(SEED))
 
-.PHONY: all test test-small gen build clean pcap-check \
+.PHONY: all test test-small gen build clean pcap-check random-seeds \
         $(addprefix run-,$(SMALL_TESTS) $(LARGE_TESTS) $(PROOF_TESTS))
 
 all: test
@@ -100,7 +107,8 @@ build: $(TB_BUILD)/$(SMALL)/Vjfh_tb_top $(TB_BUILD)/large/Vjfh_tb_top $(TB_BUILD
 define run_test
 run-$(1): $(TB_BUILD)/$(2)/Vjfh_tb_top
 	mkdir -p $(TB_BUILD)/logs $(TB_BUILD)/cov
-	-cd $(TB_BUILD)/logs && timeout 900 $(TB_BUILD)/$(2)/Vjfh_tb_top $(RUN_FLAGS) $(COV_RUN) +test=$(1) \
+	-cd $(TB_BUILD)/logs && timeout 900 $(TB_BUILD)/$(2)/Vjfh_tb_top $(call run_flags,$(call test_seed,$(1))) \
+	  $(COV_RUN) +test=$(1) \
 	  +capture=$(TB_BUILD)/logs > $(1).log 2>&1
 	-python3 $(ROOT)/dv/scripts/jfh_pcap_check.py $(TB_BUILD)/logs/$(1).pcap >> $(TB_BUILD)/logs/$(1).log 2>&1
 	@if grep -q "^TEST $(1) PASSED" $(TB_BUILD)/logs/$(1).log && \
@@ -130,6 +138,29 @@ test:
 	@passed=$$(cat $(TB_BUILD)/logs/passed 2>/dev/null | wc -l); \
 	failed=$$(cat $(TB_BUILD)/logs/failed 2>/dev/null | wc -l); \
 	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+
+# the random mix at seeds 1 to SEEDS, outside CI, with a summary of the failing seeds
+SEEDS ?= 200
+RANDOM_JOBS ?= 3
+# extra plusargs for triage, for example +random_quiet_output
+RANDOM_ARGS ?=
+RANDOM_OUT ?= $(TB_BUILD)/random
+
+random-seeds: $(TB_BUILD)/$(SMALL)/Vjfh_tb_top
+	rm -rf $(RANDOM_OUT)
+	mkdir -p $(RANDOM_OUT)
+	seq 1 $(SEEDS) | xargs -P $(RANDOM_JOBS) -I{} sh -c 'cd $(RANDOM_OUT) && \
+	  timeout 900 $(TB_BUILD)/$(SMALL)/Vjfh_tb_top $(call run_flags,{}) $(RANDOM_ARGS) +test=random_s{} \
+	    +capture=$(RANDOM_OUT) > s{}.log 2>&1; \
+	  python3 $(ROOT)/dv/scripts/jfh_pcap_check.py random_s{}.pcap >> s{}.log 2>&1; \
+	  if grep -q "^TEST random_s{} PASSED" s{}.log && \
+	     ! grep -q -e "%Error" -e "^ERROR" -e "CAPTURE FAILED" s{}.log; then \
+	    echo "PASS random_s{}"; else echo "FAIL random_s{}"; fi' | tee $(RANDOM_OUT)/verdicts
+	@passed=$$(grep -c "^PASS" $(RANDOM_OUT)/verdicts); \
+	failed=$$(grep -c "^FAIL" $(RANDOM_OUT)/verdicts); \
+	{ echo "seeds run: $(SEEDS)"; echo "passed: $$passed"; echo "failed: $$failed"; \
+	  echo "failing seeds: $$(grep "^FAIL" $(RANDOM_OUT)/verdicts | sed 's/FAIL random_s//' | \
+	    sort -n | tr '\n' ' ')"; } | tee $(RANDOM_OUT)/summary.txt
 
 clean:
 	rm -rf $(TB_BUILD)

@@ -620,6 +620,14 @@ package jfh_model_pkg;
       if (frame.overflow) begin
         frame.decision = DECIDE_OVERFLOW;
         line_overflows[frame.line]++;
+        // the first frame after enable is decided, and so starts the feed, before its pages are
+        // refused
+        if (!st.started && frame.line != nlines && enabled(frame, frame.feed)) begin
+          st.started  = 1'b1;
+          st.session  = frame.session;
+          st.expected = s;
+          st.frontier = s;
+        end
         return;
       end
       // a frame that ends bad is counted by its decision and leaves no other trace

@@ -18,6 +18,8 @@ class jfh_scoreboard;
   jfh_frame_list by_timestamp     [u64_t];
   bit            check_model_gaps;
   longint        fresh_after      [];
+  // records reach the scoreboard this many cycles after they leave the port
+  longint        delay;
 
   // idle cycles between drained records whose frames had ended at least 64 cycles before
   bit            measure_drain;
@@ -71,6 +73,27 @@ class jfh_scoreboard;
       if (model.not_later(frame.seq, seq) && model.earlier(seq, frame.end_seq())) return frame;
     end
     return null;
+  endfunction
+
+  // Copies of a frame that start in the same cycle on lines A and B share a timestamp, so an END
+  // is matched to the copy whose status it reports when there is one.
+  function jfh_frame find_end(jfh_record record, bit any_seq);
+    jfh_frame first;
+    u64_t timestamp = record.user.timestamp;
+    int feed = int'(record.user.feed);
+    if (!by_timestamp.exists(timestamp)) return null;
+    foreach (by_timestamp[timestamp].frames[i]) begin
+      jfh_frame frame = by_timestamp[timestamp].frames[i];
+      if (frame.feed != feed) continue;
+      if (!any_seq && !(model.not_later(frame.seq, record.user.seq) &&
+                        model.earlier(record.user.seq, frame.end_seq())))
+        continue;
+      if (first == null) first = frame;
+      if (record.user.good == frame.good() && record.user.fcs_error == frame.fcs_error &&
+          record.user.framing_error == frame.framing_error)
+        return frame;
+    end
+    return first;
   endfunction
 
   function void check_message(jfh_record record, jfh_frame frame);
@@ -197,8 +220,8 @@ class jfh_scoreboard;
         if (pending[p].size() > 0 && record.user.buffered != pending[p][0].user.buffered)
           fail($sformatf("%s: buffered bit differs from its MSG records", record.describe()));
         if (record.word != 0) fail($sformatf("%s: END data not zero", record.describe()));
-        frame = find(record.user.timestamp, f, record.user.seq, pending[p].size() == 0);
-        if (frame == null) frame = find(record.user.timestamp, f, record.user.seq, 1'b1);
+        frame = find_end(record, pending[p].size() == 0);
+        if (frame == null) frame = find_end(record, 1'b1);
         if (frame == null) begin
           fail($sformatf("%s: no ingress frame of the feed has this timestamp", record.describe()));
         end else begin
@@ -215,7 +238,7 @@ class jfh_scoreboard;
         if (record.user.buffered && record.user.good) model.release_pages(frame);
         if (record.user.good) begin
           foreach (pending[p][i]) commit(pending[p][i]);
-          if (started[f]) model.drain_seen(f, next[f], cycle);
+          if (started[f]) model.drain_seen(f, next[f], cycle - delay);
         end else begin
           end_bad[f]++;
         end
@@ -225,8 +248,10 @@ class jfh_scoreboard;
       REC_GAP: begin
         u64_t count = record.word;
         if (pending[p].size() > 0) fail($sformatf("%s: inside a frame", record.describe()));
-        if (!started[f]) fail($sformatf("%s: before the feed's first message", record.describe()));
-        else if (record.user.seq != next[f])
+        // a first frame that the buffer refused starts the feed, so a GAP can come first
+        if (!started[f] && !model.state[f].started)
+          fail($sformatf("%s: before the feed's first frame", record.describe()));
+        else if (started[f] && record.user.seq != next[f])
           fail($sformatf("%s: expected the next sequence %0d", record.describe(), next[f]));
         if (count == 0 || count > 64'h1_0000_0000)
           fail($sformatf("%s: implausible count", record.describe()));
@@ -238,7 +263,7 @@ class jfh_scoreboard;
         gap_sequences[f] += count;
         next[f] = model.wrap(record.user.seq + count);
         started[f] = 1'b1;
-        model.drain_seen(f, next[f], cycle);
+        model.drain_seen(f, next[f], cycle - delay);
       end
 
       default: begin
@@ -254,7 +279,7 @@ class jfh_scoreboard;
         model.session_drained(f, record.first_cycle);
         next[f] = 1;
         started[f] = 1'b1;
-        model.drain_seen(f, 1, cycle);
+        model.drain_seen(f, 1, cycle - delay);
       end
     endcase
   endfunction
@@ -274,10 +299,10 @@ class jfh_scoreboard;
              ));
       return;
     end
-    if (!model.has_hole(f) || model.frontier_at(f, cycle) != record.user.seq) begin
+    if (!model.has_hole(f) || model.frontier_at(f, cycle - delay) != record.user.seq) begin
       fail($sformatf(
            "%s: the model has no open gap there (F %0d)", record.describe(), model.frontier_at(
-           f, cycle)));
+           f, cycle - delay)));
       return;
     end
     model.declare_loss(f, first, last_end);
@@ -351,6 +376,13 @@ class jfh_env;
   // cycles after the traffic starts at which a test compares BUF_STATUS with the model
   longint                  checkpoints             [$];
   jfh_frame                reserve_batch           [$];
+  // with a commit delay, a test can hold the records back by as much so that the model sees
+  // frames and records in the order the block saw them
+  longint                  record_delay;
+  // A hole that opens between a loss and its GAP record is already in the model's head gap when
+  // the model sees the loss, so with request_upto a request may stop short of the view's end.
+  bit                      request_upto;
+  jfh_record               record_queue            [$];
 
   function new(virtual jfh_tb_if vif);
     this.vif = vif;
@@ -384,6 +416,15 @@ class jfh_env;
 
   // one cycle: drive after the falling edge, sample just before the rising edge
   task automatic run();
+    bit edge_seen = 1'b0;
+    // From random initial state the outputs are undefined until the first rising edge clears
+    // the flops, so the output and request monitors start after it.
+    fork
+      begin
+        @(posedge vif.clk);
+        edge_seen = 1'b1;
+      end
+    join_none
     forever begin
       @(negedge vif.clk);
       vif.ptp_fh_time = PTP_START + u64_t'(cycle * PTP_STEP);
@@ -394,8 +435,10 @@ class jfh_env;
       #1.2ns;
       foreach (macs[i]) macs[i].sample();
       apb.sample();
-      foreach (outs[p]) outs[p].sample();
-      req.sample();
+      if (edge_seen) begin
+        foreach (outs[p]) outs[p].sample();
+        req.sample();
+      end
       process_cycle();
       cycle++;
     end
@@ -434,14 +477,14 @@ class jfh_env;
       end
     end
     release_delayed();
-    model.now = cycle;
-    foreach (outs[p]) begin
-      while (outs[p].inbox.size() > 0) begin
-        jfh_record record = outs[p].inbox.pop_front();
-        if (int'(record.user.feed) == trace_feed && record.user.kind != REC_MSG)
-          note($sformatf("record %s", record.describe()));
-        board.record_in(record);
-      end
+    model.now = cycle - record_delay;
+    board.delay = record_delay;
+    foreach (outs[p]) while (outs[p].inbox.size() > 0) record_queue.push_back(outs[p].inbox.pop_front());
+    while (record_queue.size() > 0 && record_queue[0].last_cycle + record_delay <= cycle) begin
+      jfh_record record = record_queue.pop_front();
+      if (int'(record.user.feed) == trace_feed && record.user.kind != REC_MSG)
+        note($sformatf("record %s", record.describe()));
+      board.record_in(record);
     end
     track_requests();
     while (req.frames.size() > 0) begin
@@ -554,6 +597,9 @@ class jfh_env;
         if (!blocked(deferred[i])) begin
           model.now = cycle - commit_delay;
           model.commit(deferred[i]);
+          // a hole that a frame opens and the next frame of the same cycle closes is still a
+          // head gap that the block may request
+          track_requests();
           if (deferred[i].line == REC_LINE || deferred[i].feed == trace_feed)
             note($sformatf(
                  "model: %s is %s, trim %0d, F %0d, N %0d, holes %0d",
@@ -847,7 +893,7 @@ class jfh_env;
       if (!model.feed_setup[f].enable && !request_views.exists(f)) continue;
       valid = model.has_hole(f);
       if (valid) begin
-        first = model.frontier_at(f, cycle);
+        first = model.frontier_at(f, cycle - record_delay);
         span = model.wrap(st.hole_end[$] - first);
         count = span > 65535 ? 65535 : int'(span);
       end
@@ -911,7 +957,8 @@ class jfh_env;
       jfh_request_view view = request_views[f][i];
       longint upto = (i + 1 < request_views[f].size()) ? request_views[f][i+1].since - 1 : cycle;
       if (upto < from || view.since > to) continue;
-      if (view.valid && view.first == first && view.count == count && view.session == session)
+      if (view.valid && view.first == first && view.session == session &&
+          (view.count == count || request_upto && view.count > count))
         return view;
     end
     return null;

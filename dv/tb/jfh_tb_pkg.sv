@@ -446,6 +446,12 @@ package jfh_tb_pkg;
     endfunction
   endclass
 
+  // how the server answers the requests of one gap
+  localparam int GAP_EARLY = 0;
+  localparam int GAP_LATE = 1;
+  localparam int GAP_SILENT = 2;
+  localparam int GAP_AFTER_LOSS = 3;
+
   // one pending response of the server
   class jfh_response;
     longint due_cycle;

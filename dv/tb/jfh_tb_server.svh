@@ -24,6 +24,18 @@ class jfh_server;
   u64_t            request_firsts[$];
   int              request_counts[$];
 
+  // Per-gap answers: a request that follows the feed's previous one within gap_window is taken
+  // as a retry of the same gap and keeps its mode, any other draws a mode from the feed's
+  // choices. A late gap answers its first request late and its retries early.
+  bit              per_gap;
+  longint          gap_window;
+  int              gap_choices[int][$];
+  longint          mode_low[4];
+  longint          mode_high[4];
+  int              gap_mode[int];
+  longint          gap_last[int];
+  longint          mode_requests[4];
+
   function new(jfh_mac mac, int nfeeds);
     this.mac = mac;
     this.nfeeds = nfeeds;
@@ -55,6 +67,7 @@ class jfh_server;
     bytes_t area;
     int messages;
     int limit;
+    longint delay;
 
     requests++;
     offset = (get16(frame, 12) == 'h8100) ? 18 : 14;
@@ -71,6 +84,10 @@ class jfh_server;
     request_counts.push_back(count);
     if (!answer) return;
     if (feed < 0 || feed >= nfeeds) return;
+    if (!respond(feed, at_cycle, delay)) return;
+    // an answer after the loss carries the first sequence only, which the loss covered, so that
+    // it cannot fill a later hole of the request's range while that hole's own loss falls due
+    if (per_gap && gap_mode.exists(feed) && gap_mode[feed] == GAP_AFTER_LOSS) count = 1;
 
     // pack the stored messages of the range into response frames
     chunk_first = first;
@@ -79,7 +96,7 @@ class jfh_server;
     for (int i = 0; i < count; i++) begin
       string k = key(feed, session, first + u64_t'(i));
       if (!store.exists(k) || messages >= limit || area.size() + 2 + store[k].size() > 1400) begin
-        if (messages > 0) schedule(feed, session, chunk_first, messages, area, at_cycle);
+        if (messages > 0) schedule(feed, session, chunk_first, messages, area, at_cycle + delay);
         messages = 0;
         area.delete();
         limit = (split_percent > 0 && $urandom_range(99) < split_percent) ? 1 : messages_per_frame;
@@ -90,11 +107,28 @@ class jfh_server;
       foreach (store[k][j]) area.push_back(store[k][j]);
       messages++;
     end
-    if (messages > 0) schedule(feed, session, chunk_first, messages, area, at_cycle);
+    if (messages > 0) schedule(feed, session, chunk_first, messages, area, at_cycle + delay);
+  endfunction
+
+  function bit respond(int feed, longint at_cycle, output longint delay);
+    bit retry;
+    int mode;
+    delay = round_trip + late_cycles;
+    if (!per_gap || !gap_choices.exists(feed)) return 1'b1;
+    retry = gap_last.exists(feed) && at_cycle - gap_last[feed] < gap_window;
+    gap_last[feed] = at_cycle;
+    if (!retry)
+      gap_mode[feed] = gap_choices[feed][$urandom_range(gap_choices[feed].size() - 1)];
+    mode = gap_mode[feed];
+    if (mode == GAP_LATE && retry) mode = GAP_EARLY;
+    mode_requests[mode]++;
+    if (mode == GAP_SILENT) return 1'b0;
+    delay = mode_low[mode] + longint'($urandom_range(int'(mode_high[mode] - mode_low[mode])));
+    return 1'b1;
   endfunction
 
   function void schedule(int feed, u64_t session, u64_t seq, int count, const ref bytes_t area,
-                         input longint at_cycle);
+                         input longint due_cycle);
     jfh_response response = new();
     bytes_t data;
     bytes_t ip;
@@ -130,8 +164,13 @@ class jfh_server;
     put16(data, 0);
     foreach (area[i]) data.push_back(area[i]);
     response.data = data;
-    response.due_cycle = at_cycle + round_trip + late_cycles;
-    pending.push_back(response);
+    response.due_cycle = due_cycle;
+    // responses leave in due order, a later one never holding back an earlier one
+    begin
+      int index = pending.size();
+      while (index > 0 && pending[index-1].due_cycle > response.due_cycle) index--;
+      pending.insert(index, response);
+    end
     responses++;
   endfunction
 

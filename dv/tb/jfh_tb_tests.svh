@@ -75,6 +75,11 @@ class jfh_tests;
   // compared.
   bit loose_recovery;
 
+  // A frame deferred behind a lock and a fresh copy from the other line may be decided in either
+  // order, which moves a duplicate between the two lines. With pair_duplicates the duplicates
+  // of a pair are compared as one sum, and each line's overflows still on their own.
+  bit pair_duplicates;
+
   task automatic check_loose(string name, logic [ADDR_W-1:0] addr, longint expected, bit at_least);
     longint value;
     env.read_counter(addr, value);
@@ -103,8 +108,9 @@ class jfh_tests;
       env.check_counter({prefix, "frames"}, env.line_reg(line, LINE_FRAMES),
                         env.model.line_frames[line]);
       if (!loose) begin
-        env.check_counter({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
-                          env.model.line_duplicates[line]);
+        if (!pair_duplicates || line == REC_LINE)
+          env.check_counter({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
+                            env.model.line_duplicates[line]);
         env.check_counter({prefix, "overflows"}, env.line_reg(line, LINE_OVERFLOWS),
                           env.model.line_overflows[line]);
       end
@@ -114,6 +120,20 @@ class jfh_tests;
                         env.model.line_fcs_aborts[line]);
       env.check_counter({prefix, "malformed"}, env.line_reg(line, LINE_MALFORMED),
                         env.model.line_malformed[line]);
+    end
+    for (int p = 0; p < NPAIRS && pair_duplicates; p++) begin
+      longint sum = 0;
+      longint expected = 0;
+      for (int line = 2 * p; line < 2 * p + 2; line++) begin
+        longint value;
+        env.read_counter(env.line_reg(line, LINE_DUPLICATES), value);
+        note($sformatf("line %0d duplicates = %0d, model %0d", line, value,
+                       env.model.line_duplicates[line]));
+        sum += value;
+        expected += env.model.line_duplicates[line];
+      end
+      if (sum != expected)
+        fail($sformatf("pair %0d: duplicates add up to %0d, model %0d", p, sum, expected));
     end
     for (int p = 0; p < NPAIRS; p++) begin
       longint sum = 0;
@@ -587,6 +607,7 @@ class jfh_tests;
   `include "jfh_tb_tests_mutant.svh"
   `include "jfh_tb_tests_session.svh"
   `include "jfh_tb_tests_pool.svh"
+  `include "jfh_tb_tests_random.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -630,6 +651,7 @@ class jfh_tests;
         if (!handled) run_mutant(name, handled);
         if (!handled) run_session(name, handled);
         if (!handled) run_pool(name, handled);
+        if (!handled) run_random(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase

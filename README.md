@@ -39,6 +39,7 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `mutant_outready` |
 | APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `mutant_linectrl` |
 | reset in mid-traffic, and the first frame after reset | `reset`, `reset_first`, `edge_reset` |
+| all of the above at once on both pairs: skew, losses, aborts after cut-through, straddles, heartbeats, early, late and lost responses, a session change with a gap open, output stalls, quota refusals and a feed disabled and enabled again, drawn from the seed | `random_s1` to `random_s5` |
 
 Builds: large (16 lines, 32 feeds, 1 MiB), small (4 lines, 8 feeds,
 256 KiB) and proof (2 lines, 2 feeds, 8 pages, 8-bit sequence), selected by
@@ -82,6 +83,7 @@ summary.
 | `make formal` | SymbiYosys and abc proofs at the proof build |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv` against their catching tests |
 | `make model` | the Murphi models (outside CI) |
+| `make random-seeds SEEDS=200` | the random top-level mix at seeds 1 to 200, three at a time, with a summary of the failing seeds (outside CI) |
 | `make synth UNIT=<module> BUILD_SIZE=large\|small` | Yosys and OpenSTA at the slow corner (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit at the small build with the OpenROAD flow (outside CI) |
 | `make gate UNIT=<module>` | top-level tests `basic`, `pairs`, `abort`, `drain` and `recover` with the unit's routed netlist in place of its RTL (outside CI) |
