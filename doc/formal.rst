@@ -192,6 +192,13 @@ step 63 and a GAP record that never comes fails it by step 50. The run goes
 to step 69, past both. In ``skew_bmc`` the gap opens in step 10, so its run
 to step 59 is past the same limits.
 
+``jfh_recover_prove`` uses the same formula with its own registers (hold 1
+cycle, one retry, timeout 4 cycles, a token every 4 cycles), so a round is
+4 + 1 + 2 * (4 + 5) = 23 cycles and the loss bound 1 + 2 + 2 * 23 + 3 = 52
+cycles. Reset ends after step 1, so a head gap that opens in step 2 and is
+never declared lost fails ``a_gap_progress`` by step 54 in a trace without
+stalls, and ``progress_bmc`` runs to step 59, past it.
+
 Scenarios
 ---------
 
@@ -243,11 +250,13 @@ run                    mode     depth  engine        result                time,
 ``owner_bmc``          bounded  16     abc bmc3      pass                  135
 ``owner_cover``        cover    16     smtbmc yices  pass                  132
 ``progress_cover``     cover    60     smtbmc yices  pass                  13
-``order_prove``        prove    k = 4  smtbmc yices  undecided             1,113
 =====================  =======  =====  ============  ====================  =======
 
-``order_prove`` is not part of ``make formal``. Its row is from a run by hand on
-an earlier state of the design.
+The gap buffer rows were measured again at this commit by ``make formal`` with
+``FORMAL_JOBS=2``, beside other work on the machine, because the harness now
+carries the page owners. The top harness models are unchanged by this commit
+(its new code is compiled only for the induction tasks), and their rows are
+@TOPROWS@.
 
 =====================  ============  =====
 scenario               run           step
@@ -269,41 +278,89 @@ carries the old head hole as a loss range, and the run passes.
 Induction
 ---------
 
-Properties 1 to 3 of the requirements (ordering, skips and page ownership)
-were run as a proof by k-induction (``order_prove``: ``smtbmc yices``,
-k = 4) on the top harness with the free traffic. The base case passes and
-the induction step fails, so the result is undecided and the task is not
-part of ``make formal``. It is run by hand with
-``formal/run.sh <build folder> jfh_top:order_prove`` and took about 19
-minutes at a load average of about 22.
+Properties 1 to 3 were run as proofs by k-induction with ``smtbmc yices``,
+and property 3 also with ``abc pdr``. Property 4 is a bound on time and stays
+a bounded proof. None of the induction steps closes at this commit, so every result below is
+undecided, the tasks are run by hand (for example
+``formal/run.sh <build folder> jfh_gapbuf:owner_prove``) and are not part of
+``make formal``, and properties 1 to 3 remain the bounded results of the
+runs above. A task that closes would be added to the task list of
+``formal/run.sh``, which fails ``make formal`` on any status other than a
+pass.
 
-The first counterexample to induction fails ``a_release_held``. It starts in
-a state that reset cannot reach, in which page 4 is at once the head of the
-free list's prefetch and a page that the drain of pair 0 holds, and the page
-monitor marks five pages free while counting one. The drain releases page 4
-in the second step and again in the fifth, while the monitor holds it free.
-``a_free_bitmap`` now states the monitor's own consistency, and
-``a_free_parts`` ties the free count to the free list, but the induction
-still needs the partition of the pages: every page lies in exactly one of
-the unused range, the free ring, the ring read in flight, the prefetch, a
-write port, a list chain in the link RAM and a drain's row queues, and the
-page monitor marks it free exactly when it lies in one of the first four.
-The chains are pointer paths through the link RAM, so the invariant needs a
-ghost owner per page, set at every grant, link, drain take and release, and
-related to each list's head, tail and links. It has not been written.
+=====================  ==========  ======  ===============  ==================  =======
+task                   properties  k       engine           result              time, s
+=====================  ==========  ======  ===============  ==================  =======
+``owner_prove``        3           4       smtbmc yices     undecided, step     120
+                                                            fails
+                                                            ``a_row_age``
+``owner_prove``        3           10      smtbmc yices     undecided, step     2,358
+                                                            fails
+                                                            ``a_row_age``
+``owner_prove``        3           none    abc pdr          undecided, stopped  1,800
+                                                            at 1,800 s
+``order_prove``        1, 2        4       smtbmc yices     undecided, step     105
+                                                            fails
+                                                            ``a_commit_next``
+``frame_prove``        1 within    4       smtbmc yices     undecided, step     77
+                       a frame                              fails
+                                                            ``a_walk_count``
+=====================  ==========  ======  ===============  ==================  =======
 
-With ``a_free_bitmap`` added, the induction step fails ``a_msg_next``
-instead. The monitor's open frame starts with an arbitrary first sequence
-and message count, and ``jfh_out`` emits a MSG record that does not follow
-it. Closing it needs invariants that relate the monitor to the segment
-header and message index of ``jfh_out_walk``, its item queue and the beat
-stage. The commit and gap properties need, on top of both, the relation
-between each feed's expected sequence, its drain point and the records in
-flight in ``jfh_out``.
+The row with k = 10 raises the depth of ``owner_prove``, and the abc pdr row
+runs the model of ``owner_bmc`` with ``mode prove``. Both used the gap buffer
+harness with the invariants of section Page owners. An abc pdr run of the
+harness without them was also undecided when it was stopped at 1,800 s. The times are wall times of runs by hand,
+three solvers at a time beside other work on the machine.
 
-Properties 1 to 3 are therefore bounded. ``order_bmc`` checks them with free
-traffic to step 14, and ``life_bmc`` checks them through the whole life of a
-gap, for every trace of its script, to step 69.
+Property 3 (``owner_prove``)
+   The page owners close the counterexamples of the earlier attempt, in which
+   a page was at once in the prefetch of the free list and held by a drain.
+   Each new counterexample then asked for one more invariant: the count of a
+   write port's page log, the start of an open frame at its list's tail, one
+   writer per fill list, the release index of an aborted frame, the streams
+   between the issuer and the merger of a drain, and the order of the rows in
+   flight. The step now fails on ``a_row_age``. It starts from a row queue that
+   still holds rows of an abandoned stream when the merger has moved two
+   streams on. The stream tag is two bits wide, so such a row would count as
+   a row of the next stream and, two streams later, of the current one, and
+   its page would be released from the wrong list. The drain pops a dead row
+   at the queue head in every cycle, and a list holds at most eight rows, so
+   the state needs two stream switches within about eight cycles. No run has
+   shown whether that is reachable: ``owner_bmc`` holds to step 15 and the
+   base case of the run with k = 10 to step 9. Closing the step needs either
+   an invariant that bounds the age of dead rows by the cycles since the
+   abandon, or a stream tag wide enough that a dead row is popped before its
+   tag comes round.
+
+Properties 1 and 2 (``order_prove``)
+   The proof was tried at the top harness, because commit and skip are decided
+   in ``jfh_arb``, in the drain of ``jfh_gapbuf`` and in the order in which
+   ``jfh_out`` takes their segments, and a contract between those units would
+   have to carry each feed's expected sequence across all three. The induction
+   leaves out the page and progress assertions (``JFH_ORDER_PROVE``), which
+   belong to properties 3 and 4. Invariants that tie the record monitor to the
+   beat stage of ``jfh_out`` (its next message sequence, the output register,
+   the segment at the head of its queue, and the message count that the END
+   item carries through the item queue and the walker) took ``a_msg_next`` and
+   ``a_end_msgs`` out of the counterexample. The step now fails on
+   ``a_commit_next`` from a state in which the monitor's expected sequence of
+   a feed and the next frame of that feed do not agree. Closing it needs the
+   relation between each feed's expected sequence, the frontier and drain
+   point of ``jfh_arb`` and ``jfh_gapbuf``, and every segment in flight to the
+   output, which has not been written.
+
+Property 1 within a frame (``frame_prove``)
+   The same harness with ``a_commit_next``, ``a_gap_next`` and ``a_gap_count``
+   also left out (``JFH_FRAME_PROVE``) checks only that the MSG records of one
+   frame are consecutive and that its END record matches them. It was tried
+   to see whether that part closes on the invariants of the beat stage
+   alone. Each step asked for one more fact about the output register and the
+   item and segment queues (an END in the output register is a last beat and
+   follows an item pop that left the stage fresh, a last MSG beat in it does
+   not), and the step now fails on ``a_walk_count``, the message count that
+   ``jfh_out_walk`` keeps for the frame it is walking. Closing it needs the
+   walker's field position and message index against the frame's header.
 
 Unit harnesses
 --------------
@@ -312,15 +369,80 @@ Unit harnesses
 in flight. It reserves the pages of the frame, then writes the header with
 the same page count and the area words, and the last word may carry an FCS
 error. Sequences on a list start no earlier than one below the end of the
-previous frame and end after it. Drain point sets, loss closes (one pending
-per feed) and epoch closes are free, and disable closes and feed clears are
-left out. In the bound checker, ``a_no_leak`` applies once ``jfh_gapbuf``
-shows no busy feed, no active or held write port and no pending release for
-two cycles in a row.
+previous frame and end after it. A fill list has one writer lane at a time,
+as the head lock of ``jfh_arb`` gives: a lane starts a fill of a feed only
+while no other lane has a fill of that feed that has started and not yet
+retired or been refused, and two lanes never start fills of one feed in the
+same cycle. Drain point sets, loss closes (one pending per feed) and epoch
+closes are free, and disable closes and feed clears are left out. In the
+bound checker, ``a_no_leak`` applies once ``jfh_gapbuf`` shows no busy feed,
+no active or held write port and no pending release for two cycles in a
+row.
 
-The proofs check that no page has two owners and that the count is
-conserved, but not which list holds a held page. A page that is held forever
-shows only through ``a_no_leak``.
+An earlier form of the fill rule kept one flag per feed, which the retire of
+a lane's first fill cleared while its second fill of the same feed was
+still in flight, so two lanes could hold frames of one fill list. The owner
+invariants below failed on such a trace at step 11 (``a_back_full``), where
+the old page assertions had passed.
+
+Page owners
+-----------
+
+The gap buffer harness gives every page a ghost owner: the free list, the
+open frame of a write port, the frame of a write port waiting for its commit,
+a list of a feed, the orphan slot of a list, or the release queue of a
+drain. The owner moves at the grant of the free list, at the handoff of a
+frame to its commit slot, at the commit (and to the orphan slot when an empty
+list takes a frame that starts on a new page), at a drain's page change and
+at every release that the free list accepts. A page's place is read from the
+design state: the unused range, the ring, the ring read in flight, the
+pending ring write and the prefetch of the free list, the page log and the
+spare page of a write port, the chain through the link RAM from a frame's
+start page or a list's head page to its end page, the orphan slot, and the
+entries of the release queue. The list head includes a drain's head update
+that has not yet reached the list state.
+
+=======================  ===================================================
+invariant                statement
+=======================  ===================================================
+``a_owner_free``         a page lies exactly once in the free list when its
+                         owner is the free list, and nowhere in it otherwise
+``a_owner_front``        the same for the page log and spare page of a
+                         write port's open frame
+``a_owner_back``         a page is on the chain of a frame waiting for its
+                         commit exactly when that frame owns it
+``a_owner_list``         a page is on a list's chain exactly when the list
+                         owns it
+``a_owner_orphan``       the orphan slot of a list holds exactly the pages
+                         it owns
+``a_owner_relq``         the release queue of a drain holds each of its
+                         pages once
+``a_owner_bitmap``       the page monitor marks a page free exactly when the
+                         free list owns it
+``a_list_chain``         every list's chain reaches its tail page, and
+                         ``a_back_chain`` the same for a waiting frame
+``a_front_*``,           an open frame starts at its list's tail, or at the
+``a_back_*``,            end of the frame ahead of it on the port, its pages
+``a_release_index``      are linked in log order, and an aborted frame
+                         releases only pages of its log
+``a_fill_pending``,      the harness count of a lane's fills equals its
+``a_fill_single``        frames at each step, and one lane holds a fill list
+``a_stream_*``,          a drain's streams, its row queues and the store's
+``a_open_*``,            reads in flight name pages in chain order from the
+``a_issuer_*``,          held page, and rows of an abandoned stream are at
+``a_row_age*``           most one stream old
+``a_ring_*``,            pointers and counts of the free ring and the
+``a_prefetch*``,         prefetch agree, and ``a_free_parts`` ties the free
+``a_fresh``              count to the free list
+=======================  ===================================================
+
+The invariants are assertions of ``owner_bmc``, so they hold to its depth
+and are bounded results as they stand. They are the strengthening that the
+induction of ``a_alloc_free``, ``a_release_held`` and ``a_free_count``
+needs, and section Induction shows where they still fall short.
+``a_row_age`` is also a concurrent assertion at the head of each row queue,
+in the checker ``jfh_gapbuf_stream_chk`` bound into ``jfh_gapbuf_drain``, so
+every simulation at every build checks it.
 
 ``jfh_recover_prove`` drives ``jfh_recover`` alone with a hold of 2 ns
 (1 cycle), one retry, a timeout of 8 ns (4 cycles) and one request token

@@ -610,6 +610,7 @@ module jfh_top_prove
 
     // ordering
     always_comb begin
+`ifndef JFH_FRAME_PROVE
       if (commit_check) begin
         a_commit_next : assert (user.seq == expected_q[user.feed]);
       end
@@ -619,6 +620,7 @@ module jfh_top_prove
       if (record_end && (user.kind == REC_GAP)) begin
         a_gap_count : assert (fh_app_tdata[pair] != '0);
       end
+`endif
       if (record_end && (user.kind == REC_MSG) && frame_open_q) begin
         a_msg_feed : assert (user.feed == frame_feed_q);
         a_msg_next : assert (user.seq == frame_first_q + seq_t'(frame_msgs_q));
@@ -629,6 +631,133 @@ module jfh_top_prove
                              (user.seq == frame_first_q) && (user.length == frame_msgs_q));
       end
     end
+
+`ifdef JFH_ORDER_PROVE
+    // the record monitor follows the beat stage of jfh_out: the sequence of the next message record,
+    // the frame's feed, and the output register that holds a record the monitor has not yet seen
+    logic beat_fresh;
+    seq_t beat_seq;
+    logic out_held;
+    jfh_out_user_t out_user;
+    logic held_msg_last;
+    logic held_msg_part;
+    logic held_end;
+    jfh_out_pkg::jfh_out_seg_t seg_head;
+    logic seg_valid;
+
+    assign beat_fresh = g_pair[pair].u_out.u_beat.fresh_q;
+    assign beat_seq = g_pair[pair].u_out.u_beat.seq_q;
+    assign out_held = g_pair[pair].u_out.u_beat.out_valid_q;
+    assign out_user = g_pair[pair].u_out.u_beat.out_user_q;
+    assign held_msg_last = out_held && (out_user.kind == REC_MSG) &&
+        g_pair[pair].u_out.u_beat.out_last_q;
+    assign held_msg_part = out_held && (out_user.kind == REC_MSG) &&
+        !g_pair[pair].u_out.u_beat.out_last_q;
+    assign held_end = out_held && (out_user.kind == REC_END);
+    logic [2:0] item_count;
+    jfh_out_pkg::jfh_out_item_t [3:0] item_entry;
+    for (genvar i = 0; i < 4; i++) begin : g_item
+      assign item_entry[i] = g_pair[pair].u_out.u_item_fifo.entry_q[
+          2'(g_pair[pair].u_out.u_item_fifo.read_ptr_q + 2'(i))];
+    end
+    assign item_count = g_pair[pair].u_out.u_item_fifo.count_q;
+    assign seg_head = g_pair[pair].u_out.fifo_beat_seg;
+    assign seg_valid = g_pair[pair].u_out.fifo_beat_seg_valid;
+
+    always_comb begin
+      if (rst_n) begin
+        if (!beat_fresh) begin
+          a_beat_open : assert (frame_open_q || held_msg_last);
+          a_beat_seg : assert (seg_valid && (seg_head.feed == (frame_open_q ? frame_feed_q :
+                                                                 out_user.feed)));
+          if (held_msg_last) begin
+            a_beat_held_next : assert (beat_seq == out_user.seq + 1'b1);
+          end else begin
+            a_beat_next : assert (beat_seq == frame_first_q + seq_t'(frame_msgs_q));
+          end
+        end
+        if (beat_fresh && frame_open_q) begin
+          a_beat_closing : assert (held_end);
+        end
+        if (frame_open_q && (held_msg_last || held_msg_part)) begin
+          a_held_next : assert ((out_user.seq == frame_first_q + seq_t'(frame_msgs_q)) &&
+                                (out_user.feed == frame_feed_q));
+        end
+        // the END record of the frame in the beat stage carries the monitor's message count
+        begin
+          logic in_frame;
+          logic count_ok;
+          int unsigned msgs;
+          in_frame = !beat_fresh || !g_pair[pair].u_out.u_beat.first_q;
+          msgs = (in_frame && frame_open_q) ? 32'(frame_msgs_q) : 0;
+          if (in_frame && held_msg_last) begin
+            msgs = msgs + 1;
+          end
+          count_ok = 1'b1;
+          for (int i = 0; i < 4; i++) begin
+            if (i < 32'(item_count)) begin
+              if (item_entry[i].kind == REC_MSG) begin
+                msgs = msgs + 1;
+              end else begin
+                if (item_entry[i].kind == REC_END) begin
+                  count_ok = count_ok && (32'(item_entry[i].length) == msgs);
+                end else begin
+                  count_ok = count_ok && (msgs == 0) && !(i == 0 && in_frame);
+                end
+                msgs = 0;
+              end
+            end
+          end
+          a_end_count : assert (count_ok);
+          if (g_pair[pair].u_out.u_walk.walk_state_q != 2'd0) begin
+            a_walk_count : assert (32'(g_pair[pair].u_out.u_walk.msgs_q) == msgs);
+          end else begin
+            a_walk_idle : assert (msgs == 0);
+          end
+          if (in_frame && frame_open_q) begin
+            a_end_first : assert (seg_valid && (seg_head.seq == frame_first_q));
+          end
+          if (in_frame && !frame_open_q && held_msg_last) begin
+            a_end_first_held : assert (seg_valid && (seg_head.seq == out_user.seq));
+          end
+        end
+        if (held_msg_last) begin
+          a_held_msg_fresh : assert (!beat_fresh);
+        end
+        if (held_msg_part) begin
+          a_held_msg_first : assert (!g_pair[pair].u_out.u_beat.first_q);
+        end
+        if (out_held && (out_user.kind != REC_MSG)) begin
+          a_held_last : assert (g_pair[pair].u_out.u_beat.out_last_q && beat_fresh);
+        end
+        if (held_end) begin
+          a_held_end :
+          assert (frame_open_q ? ((out_user.length == frame_msgs_q) &&
+                                  (out_user.seq == frame_first_q) &&
+                                  (out_user.feed == frame_feed_q)) : (out_user.length == '0));
+        end
+        if (!g_pair[pair].u_out.u_beat.first_q) begin
+          a_beat_part :
+          assert ((item_count != '0) && (item_entry[0].kind == REC_MSG) && !held_msg_last &&
+                  !held_end);
+        end
+        a_item_fifo :
+        assert ((item_count <= 3'd4) && (2'(g_pair[pair].u_out.u_item_fifo.write_ptr_q -
+                                               g_pair[pair].u_out.u_item_fifo.read_ptr_q) ==
+                                          2'(item_count)));
+        a_seg_fifo :
+        assert ((g_pair[pair].u_out.u_seg_fifo.count_q <= 2'd2) &&
+                (1'(g_pair[pair].u_out.u_seg_fifo.write_ptr_q -
+                    g_pair[pair].u_out.u_seg_fifo.read_ptr_q) ==
+                 1'(g_pair[pair].u_out.u_seg_fifo.count_q)));
+        if (held_msg_part) begin
+          a_held_part :
+          assert (!beat_fresh ? (beat_seq == out_user.seq) :
+                  (seg_valid && (seg_head.seq == out_user.seq) && (seg_head.feed == out_user.feed)));
+        end
+      end
+    end
+`endif
 
   end
 
@@ -674,6 +803,7 @@ module jfh_top_prove
   end
 
   always_comb begin
+`ifndef JFH_ORDER_PROVE
     if (rst_n) begin
       a_alloc_free : assert (!alloc_valid || page_free_q[alloc_page]);
       a_release_held : assert (!release_valid || !page_free_q[release_page]);
@@ -684,6 +814,7 @@ module jfh_top_prove
               NPAGES - int'(u_gapbuf.u_free.fresh_q) + int'(u_gapbuf.u_free.ring_count_q) +
               int'(u_gapbuf.u_free.read_inflight_q) + int'(u_gapbuf.u_free.out_count));
     end
+`endif
   end
 
   // gap life cycle per feed
@@ -773,9 +904,11 @@ module jfh_top_prove
 
     // progress
     always_comb begin
+`ifndef JFH_ORDER_PROVE
       if (rst_n) begin
         a_gap_progress : assert (int'(age_q) <= bound);
       end
+`endif
     end
   end
 

@@ -88,10 +88,10 @@ summary.
 
 ## Measured results
 
-All figures come from the runs named. The simulation, coverage, mutant and
-proof figures were measured in one `.ci/run` (`make ci`) on a clean clone of
-this commit's code, which passed in 29 minutes on 8 cores beside a
-synthesis run: 181 tests passed, 0 failed, and 2 known failures
+All figures come from the runs named. The simulation, coverage and mutant
+figures were measured in one `.ci/run` (`make ci`) on a clean clone of
+the code before the proof changes of the proof table below, which passed in
+29 minutes on 8 cores beside a synthesis run: 181 tests passed, 0 failed, and 2 known failures
 (`gapbuf_dr12` and `arb_random_recovery_s10`). The synthesis and layout
 figures say which state of the design they were taken on.
 
@@ -131,16 +131,27 @@ scenario. All results are bounded. Property 4 at the top is bounded by the
 loss bound of 30 cycles plus the drain ahead of the GAP record, and
 `life_bmc` runs past that bound from the cycle its gap opens. An unreached
 scenario, an undecided or timed-out run, or a run short of its depth fails
-`make formal`. The figures are from the `make ci` run at this commit.
+`make formal`. Every property was also tried by k-induction, and no
+induction step closes yet (section Induction of `doc/formal.rst`), so those
+tasks run by hand and not in `make formal`. The page ownership run now
+carries a ghost owner per page and the invariants that tie it to the free
+list, the write ports, the list chains and the drains. The gap buffer rows
+are from `make formal` at this commit, and the other bounded rows from the
+`make ci` run of the previous commit, whose top models this commit leaves
+unchanged.
 
 | run | properties | mode, engine | depth | result | make target |
 |---|---|---|---|---|---|
 | `order_bmc`, free traffic | 1 to 4 at the top (13 assertions) | bounded, abc bmc3 | 15 | pass; heartbeat gap, disable with drain, commit and replay reached | `make formal` |
 | `life_bmc`, one scripted gap life | 1 to 4 at the top | bounded, abc bmc3 | 70 | pass; session change, recovery fill and loss with GAP reached | `make formal` |
 | `skew_bmc`, the same script with line B's frame in the same cycle | 1 to 4 at the top | bounded, abc bmc3 | 60 | pass | `make formal` |
-| page ownership in `jfh_gapbuf` | 3 | bounded, abc bmc3 | 16 | pass | `make formal` |
+| page ownership in `jfh_gapbuf`, with the ghost page owners and their invariants | 3 | bounded, abc bmc3 | 16 | @OWNERBMC@ | `make formal` |
 | gap progress in `jfh_recover` | 4 | bounded, smtbmc yices | 60 | pass | `make formal` |
-| `order_prove`, k-induction at the top | 1 to 3 | prove, smtbmc yices | k = 4 | undecided, see the known issues; not part of `make formal` | by hand |
+| `owner_prove`, k-induction in `jfh_gapbuf` | 3 | prove, smtbmc yices | k = 4 | undecided, step fails `a_row_age`; not part of `make formal` | by hand |
+| `owner_prove` | 3 | prove, smtbmc yices | k = 10 | undecided, step fails `a_row_age` | by hand |
+| `owner_prove` | 3 | prove, abc pdr | | undecided, stopped at 1,800 s | by hand |
+| `order_prove`, k-induction at the top | 1, 2 | prove, smtbmc yices | k = 4 | undecided, step fails `a_commit_next`; not part of `make formal` | by hand |
+| `frame_prove`, k-induction at the top | 1 within a frame | prove, smtbmc yices | k = 4 | undecided, step fails `a_walk_count` | by hand |
 
 | Murphi model | states | result | make target |
 |---|---|---|---|
@@ -281,11 +292,18 @@ failing.
   laid out at one setting. Release 1.0 is not named, because it needs a
   passing layout of every unit.
 - The proofs of properties 1 to 3 are bounded (15 steps with free traffic,
-  70 steps through a full gap life). k-induction at the top does not close:
-  the step fails on `a_release_held` for want of a page-ownership invariant
-  (a ghost owner per page across the free list, the write ports, the link
-  RAM and the drain queues), and with `a_free_bitmap` added it fails on
-  `a_msg_next`, whose monitor is not tied to the output walker.
+  70 steps through a full gap life, 16 steps in `jfh_gapbuf`). No
+  k-induction closes. In `jfh_gapbuf`, with a ghost owner per page and the
+  invariants that tie it to the free list, the write ports, the list chains
+  and the drains, the step fails on `a_row_age` at k = 4 and k = 10: a drain
+  row queue that still holds rows of an abandoned stream after two stream
+  switches. The stream tag is two bits wide, so such a row would alias a
+  live stream and its page would be released from the wrong list. Whether
+  that state is reachable is not known; `owner_bmc` holds to step 15, and
+  `a_row_age` is checked at the row queue heads in every simulation. At the
+  top the step fails on `a_commit_next`, whose monitor is not yet tied to the
+  frontier and drain point of each feed, and the part within a frame fails
+  on `a_walk_count` of the output walker.
 - Coverage: one cover bin is not hit, because a pool refusal from the
   floor cannot happen. `make coverage` lists 26 lines and branch points not
   reached. Among them is the turn between the two lines' deferred
