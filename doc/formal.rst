@@ -229,34 +229,30 @@ scenario              run           statement
 Results
 -------
 
-The figures below come from the ``make ci`` run on a clean clone, in which
-``formal/run.sh`` ran with the default ``FORMAL_JOBS=3`` beside the tests and
-the mutants on a machine of 8 cores, so the times are wall times under that
-load. Each top harness run costs the model build in sby (Yosys) and then two
-runs of abc, and the table gives each part.
+The figures below come from ``make formal`` at this commit, run with
+``FORMAL_JOBS=2`` on a machine of 8 cores beside a synthesis, a layout and
+other builds (load average about 18), so the times are wall times under that
+load. The gap buffer rows were run again, by ``formal/run.sh`` with those two
+tasks, after the last change to their harness. Each top harness run costs the
+model build in sby (Yosys) and then two runs of abc, and the table gives each
+part. The whole run took about 13 minutes.
 
 =====================  =======  =====  ============  ====================  =======
 run                    mode     depth  engine        result                time, s
 =====================  =======  =====  ============  ====================  =======
-``life_bmc`` model                     sby, Yosys    built                 317
-``life_bmc``           bounded  70     abc bmc3      13 assertions pass    690
-``life_bmc``           cover    70     abc bmc3 -a   3 scenarios reached   177
-``order_bmc`` model                    sby, Yosys    built                 250
-``order_bmc``          bounded  15     abc bmc3      13 assertions pass    244
-``order_bmc``          cover    15     abc bmc3 -a   4 scenarios reached   24
-``skew_bmc`` model                     sby, Yosys    built                 274
-``skew_bmc``           bounded  60     abc bmc3      13 assertions pass    585
-``progress_bmc``       bounded  60     smtbmc yices  pass                  438
-``owner_bmc``          bounded  16     abc bmc3      pass                  135
-``owner_cover``        cover    16     smtbmc yices  pass                  132
-``progress_cover``     cover    60     smtbmc yices  pass                  13
+``life_bmc`` model                     sby, Yosys    built                 125
+``life_bmc``           bounded  70     abc bmc3      13 assertions pass    283
+``life_bmc``           cover    70     abc bmc3 -a   3 scenarios reached   112
+``order_bmc`` model                    sby, Yosys    built                 106
+``order_bmc``          bounded  15     abc bmc3      13 assertions pass    68
+``order_bmc``          cover    15     abc bmc3 -a   4 scenarios reached   7
+``skew_bmc`` model                     sby, Yosys    built                 128
+``skew_bmc``           bounded  60     abc bmc3      13 assertions pass    216
+``progress_bmc``       bounded  60     smtbmc yices  pass                  147
+``owner_bmc``          bounded  16     abc bmc3      pass                  332
+``owner_cover``        cover    16     smtbmc yices  pass                  162
+``progress_cover``     cover    60     smtbmc yices  pass                  8
 =====================  =======  =====  ============  ====================  =======
-
-The gap buffer rows were measured again at this commit by ``make formal`` with
-``FORMAL_JOBS=2``, beside other work on the machine, because the harness now
-carries the page owners. The top harness models are unchanged by this commit
-(its new code is compiled only for the induction tasks), and their rows are
-@TOPROWS@.
 
 =====================  ============  =====
 scenario               run           step
@@ -280,37 +276,36 @@ Induction
 
 Properties 1 to 3 were run as proofs by k-induction with ``smtbmc yices``,
 and property 3 also with ``abc pdr``. Property 4 is a bound on time and stays
-a bounded proof. None of the induction steps closes at this commit, so every result below is
-undecided, the tasks are run by hand (for example
+a bounded proof. None of the induction steps closes at this commit, so every
+result below is undecided, the tasks are run by hand (for example
 ``formal/run.sh <build folder> jfh_gapbuf:owner_prove``) and are not part of
 ``make formal``, and properties 1 to 3 remain the bounded results of the
 runs above. A task that closes would be added to the task list of
 ``formal/run.sh``, which fails ``make formal`` on any status other than a
 pass.
 
-=====================  ==========  ======  ===============  ==================  =======
-task                   properties  k       engine           result              time, s
-=====================  ==========  ======  ===============  ==================  =======
-``owner_prove``        3           4       smtbmc yices     undecided, step     120
-                                                            fails
-                                                            ``a_row_age``
-``owner_prove``        3           10      smtbmc yices     undecided, step     2,358
-                                                            fails
-                                                            ``a_row_age``
-``owner_prove``        3           none    abc pdr          undecided, stopped  1,800
-                                                            at 1,800 s
-``order_prove``        1, 2        4       smtbmc yices     undecided, step     105
-                                                            fails
-                                                            ``a_commit_next``
-``frame_prove``        1 within    4       smtbmc yices     undecided, step     77
-                       a frame                              fails
-                                                            ``a_walk_count``
-=====================  ==========  ======  ===============  ==================  =======
+==========================  ==========  ==  ============  =====================  =======
+task                        properties  k   engine        result                 time, s
+==========================  ==========  ==  ============  =====================  =======
+``owner_prove``             3           4   smtbmc yices  undecided, step fails  123
+                                                          ``a_owner_back``
+``owner_prove``, strict     3           4   smtbmc yices  undecided, step fails  120
+                                                          ``a_row_age``
+``owner_prove``, strict     3           10  smtbmc yices  undecided, step fails  2,358
+                                                          ``a_row_age``
+``owner_prove``, strict     3               abc pdr       undecided, stopped     1,800
+``order_prove``             1, 2        4   smtbmc yices  undecided, step fails  105
+                                                          ``a_commit_next``
+``frame_prove``             1 within a  4   smtbmc yices  undecided, step fails  77
+                            frame                         ``a_walk_count``
+==========================  ==========  ==  ============  =====================  =======
 
-The row with k = 10 raises the depth of ``owner_prove``, and the abc pdr row
-runs the model of ``owner_bmc`` with ``mode prove``. Both used the gap buffer
-harness with the invariants of section Page owners. An abc pdr run of the
-harness without them was also undecided when it was stopped at 1,800 s. The times are wall times of runs by hand,
+The rows marked strict ran an earlier form of ``a_row_age``, in which a dead
+row could be at most one stream old. The row with k = 10 raises the
+depth of ``owner_prove``, and the abc pdr row runs the model of
+``owner_bmc`` with ``mode prove``. An abc pdr run of the harness without the
+invariants of section Page owners was also undecided when it was stopped at
+1,800 s. The times are wall times of runs by hand,
 three solvers at a time beside other work on the machine.
 
 Property 3 (``owner_prove``)
@@ -320,18 +315,25 @@ Property 3 (``owner_prove``)
    write port's page log, the start of an open frame at its list's tail, one
    writer per fill list, the release index of an aborted frame, the streams
    between the issuer and the merger of a drain, and the order of the rows in
-   flight. The step now fails on ``a_row_age``. It starts from a row queue that
-   still holds rows of an abandoned stream when the merger has moved two
-   streams on. The stream tag is two bits wide, so such a row would count as
-   a row of the next stream and, two streams later, of the current one, and
-   its page would be released from the wrong list. The drain pops a dead row
-   at the queue head in every cycle, and a list holds at most eight rows, so
-   the state needs two stream switches within about eight cycles. No run has
-   shown whether that is reachable: ``owner_bmc`` holds to step 15 and the
-   base case of the run with k = 10 to step 9. Closing the step needs either
-   an invariant that bounds the age of dead rows by the cycles since the
-   abandon, or a stream tag wide enough that a dead row is popped before its
-   tag comes round.
+   flight. With the strict row age the step failed on ``a_row_age``, from a
+   row queue that still held rows of an abandoned stream when the merger had
+   moved two streams on. The same assertion at the row queue heads fired
+   three times in the top-level test ``lost`` at the small build, where the
+   rows were dropped as dead, so such rows are reachable and the strict form
+   is no invariant. ``a_row_age`` now allows them, and forbids only a dead
+   row whose two-bit stream tag has come round to the stream after the
+   merger's while the issuer has opened none. Such a row would not be
+   dropped, the next stream would take it as its own, and its page would be
+   released from the wrong list. The simulation checker states that case as
+   ``a_row_alias``, and it did not fire in the ``jfh_gapbuf`` unit suite or
+   in the top-level tests ``basic``, ``drain``, ``recover``, ``lost`` and
+   ``session``. With the new form the step fails on ``a_owner_back``, from
+   a state in which the page chain of the recovery lane's waiting frame does
+   not match the pages that the frame owns. Closing it needs further
+   invariants on the commit slot of a write port, and the aliasing case
+   needs either an invariant that bounds the age of dead rows by the cycles
+   since the abandon or a stream tag wide enough that a dead row is dropped
+   before its tag comes round.
 
 Properties 1 and 2 (``order_prove``)
    The proof was tried at the top harness, because commit and skip are decided
@@ -402,47 +404,53 @@ start page or a list's head page to its end page, the orphan slot, and the
 entries of the release queue. The list head includes a drain's head update
 that has not yet reached the list state.
 
-=======================  ===================================================
-invariant                statement
-=======================  ===================================================
-``a_owner_free``         a page lies exactly once in the free list when its
-                         owner is the free list, and nowhere in it otherwise
-``a_owner_front``        the same for the page log and spare page of a
-                         write port's open frame
-``a_owner_back``         a page is on the chain of a frame waiting for its
-                         commit exactly when that frame owns it
-``a_owner_list``         a page is on a list's chain exactly when the list
-                         owns it
-``a_owner_orphan``       the orphan slot of a list holds exactly the pages
-                         it owns
-``a_owner_relq``         the release queue of a drain holds each of its
-                         pages once
-``a_owner_bitmap``       the page monitor marks a page free exactly when the
-                         free list owns it
-``a_list_chain``         every list's chain reaches its tail page, and
-                         ``a_back_chain`` the same for a waiting frame
-``a_front_*``,           an open frame starts at its list's tail, or at the
-``a_back_*``,            end of the frame ahead of it on the port, its pages
-``a_release_index``      are linked in log order, and an aborted frame
-                         releases only pages of its log
-``a_fill_pending``,      the harness count of a lane's fills equals its
-``a_fill_single``        frames at each step, and one lane holds a fill list
-``a_stream_*``,          a drain's streams, its row queues and the store's
-``a_open_*``,            reads in flight name pages in chain order from the
-``a_issuer_*``,          held page, and rows of an abandoned stream are at
-``a_row_age*``           most one stream old
-``a_ring_*``,            pointers and counts of the free ring and the
-``a_prefetch*``,         prefetch agree, and ``a_free_parts`` ties the free
-``a_fresh``              count to the free list
-=======================  ===================================================
+================================================  ==================================================
+invariant                                         statement
+================================================  ==================================================
+``a_owner_free``                                  a page lies exactly once in the free list when its
+                                                  owner is the free list, and nowhere in it
+                                                  otherwise
+``a_owner_front``                                 the same for the page log and spare page of a
+                                                  write port's open frame
+``a_owner_back``                                  a page is on the chain of a frame waiting for its
+                                                  commit exactly when that frame owns it
+``a_owner_list``                                  a page is on a list's chain exactly when the list
+                                                  owns it
+``a_owner_orphan``                                the orphan slot of a list holds exactly the pages
+                                                  it owns
+``a_owner_relq``                                  the release queue of a drain holds each of its
+                                                  pages once
+``a_owner_bitmap``                                the page monitor marks a page free exactly when
+                                                  the free list owns it
+``a_list_chain``, ``a_back_chain``                every list's chain reaches its tail page, and so
+                                                  does the chain of a waiting frame
+``a_front_*``, ``a_back_*``, ``a_release_index``  an open frame starts at its list's tail, or at the
+                                                  end of the frame ahead of it on the port, its
+                                                  pages are linked in log order, and an aborted
+                                                  frame releases only pages of its log
+``a_fill_pending``, ``a_fill_single``             the harness count of a lane's fills equals its
+                                                  frames at each step, and one lane holds a fill
+                                                  list
+``a_stream_*``, ``a_open_*``, ``a_issuer_*``      a drain's streams, its row queues and the store's
+                                                  reads in flight name pages in chain order from the
+                                                  held page
+``a_row_age``, ``a_row_age_order``                rows of abandoned streams lie ahead of the live
+                                                  ones, and a row tagged for the stream after the
+                                                  merger's belongs to a stream that the issuer has
+                                                  opened
+``a_ring_*``, ``a_prefetch*``, ``a_fresh``        pointers and counts of the free ring and the
+                                                  prefetch agree, and ``a_free_parts`` ties the free
+                                                  count to the free list
+================================================  ==================================================
 
 The invariants are assertions of ``owner_bmc``, so they hold to its depth
 and are bounded results as they stand. They are the strengthening that the
 induction of ``a_alloc_free``, ``a_release_held`` and ``a_free_count``
 needs, and section Induction shows where they still fall short.
-``a_row_age`` is also a concurrent assertion at the head of each row queue,
-in the checker ``jfh_gapbuf_stream_chk`` bound into ``jfh_gapbuf_drain``, so
-every simulation at every build checks it.
+The last part of ``a_row_age`` is also a concurrent assertion at the head of
+each row queue (``a_row_alias`` in the checker ``jfh_gapbuf_stream_chk``,
+bound into ``jfh_gapbuf_drain``), so every simulation at every build checks
+it.
 
 ``jfh_recover_prove`` drives ``jfh_recover`` alone with a hold of 2 ns
 (1 cycle), one retry, a timeout of 8 ns (4 cycles) and one request token

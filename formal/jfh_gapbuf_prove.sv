@@ -954,23 +954,24 @@ module jfh_gapbuf_prove
         end
       end
 
-      // rows of older streams sit ahead of the live ones, and are at most one stream old
+      // rows of abandoned streams sit ahead of the live ones, and a row tagged for the stream
+      // after the merger's belongs to a stream that the issuer has opened
       for (genvar r = 0; r < NREFS; r++) begin : g_age
         always_comb begin
           dr_id_t base;
           dr_id_t age;
           dr_id_t prior_age;
           base = cur_valid ? cur_id : issue_id;
-          age = ref_tag[l][r][DR_TAG_W-1-:STREAM_ID_W] - base + 1'b1;
+          age = ref_tag[l][r][DR_TAG_W-1-:STREAM_ID_W] - base + 2'd2;
           prior_age = '0;
           for (int q = 0; q < r; q++) begin
             if (ref_valid[l][q]) begin
-              prior_age = ref_tag[l][q][DR_TAG_W-1-:STREAM_ID_W] - base + 1'b1;
+              prior_age = ref_tag[l][q][DR_TAG_W-1-:STREAM_ID_W] - base + 2'd2;
             end
           end
           if (rst_n && ref_valid[l][r]) begin
             a_row_age :
-            assert ((age <= 2'd1) || ((age == 2'd2) && cur_valid && (issue_id == cur_id + 1'b1)));
+            assert ((age <= 2'd2) || (cur_valid && (issue_id == cur_id + 1'b1)));
             a_row_age_order : assert (prior_age <= age);
           end
         end

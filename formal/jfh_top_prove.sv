@@ -644,6 +644,8 @@ module jfh_top_prove
     logic held_end;
     jfh_out_pkg::jfh_out_seg_t seg_head;
     logic seg_valid;
+    logic [2:0] item_count;
+    jfh_out_pkg::jfh_out_item_t [3:0] item_entry;
 
     assign beat_fresh = g_pair[pair].u_out.u_beat.fresh_q;
     assign beat_seq = g_pair[pair].u_out.u_beat.seq_q;
@@ -654,8 +656,7 @@ module jfh_top_prove
     assign held_msg_part = out_held && (out_user.kind == REC_MSG) &&
         !g_pair[pair].u_out.u_beat.out_last_q;
     assign held_end = out_held && (out_user.kind == REC_END);
-    logic [2:0] item_count;
-    jfh_out_pkg::jfh_out_item_t [3:0] item_entry;
+
     for (genvar i = 0; i < 4; i++) begin : g_item
       assign item_entry[i] = g_pair[pair].u_out.u_item_fifo.entry_q[
           2'(g_pair[pair].u_out.u_item_fifo.read_ptr_q + 2'(i))];

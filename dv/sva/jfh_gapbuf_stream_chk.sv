@@ -16,7 +16,9 @@ module jfh_gapbuf_stream_chk
 );
 
   // A row at a queue head belongs to the merger's stream, to the stream the issuer has opened
-  // after it, or to the stream before it. A row two streams old would alias a live stream.
+  // after it, or to an abandoned stream, which the drain drops. A dead row whose tag has come
+  // round to the stream after the merger's, while the issuer has opened none, would be taken
+  // as live.
   dr_id_t base;
 
   assign base = cur_valid_q ? cur_id : issue_id_q;
@@ -24,12 +26,11 @@ module jfh_gapbuf_stream_chk
   for (genvar l = 0; l < 2; l++) begin : g_list
     dr_id_t age;
 
-    assign age = listq_head_tag[l][DR_TAG_W-1-:STREAM_ID_W] - base + 1'b1;
+    assign age = listq_head_tag[l][DR_TAG_W-1-:STREAM_ID_W] - base;
 
-    a_row_age :
+    a_row_alias :
     assert property (@(posedge clk) disable iff (!rst_n)
-        listq_head_valid[l] |->
-        (age <= 2'd1) || ((age == 2'd2) && cur_valid_q && (issue_id_q == cur_id + 1'b1)));
+        listq_head_valid[l] && (age == 2'd1) |-> cur_valid_q && (issue_id_q == cur_id + 1'b1));
   end
 
 endmodule

@@ -145,11 +145,11 @@ unchanged.
 | `order_bmc`, free traffic | 1 to 4 at the top (13 assertions) | bounded, abc bmc3 | 15 | pass; heartbeat gap, disable with drain, commit and replay reached | `make formal` |
 | `life_bmc`, one scripted gap life | 1 to 4 at the top | bounded, abc bmc3 | 70 | pass; session change, recovery fill and loss with GAP reached | `make formal` |
 | `skew_bmc`, the same script with line B's frame in the same cycle | 1 to 4 at the top | bounded, abc bmc3 | 60 | pass | `make formal` |
-| page ownership in `jfh_gapbuf`, with the ghost page owners and their invariants | 3 | bounded, abc bmc3 | 16 | @OWNERBMC@ | `make formal` |
+| page ownership in `jfh_gapbuf`, with the ghost page owners and their invariants | 3 | bounded, abc bmc3 | 16 | pass | `make formal` |
 | gap progress in `jfh_recover` | 4 | bounded, smtbmc yices | 60 | pass | `make formal` |
-| `owner_prove`, k-induction in `jfh_gapbuf` | 3 | prove, smtbmc yices | k = 4 | undecided, step fails `a_row_age`; not part of `make formal` | by hand |
-| `owner_prove` | 3 | prove, smtbmc yices | k = 10 | undecided, step fails `a_row_age` | by hand |
-| `owner_prove` | 3 | prove, abc pdr | | undecided, stopped at 1,800 s | by hand |
+| `owner_prove`, k-induction in `jfh_gapbuf` | 3 | prove, smtbmc yices | k = 4 | undecided, step fails `a_owner_back`; not part of `make formal` | by hand |
+| `owner_prove` with the strict row age of `doc/formal.rst` | 3 | prove, smtbmc yices | k = 4 and 10 | undecided, step fails `a_row_age` | by hand |
+| `owner_prove` with the strict row age | 3 | prove, abc pdr | | undecided, stopped at 1,800 s | by hand |
 | `order_prove`, k-induction at the top | 1, 2 | prove, smtbmc yices | k = 4 | undecided, step fails `a_commit_next`; not part of `make formal` | by hand |
 | `frame_prove`, k-induction at the top | 1 within a frame | prove, smtbmc yices | k = 4 | undecided, step fails `a_walk_count` | by hand |
 
@@ -295,13 +295,17 @@ failing.
   70 steps through a full gap life, 16 steps in `jfh_gapbuf`). No
   k-induction closes. In `jfh_gapbuf`, with a ghost owner per page and the
   invariants that tie it to the free list, the write ports, the list chains
-  and the drains, the step fails on `a_row_age` at k = 4 and k = 10: a drain
-  row queue that still holds rows of an abandoned stream after two stream
-  switches. The stream tag is two bits wide, so such a row would alias a
-  live stream and its page would be released from the wrong list. Whether
-  that state is reachable is not known; `owner_bmc` holds to step 15, and
-  `a_row_age` is checked at the row queue heads in every simulation. At the
-  top the step fails on `a_commit_next`, whose monitor is not yet tied to the
+  and the drains, the step fails on `a_owner_back` at k = 4. On the way, a
+  hazard of the drain was found that no run has settled: a row of an
+  abandoned stream that is still queued when its two-bit stream tag comes
+  round would be taken by a later stream as its own, and its page released
+  from the wrong list. Rows two streams old do reach a row queue head in the
+  top-level test `lost` (they are dropped as dead there), so the aliasing
+  case is one stream switch further. It is checked at the row queue heads
+  in every simulation (`a_row_alias`), and did not fire in the `jfh_gapbuf`
+  unit suite or the top-level tests `basic`, `drain`, `recover`, `lost` and
+  `session`; the rest of the suite has not been run with it. At the top the
+  step fails on `a_commit_next`, whose monitor is not yet tied to the
   frontier and drain point of each feed, and the part within a frame fails
   on `a_walk_count` of the output walker.
 - Coverage: one cover bin is not hit, because a pool refusal from the
