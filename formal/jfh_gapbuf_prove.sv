@@ -970,8 +970,7 @@ module jfh_gapbuf_prove
             end
           end
           if (rst_n && ref_valid[l][r]) begin
-            a_row_age :
-            assert ((age <= 2'd2) || (cur_valid && (issue_id == cur_id + 1'b1)));
+            a_row_age : assert ((age <= 2'd2) || (cur_valid && (issue_id == cur_id + 1'b1)));
             a_row_age_order : assert (prior_age <= age);
           end
         end
