@@ -135,10 +135,9 @@ scenario, an undecided or timed-out run, or a run short of its depth fails
 induction step closes yet (section Induction of `doc/formal.rst`), so those
 tasks run by hand and not in `make formal`. The page ownership run now
 carries a ghost owner per page and the invariants that tie it to the free
-list, the write ports, the list chains and the drains. The gap buffer rows
-are from `make formal` at this commit, and the other bounded rows from the
-`make ci` run of the previous commit, whose top models this commit leaves
-unchanged.
+list, the write ports, the list chains and the drains. The bounded rows are
+from `make formal` at this commit (about 13 minutes with `FORMAL_JOBS=2` on
+a loaded machine), and the induction rows from runs by hand.
 
 | run | properties | mode, engine | depth | result | make target |
 |---|---|---|---|---|---|
