@@ -281,17 +281,6 @@ failing.
   commits just ahead of the drain reaches the drain channel about 8 cycles
   after its commit (action and pick registers, bank read, merger, emitter
   and any bank wait). Every top-level drain test meets the target.
-- `abort_hole_copy`: the top-level form of the same fault. With a head gap
-  open, line A's append [h+2, h+7) opens the hole [h, h+2) and ends bad,
-  and line B's copy of exactly [h, h+2) has its word 7 from 3 cycles before
-  to 1 cycle after A's `tlast`. `jfh_arb` counts the copy as a duplicate, so
-  line B's later [h+2, h+7) opens the hole for real and the range comes
-  only from recovery. Per such round the block counts one more duplicate on
-  line B and one more gap than the model, and the server's response is a
-  fill for the block where the model finds a duplicate. The same holds with
-  the lines swapped and with the output stalled. With F at N, and at every
-  offset from 2 to 15 cycles, the copy is delivered as the specification
-  states.
 - The random mix (`make random-seeds SEEDS=200`, run once on this design)
   failed 74 of 200 seeds. Seeds 6, 24 and 76 stand for the three faults
   found, and seeds 4 and 5 for the discrepancy not yet traced; these and
