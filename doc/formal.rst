@@ -162,8 +162,18 @@ Until the loss, the age advances in every cycle except while ``jfh_req_tx``
 is not ready for a request (``jfh_recover`` picks a request only while it is
 ready), while ``jfh_arb`` holds an offered loss, or while the feed's head is
 locked by a fill. At the loss it restarts at 1 and then advances in every
-cycle in which the pair's output is idle. ``a_gap_progress`` states that the
-age never passes
+cycle in which the pair's output is idle. The output is idle when it carries
+no beat and no cut-through frame holds it. A cut-through frame holds the
+output from the cycle ``jfh_out`` grants it to the cycle its END record
+leaves, because ``jfh_out`` starts a drained record only when no cut-through
+frame is in progress, and a live frame that meets a drained record at an idle
+output is cut through (see the interface specification, events that meet).
+A cut-through frame of another feed of the pair can therefore be granted in
+the cycle the GAP record reaches ``jfh_out``, and the cycles up to its first
+beat belong to that frame. The bound checker also asserts ``a_ct_open``,
+that every cut-through END record follows its grant, so the count of frames
+that hold the output cannot stick. ``a_gap_progress`` states that the age
+never passes
 
 .. code-block:: text
 
@@ -178,8 +188,9 @@ request, and NFEEDS requests of other feeds can come first, so
 cycles from the loss to its GAP record when nothing is ahead of it, and
 ``ahead`` counts the records that the pair's output carries between the loss
 and the GAP record. Those records are the drain of the data ahead of the
-gap. Each costs its beats, which do not count, and at most 2 idle cycles,
-the drain figure of the requirements. The requirements give no figure for
+gap and the records of cut-through frames granted ahead of it. Each costs
+its beats, which do not count, and at most 2 idle cycles, the drain figure
+of the requirements. The requirements give no figure for
 the path from the loss to the GAP record, so the 10 cycles are a design
 figure: a trace of ``life_bmc``, taken before the loss close of ``jfh_arb``
 was registered, takes the loss in step 39 and hands the GAP record to the
@@ -190,7 +201,10 @@ gap [2,3) opens in step 14, and the two requests hold ``jfh_req_tx`` for 18
 cycles, so a gap that is never declared lost fails ``a_gap_progress`` by
 step 63 and a GAP record that never comes fails it by step 50. The run goes
 to step 69, past both. In ``skew_bmc`` the gap opens in step 10, so its run
-to step 59 is past the same limits.
+to step 59 is past the same limits. In both scripts the only cut-through frame
+is [1,2), whose END record leaves long before any loss, so no cut-through
+frame holds the output between a loss and its GAP record and these steps
+hold for the bound with the cut-through rule.
 
 Scenarios
 ---------
@@ -247,7 +261,9 @@ run                    mode     depth  engine        result                time,
 =====================  =======  =====  ============  ====================  =======
 
 ``order_prove`` is not part of ``make formal``. Its row is from a run by hand on
-an earlier state of the design.
+an earlier state of the design. The rows of the top harness were measured
+before ``a_gap_progress`` stopped the age while a cut-through frame holds the
+output, and ``make formal`` has not been run on the harness since.
 
 =====================  ============  =====
 scenario               run           step

@@ -690,11 +690,30 @@ module jfh_top_prove
   // the age runs from the gap's opening to its fill or its loss, and stops while a channel to
   // jfh_req_tx or jfh_arb is held or while the head is locked; it then restarts and runs to the GAP
   // record in the cycles in which the output is idle, and every record that goes out ahead of the
-  // GAP record adds its idle allowance
+  // GAP record adds its idle allowance, while a cut-through frame that holds the output stops it
   logic channel_stall;
 
   // jfh_recover picks a request only while tx_rec_ready is high, so a low ready holds recovery off
   assign channel_stall = !tx_rec_ready || (rec_arb_loss_valid && !arb_rec_loss_ready);
+
+  // cut-through frames that hold the output, from their grant in jfh_out to their END record
+  logic [2:0] ct_open_q;
+  logic ct_take;
+  logic ct_end;
+
+  assign ct_take = arb_out_ct_start[0] && out_arb_idle[0];
+  assign ct_end = g_order[0].record_end && (fh_app_tuser[0].kind == REC_END) &&
+      !fh_app_tuser[0].buffered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ct_open_q <= '0;
+    end else if (ct_take && !ct_end) begin
+      ct_open_q <= ct_open_q + 1'b1;
+    end else if (ct_end && !ct_take) begin
+      ct_open_q <= ct_open_q - 1'b1;
+    end
+  end
 
   for (genvar f = 0; f < NFEEDS; f++) begin : g_life
     typedef enum logic [1:0] {
@@ -753,7 +772,7 @@ module jfh_top_prove
             if (gap_record) begin
               life_q <= LIFE_IDLE;
               age_q  <= '0;
-            end else if (!fh_app_tvalid[0] && (int'(age_q) <= GAP_BOUND)) begin
+            end else if (!fh_app_tvalid[0] && (ct_open_q == '0) && (int'(age_q) <= GAP_BOUND)) begin
               age_q <= age_q + 1'b1;
             end else if (g_order[0].record_end && (int'(ahead_q) < AHEAD_MAX)) begin
               ahead_q <= ahead_q + 1'b1;

@@ -16,6 +16,8 @@ module jfh_formal_chk
     input jfh_out_user_t [NPAIRS-1:0]             fh_app_tuser,
     input logic          [NPAIRS-1:0]             fh_app_tvalid,
     input logic          [NPAIRS-1:0]             app_fh_tready,
+    input logic          [NPAIRS-1:0]             arb_out_ct_start,
+    input logic          [NPAIRS-1:0]             out_arb_idle,
 
     input logic [NLANES-1:0] free_write_grant,
     input logic [PAGE_W-1:0] free_write_page,
@@ -224,7 +226,7 @@ module jfh_formal_chk
   // the age runs from the gap's opening to its fill or its loss, and stops while a channel to
   // jfh_req_tx or jfh_arb is held or while the head is locked; it then restarts and runs to the GAP
   // record in the cycles in which the output is idle, and every record that goes out ahead of the
-  // GAP record adds its idle allowance
+  // GAP record adds its idle allowance, while a cut-through frame that holds the output stops it
   logic channel_stall;
   longint unsigned timeout_cycles;
   longint unsigned round_cycles;
@@ -234,6 +236,36 @@ module jfh_formal_chk
   assign timeout_cycles = (longint'(csr_cfg.recov_timeout_ns) * 25 + 63) / 64;
   assign round_cycles = timeout_cycles + 1 +
       longint'(NFEEDS) * (longint'(csr_cfg.req_interval) + SERVICE_CYCLES);
+
+  // cut-through frames that hold the output, from their grant in jfh_out to their END record
+  // The output is not idle for the gap bound in those cycles, because jfh_out starts a drained
+  // record only when no cut-through frame is in progress, and a live frame that meets a drained
+  // record at an idle output is cut through.
+  logic [NPAIRS-1:0][2:0] ct_open_q;
+
+  for (genvar pair = 0; pair < NPAIRS; pair++) begin : g_ct
+    logic ct_take;
+    logic ct_end;
+
+    assign ct_take = arb_out_ct_start[pair] && out_arb_idle[pair];
+    assign ct_end = fh_app_tvalid[pair] && app_fh_tready[pair] && fh_app_tlast[pair] &&
+        (fh_app_tuser[pair].kind == REC_END) && !fh_app_tuser[pair].buffered;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ct_open_q[pair] <= '0;
+      end else if (ct_take && !ct_end) begin
+        ct_open_q[pair] <= ct_open_q[pair] + 1'b1;
+      end else if (ct_end && !ct_take) begin
+        ct_open_q[pair] <= ct_open_q[pair] - 1'b1;
+      end
+    end
+
+    // every cut-through END record follows its grant, and the count never wraps
+    a_ct_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (ct_open_q[pair] != '1) && !(ct_end && (ct_open_q[pair] == '0) && !ct_take));
+  end
 
   for (genvar f = 0; f < NFEEDS; f++) begin : g_feed
     typedef enum logic [1:0] {
@@ -304,7 +336,8 @@ module jfh_formal_chk
             if (gap_record) begin
               life_q <= LIFE_IDLE;
               age_q  <= '0;
-            end else if (!fh_app_tvalid[pair] && (longint'(age_q) <= gap_bound)) begin
+            end else if (!fh_app_tvalid[pair] && (ct_open_q[pair] == '0) &&
+                         (longint'(age_q) <= gap_bound)) begin
               age_q <= age_q + 1'b1;
             end else if (record_end && (ahead_q != '1)) begin
               ahead_q <= ahead_q + 1'b1;
@@ -341,6 +374,8 @@ bind jfh_top jfh_formal_chk u_formal_chk (
     .fh_app_tuser(fh_app_tuser),
     .fh_app_tvalid(fh_app_tvalid),
     .app_fh_tready(app_fh_tready),
+    .arb_out_ct_start(arb_out_ct_start),
+    .out_arb_idle(out_arb_idle),
     .free_write_grant(u_gapbuf.u_free.free_write_grant),
     .free_write_page(u_gapbuf.u_free.free_write_page),
     .release_free_valid(u_gapbuf.u_free.release_free_valid),

@@ -283,19 +283,24 @@ failing.
   offset from 2 to 15 cycles, the copy is delivered as the specification
   states.
 - The random mix (`make random-seeds SEEDS=200`, run once on this design)
-  failed 74 of 200 seeds. Seeds 6, 24 and 76 stand for the three faults
-  found, and seeds 4 and 5 for the discrepancy not yet traced; these and
-  seeds 1 to 3 run in `make test`.
+  failed 74 of 200 seeds. Seeds 6 and 76 stand for the two faults of the
+  design found, and seeds 4 and 5 for the discrepancy not yet traced; these
+  and seeds 1 to 3 and 24 run in `make test`.
   - `random_s6` (and seeds 10, 36, 46, 53, 77, 81, 87, 89, 95, 98, 100,
     110, 117, 144, 148, 161, 167, 178, 183, 189 and 196): holes
     [6095,6101) and [6101,6103) of feed 1, both requested, are filled by one
     recovery frame [6095,6103). The checkers `fill_not_past_head_hole`,
     `a_view_head_order` and `a_tx_count` fire from then on, and a request
     with first=6103 and count 0 follows, where both holes should close.
-  - `random_s24` (and 31 more seeds): a head gap's GAP record comes 33
-    cycles after its loss falls due with nothing buffered ahead of it, past
-    the 10 idle output cycles of the gap bound in `doc/formal.rst`, also
-    with every output held ready.
+  - `random_s24` (and 31 more seeds) failed `a_gap_progress`, and the
+    fault was in the checker. Feed 3's GAP record reached `jfh_out` in the
+    cycle that a cut-through frame of feed 1, on the same pair, was granted,
+    so the GAP record waited behind that frame as the interface
+    specification states. The checker counted the 4 cycles from that grant
+    to the frame's first beat as idle output cycles. A cut-through frame
+    now holds the output for the gap bound from its grant to its END record
+    (`doc/formal.rst`, gap bound), and `random_s24` passes. The other 31
+    seeds have not been run again.
   - `random_s76`: after a session change that declares three holes lost,
     one of them past the hole FIFO, all three GAP records leave but
     `FEED_LOST` ends one below their number. Seeds 42, 63, 92 and 168 also
