@@ -956,7 +956,7 @@ cover_rules     recovery copies of two ranges that line B is filling, one with  
 cover_withdraw  line A drops one frame in five and line B brings it 30 to 93    requests whose
                 cycles later, with a hold time of zero and ``req_fh_tready``    gap closes before
                 high 10 % of the time; requests and counters against the        they leave
-                model (known failure, see the known-failure list)
+                model
 cover_pressure  a 1 KiB quota on two feeds: feed 0's gap waits out its 10 us    loss by pressure
                 hold while line B lags 2,500 cycles, feed 1's request cannot    in the hold and
                 leave because ``req_fh_tready`` stays low; appends past the     ready phases
