@@ -621,7 +621,7 @@ random               A/B traffic on three feeds of both pairs with aborts, losse
                      on one line and output holds; delivery only
 random_recovery      both lines sometimes lose a frame, which a recovery response
                      (at times behind an aborted copy) fills or a loss closes;
-                     also at seed 10, a known failure
+                     also at seeds 10, 131, 154 and 169, which once failed
 ===================  ==============================================================
 
 At the proof build the ``jfh_arb`` testbench runs ``in_order``,

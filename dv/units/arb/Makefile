@@ -4,8 +4,10 @@ BUILD ?= build
 OUT ?= $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/units/arb
 JOBS ?= $(shell nproc)
 SEEDS ?= 1 2 3
-# seed 10 keeps a frame inside the hole of a tail frame that ends bad in the suite
-RECOVERY_SEEDS ?= $(SEEDS) 10
+# seeds that once failed: 10 decides a copy inside the hole of a tail frame as that frame ends
+# bad, 131 aborts the first frame after enable, 154 defers a copy against a speculative N, and
+# 169 decides a copy in order while an aborted append waits for its retire
+RECOVERY_SEEDS ?= $(SEEDS) 10 131 154 169
 TESTS := in_order straddle replay fill overflow heartbeat session enable loss dr3 tail_rule \
   fill_owner line_buffer overflow_count reset abort_1514 abort_96 abort_512 abort_stalled \
   abort_cut_stalled

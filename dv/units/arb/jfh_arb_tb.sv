@@ -368,9 +368,9 @@ module jfh_arb_tb;
       end
     end else if (seq_at_or_before(s, f_now) && f_now == m.expected) begin
       trim = span(s, f_now);
-      // a buffered copy that ended bad before it was written may have been dropped at its
-      // decision, so it does not force this frame into the buffer
-      outcome = ((m.backlog == unsent_bad(frame.feed) || unresolved_in_order(frame.feed)) &&
+      // a buffered frame that ended bad leaves the backlog at its retire, or never entered it
+      // when the END came before its decision, so the block may already count it out
+      outcome = ((m.backlog == pending_bad(frame.feed) || unresolved_in_order(frame.feed)) &&
                  !out_hold[pair_of_feed(frame.feed)]) ? OUT_IN_ORDER : OUT_APPEND;
       moves_expected = 1'b1;
       moves_fill = (outcome == OUT_IN_ORDER);
@@ -399,8 +399,7 @@ module jfh_arb_tb;
         )) || (moves_expected && m.tail_holder != null) || (moves_fill && m.head_holder != null) ||
             (below_expected && m.tail_holder != null && !seq_at_or_before(
             e, m.tail_holder.saved_expected
-        )) ||
-            (outcome == OUT_FILL && m.tail_holder != null && !seq_at_or_before(
+        )) || (outcome == OUT_FILL && m.tail_holder != null && !seq_at_or_before(
             e, m.tail_holder.saved_expected
         )) || (outcome == OUT_FILL && m.fill_holder != null && lane_of_line(
             m.fill_holder.line
@@ -483,12 +482,12 @@ module jfh_arb_tb;
     end
   endfunction
 
-  function automatic int unsent_bad(int f);
+  function automatic int pending_bad(int f);
     int count;
     count = 0;
     foreach (frames[i]) begin
       if (frames[i].feed == f && frames[i].outcome inside {OUT_APPEND, OUT_FILL, OUT_SESSION} &&
-          frames[i].ended && !frames[i].good() && !frames[i].seen_write)
+          frames[i].ended && !frames[i].good() && !frames[i].retired)
         count++;
     end
     return count;
@@ -652,8 +651,8 @@ module jfh_arb_tb;
         if (arb_rec_hole_evt[f].filled) seen_filled[f]++;
         seen_dropped[f] += int'(arb_rec_hole_evt[f].dropped);
         if (trace && (arb_rec_hole_evt[f].opened || arb_rec_hole_evt[f].filled)) begin
-          $display("@%0d feed %0d hole opened %0d filled %0d, model %0d %0d holes %p %p", cycle,
-                   f, seen_opened[f], seen_filled[f], model[f].opened, model[f].filled,
+          $display("@%0d feed %0d hole opened %0d filled %0d, model %0d %0d holes %p %p", cycle, f,
+                   seen_opened[f], seen_filled[f], model[f].opened, model[f].filled,
                    model[f].hole_start, model[f].hole_end);
         end
       end
@@ -864,7 +863,7 @@ module jfh_arb_tb;
             end
             frame.written_epoch = arb_gb_wr_hdr[l].epoch;
             // a copy that has already ended bad must close after one word
-            frame.close_early = frame.ended && !frame.good();
+            frame.close_early   = frame.ended && !frame.good();
             gb_write_frame[l]   = frame;
             gb_write_index[l]   = 0;
             gb_write_active[l]  = (frame.count != 0);
@@ -934,9 +933,13 @@ module jfh_arb_tb;
                 arb_gb_dset[l].seq
             );
           f = int'(arb_gb_dset[l].feed);
+          // an expectation still required goes first, as an aborted first frame leaves an
+          // optional one of the same value
           match = -1;
           foreach (dset_feed[i]) begin
-            if (match < 0 && dset_feed[i] == f && dset_seq[i] == arb_gb_dset[l].seq) match = i;
+            if (dset_feed[i] == f && dset_seq[i] == arb_gb_dset[l].seq &&
+                (match < 0 || (dset_optional[match] && !dset_optional[i])))
+              match = i;
           end
           if (match < 0 && check_decisions) begin
             fail($sformatf("feed %0d unexpected D setting to %0d", f, arb_gb_dset[l].seq));
@@ -1058,6 +1061,7 @@ module jfh_arb_tb;
           bit epoch;
           frame = gb_retire_queue[l].pop_front();
           void'(gb_retire_due[l].pop_front());
+          frame.retired = 1'b1;
           gb_arb_retire_valid[l] <= 1'b1;
           gb_arb_retire[l].feed  <= feed_t'(frame.feed);
           gb_arb_retire[l].list  <= (frame.outcome == OUT_FILL) ? LIST_FILL : LIST_BUF;

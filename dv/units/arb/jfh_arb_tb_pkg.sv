@@ -39,7 +39,7 @@ package jfh_arb_tb_pkg;
     longint decide_cycle;
     bit seen_cut;
     bit seen_write;
-    bit write_done;
+    bit retired;
     bit lock_head;
     bit lock_tail;
     bit fill_owner;

@@ -109,18 +109,21 @@ figures say which state of the design they were taken on.
 | mutants | 30, each killed by its catching test | 28 killed by their recorded tests, 2 waived with reasons, none survives | `make mutants` |
 
 The random tests of the unit testbenches also ran at seeds 1 to 200 each
-with `make unit-seeds`, outside CI, on this design and on 8 cores beside other
-builds. CI runs seeds 1 to 3 of each, seed 10 of `arb_random_recovery`, and
-seeds 12 and 24 of `gapbuf_proof_random`. The 400 runs took 4.8 minutes for
-`jfh_gapbuf` and under one minute for `jfh_arb`, three at a time, after the
-unit binaries were built.
+with `make unit-seeds`, outside CI, on 8 cores beside other builds. The
+`jfh_arb` rows were measured on this design. The `jfh_gapbuf` rows were
+measured before the last two changes to `jfh_arb`, with `jfh_gapbuf` and its
+testbench as they are now. CI runs seeds 1 to 3 of each, seeds 10, 131, 154
+and 169 of `arb_random_recovery`, and seeds 12 and 24 of
+`gapbuf_proof_random`. The 400 runs took 4.8 minutes for `jfh_gapbuf` and
+1.1 minutes for `jfh_arb`, three at a time, after the unit binaries were
+built.
 
 | test | unit, build | seeds | passed | failed | failing seeds | make target |
 |---|---|---|---|---|---|---|
 | `gapbuf_random` | `jfh_gapbuf`, small | 200 | 200 | 0 | none | `make unit-seeds` |
 | `gapbuf_proof_random` | `jfh_gapbuf`, proof | 200 | 200 | 0 | none | `make unit-seeds` |
 | `arb_random` | `jfh_arb`, small | 200 | 200 | 0 | none | `make unit-seeds` |
-| `arb_random_recovery` | `jfh_arb`, small | 200 | 191 | 9 | 10, 64, 88, 131, 150, 154, 162, 169, 185 | `make unit-seeds` |
+| `arb_random_recovery` | `jfh_arb`, small | 200 | 200 | 0 | none | `make unit-seeds` |
 
 The first run of `gapbuf_proof_random` failed at 16 of the 200 seeds, all
 at the proof build. Nine trimmed a frame across the 8-bit sequence wrap,
@@ -132,6 +135,27 @@ and both the list and the drain gave that page back. Five were refusals
 that the unit model wrongly expected to be granted, because it did not
 know that an emptied list may keep its last page. Both faults of
 `jfh_gapbuf` are fixed, and seeds 24 and 12 joined the suite.
+
+The first run of `arb_random_recovery` failed at 9 of the 200 seeds. At
+10, 64, 88 and 150 line B's copy of the hole that line A's append opened
+was decided in the cycle of A's END bad or the next, and `jfh_arb` dropped
+it as a duplicate, so the range was lost from both lines. At 154 and 162 the
+unit model dropped such a copy against A's speculative N where `jfh_arb`
+deferred it. Both now defer the copy until A's END, as decision step 2 of
+the interface specification states, and these six seeds pass. The next run
+failed at 131, 169 and 185, each a fault of the testbench. At 169 line B's
+copy of an aborted cut-through frame came while A's aborted append still
+waited for its retire. The model counted that append as buffered and
+expected the copy to be buffered too, while `jfh_arb` decided it after the
+retire and cut it through. By the interface specification (First arrival
+and replay) a frame that ends bad leaves the feed exactly as it was before
+that frame, and the choice between the two paths changes latency only, so
+the model now accepts either path while an aborted frame is still in its
+backlog. At 131 and 185 the first frame after enable ended bad and line B's
+copy became the first frame. The testbench matched the one D setting to the
+withdrawn expectation of the aborted frame and then reported the copy's as
+missing. It now matches a required expectation first. Seeds 131, 154 and
+169 joined seed 10 in the suite.
 
 Coverage merges the top-level tests of the small build with the unit tests
 of `jfh_gapbuf` and `jfh_arb`. A line, branch arm or toggle counts once per
