@@ -265,11 +265,13 @@ appeared, whichever is first. The request covers first = F and
 count = min(G - F, 65535), where G is the end of the highest open hole, so
 one request covers every known hole of the feed.
 
-The block keeps the two oldest open holes of a feed in order. When a fill
-closes the head hole, F moves to the start of the next kept hole, or to N
-when no hole is left. A hole revealed while two are already kept is not kept,
-and from then on F moves only as far as the data before it has been handed
-to the output. That is, F is the larger of the end of the last kept hole to
+The block keeps the two oldest open holes of a feed in order. A fill closes
+every kept hole whose end it reaches, so one response can close both. F then
+moves to the later of the fill's end and the start of the next kept hole, or
+to N when no hole is left. A fill that ends inside the next kept hole leaves
+the rest of that hole as the head gap. A hole revealed while two are
+already kept is not kept, and from then on F moves only as far as the data
+before it has been handed to the output. That is, F is the larger of the end of the last kept hole to
 close and D, where D is one past the last sequence of the last frame or GAP
 record of the feed handed to the pair's output unit. A record is handed over
 before it appears at the output port, by at most the records given under

@@ -231,7 +231,8 @@ and the head gap is [frontier, hole_end) while ``hole_valid`` is high.
 holes: ``opened`` at the END good of the frame that reveals a hole, whether
 the hole fits in the FIFO or not (a hole that ``gb_arb_hole`` reports later
 is not counted again), ``filled`` when the head hole leaves the FIFO because
-F reached its end by fills, and ``dropped`` with the number of holes removed
+F reached its end by fills (a fill that closes both kept holes reports the
+second in a later cycle), and ``dropped`` with the number of holes removed
 by a session change or a disable. A hole that did not fit and that the drain
 never reported has been passed by fills when the backlog drains, so
 ``jfh_arb`` counts such holes and reports one ``filled`` event for each, one

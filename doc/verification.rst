@@ -705,6 +705,9 @@ session_order        sessions ordered by value with the newer or the older first
 pick_order           a header queued behind its own line's deferred copy is decided
                      before the other line's later copy of the same range, for
                      both lines, leads of 0 to 3 and gaps of 0 to 10 cycles
+fill_two_holes       a recovery frame closes two adjacent holes at once, and a line
+                     B fill closes the head hole and ends inside the next, which
+                     stays the head gap from the fill's end
 random               A/B traffic on three feeds of both pairs with aborts, losses
                      on one line and output holds; delivery only
 random_recovery      both lines sometimes lose a frame, which a recovery response

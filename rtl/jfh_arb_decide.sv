@@ -80,6 +80,7 @@ module jfh_arb_decide
     logic has_next;
     logic end_ge_hole;
     logic end_gt_next;
+    logic end_ge_next_hole;
     logic overflow;
     logic start_gt_one;
   } compare_t;
@@ -137,9 +138,9 @@ module jfh_arb_decide
   assign st = lane_decide_state_s1;
   assign last_end = lane_decide_hdr_s1.seq + seq_t'(lane_decide_hdr_s1.count);
   assign frontier = lane_decide_frontier_s1;
-  assign eff_head = st.head.popped ? HOLE_PTR_W'(st.hole_head + 1'b1) : st.hole_head;
+  assign eff_head = HOLE_PTR_W'(st.hole_head + st.head.popped);
   assign eff_next = HOLE_PTR_W'(eff_head + 1'b1);
-  assign eff_count = st.hole_count - HOLE_COUNT_W'(st.head.popped);
+  assign eff_count = st.hole_count - st.head.popped;
   assign hole_end = st.holes[eff_head].last_end;
 
   // serial compares
@@ -171,6 +172,7 @@ module jfh_arb_decide
     cmp.has_next = eff_count > HOLE_COUNT_W'(1);
     cmp.end_ge_hole = seq_at_or_before(hole_end, last_end);
     cmp.end_gt_next = seq_before(st.holes[eff_next].first, last_end);
+    cmp.end_ge_next_hole = seq_at_or_before(st.holes[eff_next].last_end, last_end);
     cmp.overflow = st.overflow;
     cmp.start_gt_one = seq_before(SEQ_ONE, lane_decide_hdr_s1.seq);
   end
@@ -300,9 +302,11 @@ module jfh_arb_decide
     cut = !RECOVERY && (klass == CLASS_IN_ORDER) && cmp_s2_q.backlog_zero && out_arb_idle &&
         !lane_decide_cut_busy;
 
+    // a fill closes every kept hole whose end it reaches, and stops at the later of its end and
+    // the start of the next hole left open
     new_fill = val_s2_q.last_end;
     if (cmp_s2_q.has_hole && cmp_s2_q.end_ge_hole) begin
-      if (cmp_s2_q.has_next) begin
+      if (cmp_s2_q.has_next && !cmp_s2_q.end_ge_next_hole) begin
         new_fill = cmp_s2_q.end_gt_next ? val_s2_q.last_end : val_s2_q.next_start;
       end else if (cmp_s2_q.overflow) begin
         new_fill = val_s2_q.last_end;
@@ -439,9 +443,12 @@ module jfh_arb_decide
       CLASS_FILL: begin
         decide_feed_update_s3.write_fill = 1'b1;
         decide_feed_update_s3.fill = new_fill_s3_q;
-        decide_feed_update_s3.pop_hole = cmp_s3_q.has_hole && cmp_s3_q.end_ge_hole;
+        if (cmp_s3_q.has_hole && cmp_s3_q.end_ge_hole) begin
+          decide_feed_update_s3.pop_holes = (cmp_s3_q.has_next && cmp_s3_q.end_ge_next_hole) ?
+              HOLE_COUNT_W'(2) : HOLE_COUNT_W'(1);
+        end
         decide_feed_update_s3.fill_to_expected = cmp_s3_q.has_hole && cmp_s3_q.end_ge_hole &&
-            !cmp_s3_q.has_next && !cmp_s3_q.overflow;
+            (!cmp_s3_q.has_next || cmp_s3_q.end_ge_next_hole) && !cmp_s3_q.overflow;
         decide_feed_update_s3.take_head = 1'b1;
         decide_feed_update_s3.fill_list = 1'b1;
       end

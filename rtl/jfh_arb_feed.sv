@@ -144,10 +144,11 @@ module jfh_arb_feed
     // head lock end
     if (head_end) begin
       if (head_good) begin
-        if (cur_q.head.popped) begin
-          nx.hole_head = hole_next(nx.hole_head);
-          nx.hole_count = nx.hole_count - 1'b1;
+        if (cur_q.head.popped != '0) begin
+          nx.hole_head = hole_slot(nx.hole_head, cur_q.head.popped);
+          nx.hole_count = nx.hole_count - cur_q.head.popped;
           evt.filled = 1'b1;
+          nx.recovered_pending = nx.recovered_pending + (UNKEPT_W + 1)'(cur_q.head.popped - 1'b1);
         end
       end else begin
         nx.fill = cur_q.head.saved_fill;
@@ -184,7 +185,7 @@ module jfh_arb_feed
 
           // a fill that closed the last hole stopped at the saved N
           if (!cur_q.tail.pushed && !nx.overflow && (nx.fill == cur_q.tail.saved_expected) &&
-              ((nx.hole_count - HOLE_COUNT_W'(nx.head.popped)) == '0)) begin
+              ((nx.hole_count - nx.head.popped) == '0)) begin
             nx.fill = nx.expected;
           end
           if (cur_q.tail.cut) begin
@@ -244,7 +245,7 @@ module jfh_arb_feed
           nx.head.line = upd.line;
           nx.head.range = upd.range;
           nx.head.saved_fill = nx.fill;
-          nx.head.popped = upd.pop_hole;
+          nx.head.popped = upd.pop_holes;
         end
         if (!upd.ended && upd.take_tail) begin
           nx.tail.valid = 1'b1;
@@ -304,10 +305,12 @@ module jfh_arb_feed
             end
             nx.gap_hi = upd.hole.last_end;
           end
-          if (upd.pop_hole && upd.ended) begin
-            nx.hole_head = hole_next(nx.hole_head);
-            nx.hole_count = nx.hole_count - 1'b1;
+          // a fill closing two holes reports the second as a recovery on the next cycle
+          if ((upd.pop_holes != '0) && upd.ended) begin
+            nx.hole_head = hole_slot(nx.hole_head, upd.pop_holes);
+            nx.hole_count = nx.hole_count - upd.pop_holes;
             evt.filled = 1'b1;
+            nx.recovered_pending = nx.recovered_pending + (UNKEPT_W + 1)'(upd.pop_holes - 1'b1);
           end
           if (upd.write_expected) begin
             nx.expected = upd.expected;

@@ -25,7 +25,7 @@ package jfh_arb_pkg;
     logic [LINE_W-1:0] line;
     jfh_arb_range_t range;
     seq_t saved_fill;
-    logic popped;
+    logic [HOLE_COUNT_W-1:0] popped;
   } jfh_arb_head_lock_t;
 
   typedef struct packed {
@@ -87,7 +87,7 @@ package jfh_arb_pkg;
     seq_t fill;
     logic push_hole;
     jfh_arb_range_t hole;
-    logic pop_hole;
+    logic [HOLE_COUNT_W-1:0] pop_holes;
     logic take_head;
     logic take_tail;
     logic cut;

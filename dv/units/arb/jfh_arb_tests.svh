@@ -951,6 +951,42 @@ task automatic test_end_race();
   checkpoint("end race");
 endtask
 
+// one fill closing two kept holes, once with adjacent holes and once ending inside the second
+task automatic test_fill_two_holes();
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 10);
+  send_new(LINE_A, 0, 1016, 0);
+  send_new(LINE_A, 0, 1018, 0);
+  wait_rx(40);
+  send_new(REC_LINE, 0, 1010, 8);
+  wait_rx(40);
+  if (arb_feed_view[0].hole_valid || arb_feed_view[0].frontier != 1018 ||
+      arb_feed_view[0].expected != 1018) begin
+    fail($sformatf("a fill of [1010,1016) and [1016,1018) leaves hole %0d F=%0d N=%0d",
+                   arb_feed_view[0].hole_valid, arb_feed_view[0].frontier,
+                   arb_feed_view[0].expected));
+  end
+  settle();
+  expect_delivered(0, 1018, "adjacent holes");
+  checkpoint("adjacent holes");
+
+  send_new(LINE_A, 0, 1030, 10);
+  send_new(LINE_A, 0, 1046, 4);
+  wait_rx(40);
+  send_new(LINE_B, 0, 1018, 24);
+  wait_rx(40);
+  if (!arb_feed_view[0].hole_valid || arb_feed_view[0].frontier != 1042 ||
+      arb_feed_view[0].hole_end != 1046) begin
+    fail($sformatf("a fill to 1042 leaves hole %0d F=%0d H=%0d, expected F=1042 H=1046",
+                   arb_feed_view[0].hole_valid, arb_feed_view[0].frontier,
+                   arb_feed_view[0].hole_end));
+  end
+  send_new(REC_LINE, 0, 1042, 4);
+  settle();
+  expect_delivered(0, 1050, "fill into the next hole");
+  checkpoint("fill into the next hole");
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
     "end_race": test_end_race();
@@ -961,6 +997,7 @@ task automatic run_decide_test(string name);
     "third_epoch": test_third_epoch();
     "session_order": test_session_order();
     "pick_order": test_pick_order();
+    "fill_two_holes": test_fill_two_holes();
     default: fail({"unknown test ", name});
   endcase
 endtask

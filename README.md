@@ -106,7 +106,7 @@ figures say which state of the design they were taken on.
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) | `make synth`, `make pnr` |
-| random mix, seeds 1 to 200, small build | every record and counter as the model | 126 seeds passed, 74 failed (22 by a fill through two holes, 32 by `a_gap_progress`, 5 with `FEED_LOST` below the model, 15 not yet traced); 5 to 16 s per seed | `make random-seeds SEEDS=200` |
+| random mix, seeds 1 to 200, small build | every record and counter as the model | 126 seeds passed, 74 failed (22 by a fill through two holes, since fixed, 32 by `a_gap_progress`, 5 with `FEED_LOST` below the model, 15 not yet traced); 5 to 16 s per seed | `make random-seeds SEEDS=200` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.6 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed by their recorded tests, 2 waived with reasons, none survives | `make mutants` |
@@ -282,16 +282,22 @@ failing.
   the lines swapped and with the output stalled. With F at N, and at every
   offset from 2 to 15 cycles, the copy is delivered as the specification
   states.
-- The random mix (`make random-seeds SEEDS=200`, run once on this design)
-  failed 74 of 200 seeds. Seeds 6, 24 and 76 stand for the three faults
+- The random mix (`make random-seeds SEEDS=200`, run once before the fix of
+  a fill through two holes below) failed 74 of 200 seeds. Seeds 6, 24 and 76 stand for the three faults
   found, and seeds 4 and 5 for the discrepancy not yet traced; these and
   seeds 1 to 3 run in `make test`.
   - `random_s6` (and seeds 10, 36, 46, 53, 77, 81, 87, 89, 95, 98, 100,
     110, 117, 144, 148, 161, 167, 178, 183, 189 and 196): holes
-    [6095,6101) and [6101,6103) of feed 1, both requested, are filled by one
-    recovery frame [6095,6103). The checkers `fill_not_past_head_hole`,
-    `a_view_head_order` and `a_tx_count` fire from then on, and a request
-    with first=6103 and count 0 follows, where both holes should close.
+    [6095,6101) and [6101,6103) of feed 1, both requested, were filled by
+    one recovery frame [6095,6103), and `jfh_arb` closed only the first.
+    This is fixed: a fill now closes every kept hole whose end it reaches
+    and leaves F at the later of its end and the next hole's start, and
+    `random_s6` passes. Of the other 21 seeds, rerun after the fix, 16
+    pass. Seeds 53, 89 and 161 now fail with `a_gap_progress`, the shape of
+    `random_s24`. Seed 46 issues a retry of a hole that a recovery frame has
+    filled, and seed 148 closes a hole by a line frame decided just after a
+    loss where the model finds a duplicate. Neither involves a fill of two
+    holes, and both are not yet traced.
   - `random_s24` (and 31 more seeds): a head gap's GAP record comes 33
     cycles after its loss falls due with nothing buffered ahead of it, past
     the 10 idle output cycles of the gap bound in `doc/formal.rst`, also
