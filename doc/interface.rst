@@ -318,7 +318,7 @@ session when it ends good. It is always buffered, and it waits for every
 frame of the feed still arriving to end. The epoch toggles and the new
 epoch's first expected sequence is 1, so a first frame with s after 1 opens
 hole [1, s), and a heartbeat sets N to s. Every open hole of the old epoch is
-declared lost. The old epoch's buffered data drains with a GAP record for
+declared lost and counted once in ``LOST``, kept or not. The old epoch's buffered data drains with a GAP record for
 each of its holes, an SES record carrying the new session follows, and then
 the new epoch's records. Frames of an older session arriving later, for
 example on a lagging line, are stale. The end-of-session flag only marks the
@@ -417,7 +417,7 @@ Enable and disable
 
 Setting a feed's enable clears all of the feed's state. Its first frame then
 starts it. Clearing enable stops new decisions for the feed, declares its
-open holes lost, and drains its buffered data with a GAP record for every
+open holes lost (each counted once in ``LOST``), and drains its buffered data with a GAP record for every
 hole, in sequence order. ``FEED_STATUS.BUSY`` stays set until the last beat
 of the feed's last record has transferred on its pair's output. A register
 access whose setup phase falls in the cycle after that transfer, or earlier,

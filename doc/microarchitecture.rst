@@ -231,8 +231,10 @@ and the head gap is [frontier, hole_end) while ``hole_valid`` is high.
 holes: ``opened`` at the END good of the frame that reveals a hole, whether
 the hole fits in the FIFO or not (a hole that ``gb_arb_hole`` reports later
 is not counted again), ``filled`` when the head hole leaves the FIFO because
-F reached its end by fills, and ``dropped`` with the number of holes removed
-by a session change or a disable. A hole that did not fit and that the drain
+F reached its end by fills, and ``dropped`` with the number of holes that a
+session change or a disable declares lost. That number counts the holes in
+the FIFO and the holes past it that the drain has not yet reported, which
+``jfh_arb`` counts up to 7 per feed. A hole that did not fit and that the drain
 never reported has been passed by fills when the backlog drains, so
 ``jfh_arb`` counts such holes and reports one ``filled`` event for each, one
 per cycle, when ``hole_overflow`` clears. A hole removed by a

@@ -159,7 +159,7 @@ module jfh_arb_feed
     if (tail_end) begin
       if (tail_good) begin
         if (cur_q.tail.session_change) begin
-          evt.dropped = HOLE_CNT_W'(nx.hole_count);
+          evt.dropped = HOLE_CNT_W'(nx.hole_count) + HOLE_CNT_W'(nx.unkept);
           nx.session = cur_q.tail.session;
           nx.epoch = !nx.epoch;
           nx.hole_count = '0;
@@ -267,7 +267,7 @@ module jfh_arb_feed
 
         if (upd.session_change) begin
           if (upd.ended) begin
-            evt.dropped = HOLE_CNT_W'(nx.hole_count);
+            evt.dropped = HOLE_CNT_W'(nx.hole_count) + HOLE_CNT_W'(nx.unkept);
             nx.session = upd.session;
             nx.epoch = !nx.epoch;
             nx.hole_count = '0;
@@ -392,7 +392,7 @@ module jfh_arb_feed
     if (!csr_feed_cfg.enable && nx.started && !nx.closed && !nx.head.valid && !nx.tail.valid &&
         (unjoined_next == '0) && !tab_feed_decide_busy) begin
       nx.closed = 1'b1;
-      evt.dropped = HOLE_CNT_W'(nx.hole_count);
+      evt.dropped = HOLE_CNT_W'(nx.hole_count) + HOLE_CNT_W'(nx.unkept);
       nx.hole_count = '0;
       nx.unkept = '0;
       disable_set = 1'b1;

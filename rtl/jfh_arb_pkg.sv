@@ -6,7 +6,6 @@ package jfh_arb_pkg;
   localparam int AREA_WORDS_W = $clog2(AREA_WORDS_MAX + 1);
   localparam int HOLE_PTR_W = (HOLE_DEPTH > 1) ? $clog2(HOLE_DEPTH) : 1;
   localparam int HOLE_COUNT_W = $clog2(HOLE_DEPTH + 1);
-  localparam int UNKEPT_W = 3;
   localparam int BACKLOG_W = $clog2(NPAGES * PAGE_ROWS + 2 * NRX * HDRQ_DEPTH + 1);
 
   typedef enum logic [1:0] {

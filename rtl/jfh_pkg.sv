@@ -227,7 +227,9 @@ package jfh_pkg;
   } jfh_feed_view_t;
 
   // hole life cycle events, per feed and cycle
-  localparam int HOLE_CNT_W = $clog2(HOLE_DEPTH + 2);
+  // a session change or a disable drops the kept holes and up to 2 ** UNKEPT_W - 1 holes past them
+  localparam int UNKEPT_W = 3;
+  localparam int HOLE_CNT_W = $clog2(HOLE_DEPTH + 2 ** UNKEPT_W);
 
   typedef struct packed {
     logic opened;
