@@ -282,10 +282,22 @@ failing.
   the lines swapped and with the output stalled. With F at N, and at every
   offset from 2 to 15 cycles, the copy is delivered as the specification
   states.
-- The random mix (`make random-seeds SEEDS=200`, run once on this design)
-  failed 74 of 200 seeds. Seeds 6, 24 and 76 stand for the three faults
-  found, and seeds 4 and 5 for the discrepancy not yet traced; these and
-  seeds 1 to 3 run in `make test`.
+- The random mix (`make random-seeds SEEDS=200`, run once on the design
+  before the `FEED_LOST` fix below) failed 74 of 200 seeds. Seeds 6, 24, 4
+  and 5 stand for the faults still open and run in `make test` with seeds 1
+  to 3 and 76.
+  - `random_s76` passes since the fix of `FEED_LOST`. A session change or a
+    disable counted only the holes in the hole FIFO, and a hole past the
+    FIFO that the drain had not yet reported was declared lost without
+    being counted. `jfh_arb` now adds the holes past the FIFO to the dropped
+    count. Of the seeds that ended with `FEED_LOST` below the model, 168
+    passes and 42 still fails: at the disable of feed 2 a hole past the FIFO
+    had already been passed by a fill, so `FEED_LOST` reads one above the
+    model and `FEED_RECOVERED` one below. `jfh_arb` keeps only the number of
+    such holes, not their ranges, so only the drain's GAP records of the
+    close could tell the two apart. Seeds 63 and 92 fail differently (the
+    model keeps a hole of feed 0 open from early on and rejects the block's
+    requests and GAP records); they are not traced.
   - `random_s6` (and seeds 10, 36, 46, 53, 77, 81, 87, 89, 95, 98, 100,
     110, 117, 144, 148, 161, 167, 178, 183, 189 and 196): holes
     [6095,6101) and [6101,6103) of feed 1, both requested, are filled by one
@@ -296,16 +308,24 @@ failing.
     cycles after its loss falls due with nothing buffered ahead of it, past
     the 10 idle output cycles of the gap bound in `doc/formal.rst`, also
     with every output held ready.
-  - `random_s76`: after a session change that declares three holes lost,
-    one of them past the hole FIFO, all three GAP records leave but
-    `FEED_LOST` ends one below their number. Seeds 42, 63, 92 and 168 also
-    end with `FEED_LOST` below the model and were not checked for the same
-    shape.
-  - `random_s4`, `random_s5` (and seeds 11, 20, 29, 80, 130, 142, 146, 150,
-    160 and 170): the duplicates of one pair, nearly always the pair of the
-    feed that changes its session, differ from the model by 1 to 3. Seeds
-    50 and 102 differ in trimmed messages and seed 22 in one request's
-    range. These are not yet traced to the model or the RTL.
+  - `random_s4`: the recovery fill [146,147) of feed 1 has its word 7 four
+    cycles before line 2's copy [164,170), but its header waits behind line
+    3's decision of the same feed in the same cycle, and `jfh_arb` decides
+    line 2's copy first. The copy is then a duplicate (it lies between F and
+    N) and the later response [164,166) a fill, where the model, in word 7
+    order, makes the copy a head fill and the response a duplicate. This
+    breaks the ordering rule of the interface specification (the earlier
+    header is decided first), so the fault is in `jfh_arb` and is not fixed.
+  - `random_s5`: line 1's copy [912,919) of feed 0 holds sequences between
+    the port's D and D. `jfh_arb` counts it a duplicate against D, and the
+    model, which takes D from the records at the port, makes it a head
+    fill. The interface specification allows one such difference per frame
+    that meets the lead, but the testbench compares the pair's duplicates
+    exactly, so the testbench is to be changed, not the RTL.
+  - Seeds 11, 20, 29, 80, 130, 142, 146, 150, 160 and 170 differ from the
+    model in the same counter by 1 to 3, seeds 50 and 102 in trimmed
+    messages and seed 22 in one request's range. They were not rerun and
+    may have either cause above.
 - The clock is missed by `jfh_arb` at the small build after four attempts,
   by 62.0 ps on this design. The path runs from a frame header's input
   (`rx_arb_hdr`, 640 ps external delay) through the line buffer's
