@@ -265,11 +265,13 @@ appeared, whichever is first. The request covers first = F and
 count = min(G - F, 65535), where G is the end of the highest open hole, so
 one request covers every known hole of the feed.
 
-The block keeps the two oldest open holes of a feed in order. When a fill
-closes the head hole, F moves to the start of the next kept hole, or to N
-when no hole is left. A hole revealed while two are already kept is not kept,
-and from then on F moves only as far as the data before it has been handed
-to the output. That is, F is the larger of the end of the last kept hole to
+The block keeps the two oldest open holes of a feed in order. A fill closes
+every kept hole whose end it reaches, so one response can close both. F then
+moves to the later of the fill's end and the start of the next kept hole, or
+to N when no hole is left. A fill that ends inside the next kept hole leaves
+the rest of that hole as the head gap. A hole revealed while two are
+already kept is not kept, and from then on F moves only as far as the data
+before it has been handed to the output. That is, F is the larger of the end of the last kept hole to
 close and D, where D is one past the last sequence of the last frame or GAP
 record of the feed handed to the pair's output unit. A record is handed over
 before it appears at the output port, by at most the records given under
@@ -318,7 +320,7 @@ session when it ends good. It is always buffered, and it waits for every
 frame of the feed still arriving to end. The epoch toggles and the new
 epoch's first expected sequence is 1, so a first frame with s after 1 opens
 hole [1, s), and a heartbeat sets N to s. Every open hole of the old epoch is
-declared lost. The old epoch's buffered data drains with a GAP record for
+declared lost and counted once in ``LOST``, kept or not. The old epoch's buffered data drains with a GAP record for
 each of its holes, an SES record carrying the new session follows, and then
 the new epoch's records. Frames of an older session arriving later, for
 example on a lagging line, are stale. The end-of-session flag only marks the
@@ -417,7 +419,7 @@ Enable and disable
 
 Setting a feed's enable clears all of the feed's state. Its first frame then
 starts it. Clearing enable stops new decisions for the feed, declares its
-open holes lost, and drains its buffered data with a GAP record for every
+open holes lost (each counted once in ``LOST``), and drains its buffered data with a GAP record for every
 hole, in sequence order. ``FEED_STATUS.BUSY`` stays set until the last beat
 of the feed's last record has transferred on its pair's output. A register
 access whose setup phase falls in the cycle after that transfer, or earlier,

@@ -6,7 +6,6 @@ package jfh_arb_pkg;
   localparam int AREA_WORDS_W = $clog2(AREA_WORDS_MAX + 1);
   localparam int HOLE_PTR_W = (HOLE_DEPTH > 1) ? $clog2(HOLE_DEPTH) : 1;
   localparam int HOLE_COUNT_W = $clog2(HOLE_DEPTH + 1);
-  localparam int UNKEPT_W = 3;
   localparam int BACKLOG_W = $clog2(NPAGES * PAGE_ROWS + 2 * NRX * HDRQ_DEPTH + 1);
 
   typedef enum logic [1:0] {
@@ -25,7 +24,7 @@ package jfh_arb_pkg;
     logic [LINE_W-1:0] line;
     jfh_arb_range_t range;
     seq_t saved_fill;
-    logic popped;
+    logic [HOLE_COUNT_W-1:0] popped;
   } jfh_arb_head_lock_t;
 
   typedef struct packed {
@@ -87,7 +86,7 @@ package jfh_arb_pkg;
     seq_t fill;
     logic push_hole;
     jfh_arb_range_t hole;
-    logic pop_hole;
+    logic [HOLE_COUNT_W-1:0] pop_holes;
     logic take_head;
     logic take_tail;
     logic cut;

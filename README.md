@@ -39,6 +39,7 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
 | APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable` |
 | reset in mid-traffic, and the first frame after reset | `reset`, `reset_first`, `edge_reset` |
+| all of the above at once on both pairs: skew, losses, aborts after cut-through, straddles, heartbeats, early, late and lost responses, a session change with a gap open, output stalls, quota refusals and a feed disabled and enabled again, drawn from the seed | `random_s1` to `random_s5` |
 
 Builds: large (16 lines, 32 feeds, 1 MiB), small (4 lines, 8 feeds,
 256 KiB) and proof (2 lines, 2 feeds, 8 pages, 8-bit sequence), selected by
@@ -83,16 +84,17 @@ summary.
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv` against their catching tests |
 | `make unit-seeds` | the random tests of the `jfh_gapbuf` and `jfh_arb` unit testbenches at seeds 1 to `UNIT_SEEDS` (200), `SEED_JOBS` (3) runs at a time, with a summary per unit in `build/units/<unit>/seeds/summary.txt` (outside CI) |
 | `make model` | the Murphi models (outside CI) |
+| `make random-seeds SEEDS=200` | the random top-level mix at seeds 1 to 200, three at a time, with a summary of the failing seeds (outside CI) |
 | `make synth UNIT=<module> BUILD_SIZE=large\|small` | Yosys and OpenSTA at the slow corner (outside CI) |
 | `make pnr UNIT=<module>` | layout of one unit at the small build with the OpenROAD flow (outside CI) |
 | `make gate UNIT=<module>` | top-level tests `basic`, `pairs`, `abort`, `drain` and `recover` with the unit's routed netlist in place of its RTL (outside CI) |
 
 ## Measured results
 
-All figures come from the runs named. The simulation, coverage, mutant and
-proof figures were measured in one `.ci/run` (`make ci`) on a clean clone of
-this commit's code, which passed in 29 minutes on 8 cores beside a
-synthesis run: 181 tests passed, 0 failed, and 2 known failures
+All figures come from the runs named. The simulation, coverage and mutant
+figures were measured in one `.ci/run` (`make ci`) on a clean clone of
+the code before the proof changes of the proof table below, which passed in
+29 minutes on 8 cores beside a synthesis run: 181 tests passed, 0 failed, and 2 known failures
 (`gapbuf_dr12` and `arb_random_recovery_s10`). The synthesis and layout
 figures say which state of the design they were taken on.
 
@@ -104,23 +106,27 @@ figures say which state of the design they were taken on.
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
+| random mix, seeds 1 to 200, small build | every record and counter as the model | 126 seeds passed, 74 failed (22 by a fill through two holes, since fixed, 32 by `a_gap_progress`, 5 with `FEED_LOST` below the model, 15 not yet traced); 5 to 16 s per seed | `make random-seeds SEEDS=200` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.6 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed by their recorded tests, 2 waived with reasons, none survives | `make mutants` |
 
 The random tests of the unit testbenches also ran at seeds 1 to 200 each
-with `make unit-seeds`, outside CI, on this design and on 8 cores beside other
-builds. CI runs seeds 1 to 3 of each, seed 10 of `arb_random_recovery`, and
-seeds 12 and 24 of `gapbuf_proof_random`. The 400 runs took 4.8 minutes for
-`jfh_gapbuf` and under one minute for `jfh_arb`, three at a time, after the
-unit binaries were built.
+with `make unit-seeds`, outside CI, on 8 cores beside other builds. The
+`jfh_arb` rows were measured on this design. The `jfh_gapbuf` rows were
+measured before the last two changes to `jfh_arb`, with `jfh_gapbuf` and its
+testbench as they are now. CI runs seeds 1 to 3 of each, seeds 10, 131, 154
+and 169 of `arb_random_recovery`, and seeds 12 and 24 of
+`gapbuf_proof_random`. The 400 runs took 4.8 minutes for `jfh_gapbuf` and
+1.1 minutes for `jfh_arb`, three at a time, after the unit binaries were
+built.
 
 | test | unit, build | seeds | passed | failed | failing seeds | make target |
 |---|---|---|---|---|---|---|
 | `gapbuf_random` | `jfh_gapbuf`, small | 200 | 200 | 0 | none | `make unit-seeds` |
 | `gapbuf_proof_random` | `jfh_gapbuf`, proof | 200 | 200 | 0 | none | `make unit-seeds` |
 | `arb_random` | `jfh_arb`, small | 200 | 200 | 0 | none | `make unit-seeds` |
-| `arb_random_recovery` | `jfh_arb`, small | 200 | 191 | 9 | 10, 64, 88, 131, 150, 154, 162, 169, 185 | `make unit-seeds` |
+| `arb_random_recovery` | `jfh_arb`, small | 200 | 200 | 0 | none | `make unit-seeds` |
 
 The first run of `gapbuf_proof_random` failed at 16 of the 200 seeds, all
 at the proof build. Nine trimmed a frame across the 8-bit sequence wrap,
@@ -132,6 +138,27 @@ and both the list and the drain gave that page back. Five were refusals
 that the unit model wrongly expected to be granted, because it did not
 know that an emptied list may keep its last page. Both faults of
 `jfh_gapbuf` are fixed, and seeds 24 and 12 joined the suite.
+
+The first run of `arb_random_recovery` failed at 9 of the 200 seeds. At
+10, 64, 88 and 150 line B's copy of the hole that line A's append opened
+was decided in the cycle of A's END bad or the next, and `jfh_arb` dropped
+it as a duplicate, so the range was lost from both lines. At 154 and 162 the
+unit model dropped such a copy against A's speculative N where `jfh_arb`
+deferred it. Both now defer the copy until A's END, as decision step 2 of
+the interface specification states, and these six seeds pass. The next run
+failed at 131, 169 and 185, each a fault of the testbench. At 169 line B's
+copy of an aborted cut-through frame came while A's aborted append still
+waited for its retire. The model counted that append as buffered and
+expected the copy to be buffered too, while `jfh_arb` decided it after the
+retire and cut it through. By the interface specification (First arrival
+and replay) a frame that ends bad leaves the feed exactly as it was before
+that frame, and the choice between the two paths changes latency only, so
+the model now accepts either path while an aborted frame is still in its
+backlog. At 131 and 185 the first frame after enable ended bad and line B's
+copy became the first frame. The testbench matched the one D setting to the
+withdrawn expectation of the aborted frame and then reported the copy's as
+missing. It now matches a required expectation first. Seeds 131, 154 and
+169 joined seed 10 in the suite.
 
 Coverage merges the top-level tests of the small build with the unit tests
 of `jfh_gapbuf` and `jfh_arb`. A line, branch arm or toggle counts once per
@@ -157,16 +184,26 @@ scenario. All results are bounded. Property 4 at the top is bounded by the
 loss bound of 30 cycles plus the drain ahead of the GAP record, and
 `life_bmc` runs past that bound from the cycle its gap opens. An unreached
 scenario, an undecided or timed-out run, or a run short of its depth fails
-`make formal`. The figures are from the `make ci` run at this commit.
+`make formal`. Every property was also tried by k-induction, and no
+induction step closes yet (section Induction of `doc/formal.rst`), so those
+tasks run by hand and not in `make formal`. The page ownership run now
+carries a ghost owner per page and the invariants that tie it to the free
+list, the write ports, the list chains and the drains. The bounded rows are
+from `make formal` at this commit (about 13 minutes with `FORMAL_JOBS=2` on
+a loaded machine), and the induction rows from runs by hand.
 
 | run | properties | mode, engine | depth | result | make target |
 |---|---|---|---|---|---|
 | `order_bmc`, free traffic | 1 to 4 at the top (13 assertions) | bounded, abc bmc3 | 15 | pass; heartbeat gap, disable with drain, commit and replay reached | `make formal` |
 | `life_bmc`, one scripted gap life | 1 to 4 at the top | bounded, abc bmc3 | 70 | pass; session change, recovery fill and loss with GAP reached | `make formal` |
 | `skew_bmc`, the same script with line B's frame in the same cycle | 1 to 4 at the top | bounded, abc bmc3 | 60 | pass | `make formal` |
-| page ownership in `jfh_gapbuf` | 3 | bounded, abc bmc3 | 16 | pass | `make formal` |
+| page ownership in `jfh_gapbuf`, with the ghost page owners and their invariants | 3 | bounded, abc bmc3 | 16 | pass | `make formal` |
 | gap progress in `jfh_recover` | 4 | bounded, smtbmc yices | 60 | pass | `make formal` |
-| `order_prove`, k-induction at the top | 1 to 3 | prove, smtbmc yices | k = 4 | undecided, see the known issues; not part of `make formal` | by hand |
+| `owner_prove`, k-induction in `jfh_gapbuf` | 3 | prove, smtbmc yices | k = 4 | undecided, step fails `a_owner_back`; not part of `make formal` | by hand |
+| `owner_prove` with the strict row age of `doc/formal.rst` | 3 | prove, smtbmc yices | k = 4 and 10 | undecided, step fails `a_row_age` | by hand |
+| `owner_prove` with the strict row age | 3 | prove, abc pdr | | undecided, stopped at 1,800 s | by hand |
+| `order_prove`, k-induction at the top | 1, 2 | prove, smtbmc yices | k = 4 | undecided, step fails `a_commit_next`; not part of `make formal` | by hand |
+| `frame_prove`, k-induction at the top | 1 within a frame | prove, smtbmc yices | k = 4 | undecided, step fails `a_walk_count` | by hand |
 
 | Murphi model | states | result | make target |
 |---|---|---|---|
@@ -323,17 +360,60 @@ failing.
   commits just ahead of the drain reaches the drain channel about 8 cycles
   after its commit (action and pick registers, bank read, merger, emitter
   and any bank wait). Every top-level drain test meets the target.
-- `abort_hole_copy`: the top-level form of the same fault. With a head gap
-  open, line A's append [h+2, h+7) opens the hole [h, h+2) and ends bad,
-  and line B's copy of exactly [h, h+2) has its word 7 from 3 cycles before
-  to 1 cycle after A's `tlast`. `jfh_arb` counts the copy as a duplicate, so
-  line B's later [h+2, h+7) opens the hole for real and the range comes
-  only from recovery. Per such round the block counts one more duplicate on
-  line B and one more gap than the model, and the server's response is a
-  fill for the block where the model finds a duplicate. The same holds with
-  the lines swapped and with the output stalled. With F at N, and at every
-  offset from 2 to 15 cycles, the copy is delivered as the specification
-  states.
+- The random mix (`make random-seeds SEEDS=200`, run once before the
+  fixes below) failed 74 of 200 seeds. Seeds 4 and 5 stand for the faults
+  still open and run in `make test` with seeds 1 to 3, 6, 24 and 76.
+  - `random_s76` passes since the fix of `FEED_LOST`. A session change or a
+    disable counted only the holes in the hole FIFO, and a hole past the
+    FIFO that the drain had not yet reported was declared lost without
+    being counted. `jfh_arb` now adds the holes past the FIFO to the dropped
+    count. Of the seeds that ended with `FEED_LOST` below the model, 168
+    passes and 42 still fails: at the disable of feed 2 a hole past the FIFO
+    had already been passed by a fill, so `FEED_LOST` reads one above the
+    model and `FEED_RECOVERED` one below. `jfh_arb` keeps only the number of
+    such holes, not their ranges, so only the drain's GAP records of the
+    close could tell the two apart. Seeds 63 and 92 fail differently (the
+    model keeps a hole of feed 0 open from early on and rejects the block's
+    requests and GAP records); they are not traced.
+  - `random_s6` (and seeds 10, 36, 46, 53, 77, 81, 87, 89, 95, 98, 100,
+    110, 117, 144, 148, 161, 167, 178, 183, 189 and 196): holes
+    [6095,6101) and [6101,6103) of feed 1, both requested, were filled by
+    one recovery frame [6095,6103), and `jfh_arb` closed only the first.
+    This is fixed: a fill now closes every kept hole whose end it reaches
+    and leaves F at the later of its end and the next hole's start, and
+    `random_s6` passes. Of the other 21 seeds, rerun after the fix, 16
+    pass. Seeds 53, 89 and 161 now fail with `a_gap_progress`, the shape of
+    `random_s24`. Seed 46 issues a retry of a hole that a recovery frame has
+    filled, and seed 148 closes a hole by a line frame decided just after a
+    loss where the model finds a duplicate. Neither involves a fill of two
+    holes, and both are not yet traced.
+  - `random_s24` (and 31 more seeds) failed `a_gap_progress`, and the
+    fault was in the checker. Feed 3's GAP record reached `jfh_out` in the
+    cycle that a cut-through frame of feed 1, on the same pair, was granted,
+    so the GAP record waited behind that frame as the interface
+    specification states. The checker counted the 4 cycles from that grant
+    to the frame's first beat as idle output cycles. A cut-through frame
+    now holds the output for the gap bound from its grant to its END record
+    (`doc/formal.rst`, gap bound), and `random_s24` passes. The other 31
+    seeds have not been run again.
+  - `random_s4`: the recovery fill [146,147) of feed 1 has its word 7 four
+    cycles before line 2's copy [164,170), but its header waits behind line
+    3's decision of the same feed in the same cycle, and `jfh_arb` decides
+    line 2's copy first. The copy is then a duplicate (it lies between F and
+    N) and the later response [164,166) a fill, where the model, in word 7
+    order, makes the copy a head fill and the response a duplicate. This
+    breaks the ordering rule of the interface specification (the earlier
+    header is decided first), so the fault is in `jfh_arb` and is not fixed.
+  - `random_s5`: line 1's copy [912,919) of feed 0 holds sequences between
+    the port's D and D. `jfh_arb` counts it a duplicate against D, and the
+    model, which takes D from the records at the port, makes it a head
+    fill. The interface specification allows one such difference per frame
+    that meets the lead, but the testbench compares the pair's duplicates
+    exactly, so the testbench is to be changed, not the RTL.
+  - Seeds 11, 20, 29, 80, 130, 142, 146, 150, 160 and 170 differ from the
+    model in the same counter by 1 to 3, seeds 50 and 102 in trimmed
+    messages and seed 22 in one request's range. They were not rerun and
+    may have either cause above.
 - The clock is missed by `jfh_arb` alone at the small build after four
   attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
   from input ports at the 640 ps input delay. The lane path (from
@@ -369,11 +449,22 @@ failing.
   laid out at one setting. Release 1.0 is not named, because it needs a
   passing layout of every unit.
 - The proofs of properties 1 to 3 are bounded (15 steps with free traffic,
-  70 steps through a full gap life). k-induction at the top does not close:
-  the step fails on `a_release_held` for want of a page-ownership invariant
-  (a ghost owner per page across the free list, the write ports, the link
-  RAM and the drain queues), and with `a_free_bitmap` added it fails on
-  `a_msg_next`, whose monitor is not tied to the output walker.
+  70 steps through a full gap life, 16 steps in `jfh_gapbuf`). No
+  k-induction closes. In `jfh_gapbuf`, with a ghost owner per page and the
+  invariants that tie it to the free list, the write ports, the list chains
+  and the drains, the step fails on `a_owner_back` at k = 4. On the way, a
+  hazard of the drain was found that no run has settled: a row of an
+  abandoned stream that is still queued when its two-bit stream tag comes
+  round would be taken by a later stream as its own, and its page released
+  from the wrong list. Rows two streams old do reach a row queue head in the
+  top-level test `lost` (they are dropped as dead there), so the aliasing
+  case is one stream switch further. It is checked at the row queue heads
+  in every simulation (`a_row_alias`), and did not fire in the `jfh_gapbuf`
+  unit suite or the top-level tests `basic`, `drain`, `recover`, `lost` and
+  `session`; the rest of the suite has not been run with it. At the top the
+  step fails on `a_commit_next`, whose monitor is not yet tied to the
+  frontier and drain point of each feed, and the part within a frame fails
+  on `a_walk_count` of the output walker.
 - Coverage: one cover bin is not hit, because a pool refusal from the
   floor cannot happen. `make coverage` lists 26 lines and branch points not
   reached. Among them is the turn between the two lines' deferred
