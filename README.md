@@ -315,9 +315,9 @@ through its `drain_feed_run` port with +270.3 ps at the 640 ps output
 delay, and its other end is in the unit's own logic, which was not run.
 `jfh_arb` at the large build (`make synth UNIT=jfh_arb`) was started on
 this design, after the tail-lock hole fix, and had not finished when these
-figures were taken. After 55 minutes it was in technology mapping at
-3.9 GB, with about a third of its modules mapped (the 32 feed entries, and
-none of the nine lanes).
+figures were taken. After 61 minutes it was in technology mapping at
+3.9 GB, with its nine decision stages and 32 feed entries mapped and none
+of its lanes, line buffers or the feed table.
 
 Converting the hold time and the recovery timeout to cycles once at the
 register write took `jfh_recover` from 103,451 to 94,337 cells, and
