@@ -91,12 +91,17 @@ summary.
 
 ## Measured results
 
-All figures come from the runs named. The simulation, coverage and mutant
-figures were measured in one `.ci/run` (`make ci`) on a clean clone of
-the code before the proof changes of the proof table below, which passed in
-29 minutes on 8 cores beside a synthesis run: 181 tests passed, 0 failed, and 2 known failures
-(`gapbuf_dr12` and `arb_random_recovery_s10`). The synthesis and layout
-figures say which state of the design they were taken on.
+All figures come from the runs named. The simulation, coverage, proof and
+mutant figures were measured in one `.ci/run` (`make ci`) on a clean clone
+of this design, on 8 cores beside other runs: lint, elaboration and the
+proofs passed, 196 tests passed, 0 failed, and 3 known failures
+(`gapbuf_dr12`, `random_s4` and `random_s5`). In that run two rows of the
+mutant table no longer applied, because their lines had changed (M14) or
+their test had been renamed (M08), so `make mutants` failed and `make ci`
+stopped before its coverage report. The two rows were then brought up to
+date and run alone, and the coverage report was made from the same run's
+databases. The synthesis and layout figures say which state of the design
+they were taken on.
 
 | target | requirement | measured | make target, test |
 |---|---|---|---|
@@ -106,20 +111,18 @@ figures say which state of the design they were taken on.
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
-| random mix, seeds 1 to 200, small build | every record and counter as the model | 126 seeds passed, 74 failed (22 by a fill through two holes, since fixed, 32 by `a_gap_progress`, 5 with `FEED_LOST` below the model, 15 not yet traced); 5 to 16 s per seed | `make random-seeds SEEDS=200` |
-| line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.6 % (both met); 98 of 99 cover bins hit | `make coverage` |
+| random mix, seeds 1 to 200, small build | every record and counter as the model | 170 seeds passed, 30 failed (see the known issues); 74 failed on the first run, before three fixes | `make random-seeds SEEDS=200` |
+| line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.7 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed by their recorded tests, 2 waived with reasons, none survives | `make mutants` |
 
 The random tests of the unit testbenches also ran at seeds 1 to 200 each
-with `make unit-seeds`, outside CI, on 8 cores beside other builds. The
-`jfh_arb` rows were measured on this design. The `jfh_gapbuf` rows were
-measured before the last two changes to `jfh_arb`, with `jfh_gapbuf` and its
-testbench as they are now. CI runs seeds 1 to 3 of each, seeds 10, 131, 154
+with `make unit-seeds`, outside CI, on 8 cores beside other builds, and
+every row was measured on this design. CI runs seeds 1 to 3 of each, seeds 10, 131, 154
 and 169 of `arb_random_recovery`, and seeds 12 and 24 of
-`gapbuf_proof_random`. The 400 runs took 4.8 minutes for `jfh_gapbuf` and
-1.1 minutes for `jfh_arb`, three at a time, after the unit binaries were
-built.
+`gapbuf_proof_random`. In an earlier run the 400 runs of each unit took
+4.8 minutes for `jfh_gapbuf` and 1.1 minutes for `jfh_arb`, three at a
+time, after the unit binaries were built.
 
 | test | unit, build | seeds | passed | failed | failing seeds | make target |
 |---|---|---|---|---|---|---|
@@ -169,12 +172,12 @@ when any of them took it.
 |---|---|---|
 | `jfh_line_rx` | 100 % | 99.3 % |
 | `jfh_arb` | 99.8 % | 99.5 % |
-| `jfh_gapbuf` | 98.9 % | 97.5 % |
-| `jfh_recover` | 97.5 % | 96.9 % |
+| `jfh_gapbuf` | 98.9 % | 97.7 % |
+| `jfh_recover` | 97.6 % | 97.0 % |
 | `jfh_req_tx` | 100 % | 100 % |
 | `jfh_out` | 100 % | 100 % |
 | `jfh_csr` | 99.4 % | 100 % |
-| `rtl/` | 99.3 % | 98.6 % |
+| `rtl/` | 99.3 % | 98.7 % |
 
 Proofs run at the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence)
 with the proof-build registers of the formal reference: hold 1 cycle, one
@@ -227,9 +230,9 @@ files. Each row names the state of the design it was taken on.
 | `jfh_arb`, first attempt | small | 413,801 | 37,499 | 55,346.2 | -450.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, second attempt (feed view formed from the feed registers) | small | 404,625 | 35,939 | 53,814.3 | -203.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, third attempt (loss close registered) | small | 415,007 | 37,387 | 55,302.4 | -321.7 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
-| `jfh_arb`, fourth attempt, this design | small | 417,994 | 38,199 | 55,844.1 | -62.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_arb`, fourth attempt, before the fixes of the random runs | small | 417,994 | 38,199 | 55,844.1 | -62.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_gapbuf`, first attempt (with 32 fakeram7_256x256 and 16 fakeregfile_128x64) | small | 312,770 | 35,133 | 131,720.7 | -2,194.8 ps (missed) | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
-| `jfh_gapbuf`, second attempt, this design | small | 308,775 | 38,264 | 132,026.7 | +455.0 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
+| `jfh_gapbuf`, second attempt, before the two fixes of the unit seed runs | small | 308,775 | 38,264 | 132,026.7 | +455.0 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf_rsv` | small | 7,127 | 456 | 881.9 | +756.5 ps | `make synth UNIT=jfh_gapbuf_rsv BUILD_SIZE=small` |
 | `jfh_gapbuf_rsv` (9 lanes, 2 release ports, the parameter's default) | large | 36,778 | 1,762 | 4,432.0 | +49.9 ps | `make synth UNIT=jfh_gapbuf_rsv` |
 | `jfh_gapbuf_rsv` (9 lanes, 9 release ports as in the unit), this design | large | 39,432 | 1,804 | 4,740.5 | +31.7 ps | `make synth UNIT=jfh_gapbuf_rsv VERILOG_TOP_PARAMS="NRELEASE 9"` |
@@ -332,15 +335,17 @@ the fast corner (BC), with minimum and maximum delays on every port.
 | `jfh_line_rx` | 7,615 | 944.2 | 44.0 % | +488.3 ps | +35.9 ps | 0 | `make pnr UNIT=jfh_line_rx` |
 | `jfh_out` | 14,135 | 1,694.6 | 42.6 % | +185.9 ps | +37.7 ps | 0 | `make pnr UNIT=jfh_out` |
 | `jfh_recover` | 22,051 | 2,397.0 | 29.7 % | +467.5 ps | +39.5 ps | 0 | `make pnr UNIT=jfh_recover` |
+| `jfh_csr` | 31,754 | 4,123.2 | 41.4 % | +709.8 ps | +37.6 ps | 0 | `make pnr UNIT=jfh_csr` |
 
 Every layout routes every net, and every synthesized netlist leaves reset
 with its control outputs known when started from X in Icarus (a tlast is
 checked only while its tvalid is asserted). `jfh_req_tx` and `jfh_line_rx`
 were run with the flow's own make on earlier states of the design and their
-reports read with `pnr/report.py`; `jfh_out` and `jfh_recover` ran through
-`make pnr`. The routed `jfh_out` netlist, in all four pair instances of the
+reports read with `pnr/report.py`; `jfh_out`, `jfh_recover` and `jfh_csr`
+ran through `make pnr`. The routed `jfh_out` netlist, in all four pair instances of the
 small build, passes the top-level tests `basic`, `pairs`, `abort`, `drain`
-and `recover` (`make gate UNIT=jfh_out`).
+and `recover` (`make gate UNIT=jfh_out`), and so does the routed `jfh_csr`
+netlist of this design (`make gate UNIT=jfh_csr`).
 
 `jfh_recover` has about 5,000 ports, so its die is sized for its pins, at
 100 by 100 um with the pins on two metal layers each way. Its input ports
@@ -348,6 +353,13 @@ end at flops, and the hold repair after clock tree synthesis needed 4,492
 buffers, more than the flow's cap of 20 % of the cells, so
 `pnr/cts_repair.tcl` runs that repair with a cap of 50 %. The detailed
 router peaked at 7.3 GB, and the flow took 124 minutes.
+
+`jfh_csr` also has about 5,000 ports and is laid out the same way, on a die
+of 110 by 110 um with the pins on two metal layers each way and the same
+hold repair. Its third attempt signed off. The detailed router peaked at
+11.3 GB. The flow took 185 minutes, of which about 17 were a pause of the
+run to leave memory to a whole-build synthesis. The two earlier attempts sized the
+die by utilisation and did not finish detailed route.
 
 ## Known issues
 
@@ -360,60 +372,58 @@ failing.
   commits just ahead of the drain reaches the drain channel about 8 cycles
   after its commit (action and pick registers, bank read, merger, emitter
   and any bank wait). Every top-level drain test meets the target.
-- The random mix (`make random-seeds SEEDS=200`, run once before the
-  fixes below) failed 74 of 200 seeds. Seeds 4 and 5 stand for the faults
-  still open and run in `make test` with seeds 1 to 3, 6, 24 and 76.
-  - `random_s76` passes since the fix of `FEED_LOST`. A session change or a
-    disable counted only the holes in the hole FIFO, and a hole past the
-    FIFO that the drain had not yet reported was declared lost without
-    being counted. `jfh_arb` now adds the holes past the FIFO to the dropped
-    count. Of the seeds that ended with `FEED_LOST` below the model, 168
-    passes and 42 still fails: at the disable of feed 2 a hole past the FIFO
-    had already been passed by a fill, so `FEED_LOST` reads one above the
-    model and `FEED_RECOVERED` one below. `jfh_arb` keeps only the number of
-    such holes, not their ranges, so only the drain's GAP records of the
-    close could tell the two apart. Seeds 63 and 92 fail differently (the
-    model keeps a hole of feed 0 open from early on and rejects the block's
-    requests and GAP records); they are not traced.
-  - `random_s6` (and seeds 10, 36, 46, 53, 77, 81, 87, 89, 95, 98, 100,
-    110, 117, 144, 148, 161, 167, 178, 183, 189 and 196): holes
-    [6095,6101) and [6101,6103) of feed 1, both requested, were filled by
-    one recovery frame [6095,6103), and `jfh_arb` closed only the first.
-    This is fixed: a fill now closes every kept hole whose end it reaches
-    and leaves F at the later of its end and the next hole's start, and
-    `random_s6` passes. Of the other 21 seeds, rerun after the fix, 16
-    pass. Seeds 53, 89 and 161 now fail with `a_gap_progress`, the shape of
-    `random_s24`. Seed 46 issues a retry of a hole that a recovery frame has
-    filled, and seed 148 closes a hole by a line frame decided just after a
-    loss where the model finds a duplicate. Neither involves a fill of two
-    holes, and both are not yet traced.
-  - `random_s24` (and 31 more seeds) failed `a_gap_progress`, and the
-    fault was in the checker. Feed 3's GAP record reached `jfh_out` in the
-    cycle that a cut-through frame of feed 1, on the same pair, was granted,
-    so the GAP record waited behind that frame as the interface
-    specification states. The checker counted the 4 cycles from that grant
-    to the frame's first beat as idle output cycles. A cut-through frame
-    now holds the output for the gap bound from its grant to its END record
-    (`doc/formal.rst`, gap bound), and `random_s24` passes. The other 31
-    seeds have not been run again.
+- The random mix (`make random-seeds SEEDS=200`) failed 74 of 200 seeds
+  on its first run. Three faults it found are fixed (a fill that closes two
+  holes, `FEED_LOST` at a session change, and the gap bound of the checker
+  behind a cut-through frame), and on this design it fails 30 of 200 seeds:
+  4, 5, 11, 20, 22, 29, 30, 33, 40, 42, 43, 46, 50, 51, 63, 67, 80, 86, 91, 92, 102, 130, 142, 146, 148, 150, 151, 160, 161 and 170. Seeds 4, 5, 30, 40, 42, 46 and 67 run in `make test` as known
+  failures, with seeds 1 to 3, 6, 24 and 76, which pass. By first error:
   - `random_s4`: the recovery fill [146,147) of feed 1 has its word 7 four
     cycles before line 2's copy [164,170), but its header waits behind line
     3's decision of the same feed in the same cycle, and `jfh_arb` decides
-    line 2's copy first. The copy is then a duplicate (it lies between F and
-    N) and the later response [164,166) a fill, where the model, in word 7
-    order, makes the copy a head fill and the response a duplicate. This
-    breaks the ordering rule of the interface specification (the earlier
-    header is decided first), so the fault is in `jfh_arb` and is not fixed.
+    line 2's copy first. The copy is then a duplicate and the later response
+    [164,166) a fill, where the model, in word 7 order, makes the copy a
+    head fill. This breaks the ordering rule of the interface specification
+    (the earlier header is decided first), so the fault is in `jfh_arb`.
   - `random_s5`: line 1's copy [912,919) of feed 0 holds sequences between
     the port's D and D. `jfh_arb` counts it a duplicate against D, and the
-    model, which takes D from the records at the port, makes it a head
-    fill. The interface specification allows one such difference per frame
-    that meets the lead, but the testbench compares the pair's duplicates
-    exactly, so the testbench is to be changed, not the RTL.
-  - Seeds 11, 20, 29, 80, 130, 142, 146, 150, 160 and 170 differ from the
-    model in the same counter by 1 to 3, seeds 50 and 102 in trimmed
-    messages and seed 22 in one request's range. They were not rerun and
-    may have either cause above.
+    model, which takes D from the records at the port, makes it a head fill.
+    The interface specification allows one such difference per frame that
+    meets the lead, but the test compares the pair's duplicates exactly, so
+    the testbench is to be changed. Seeds 11, 20, 29, 33, 80, 130, 142, 146,
+    150 and 170 also end with duplicates 1 or 2 from the model and were
+    not traced to one of these two causes.
+  - `random_s46` (feed 2) fails in `jfh_arb`. Line A's cut-through copy of
+    [1953,1959) ends bad, line A's next frame opens the hole [1953,1959),
+    and line B's copy takes the head lock as a head fill, under which F has
+    moved ahead to 1979. The recovery frame for [1953,1959) arrives while
+    that lock is held, and the decision tests it as a duplicate before it
+    tests its overlap with the locked range, so it is dropped. Line B's copy
+    then ends bad too, F returns to 1953, and the hole is requested again.
+    The interface specification asks a frame that overlaps a frame still
+    arriving to wait for that frame's END. Deferring a recovery frame that
+    overlaps a locked range ahead of every other test makes the seed pass,
+    but that change has not been through the whole suite and is not in
+    this design.
+  - `random_s40`: `a_row_alias` fires in a drain, the hazard described with
+    the proofs below.
+  - `random_s30` (and 43, 51, 86, 91 and 151): `a_gap_progress` still fires for
+    a head gap after the checker's cut-through rule. Not yet traced to the
+    checker or the RTL.
+  - `random_s67` (and 22, 63, 92 and 160): a request is offered for a range that
+    was never the model's head gap. Not yet traced.
+  - `random_s42`: at the disable of feed 2 a hole past the hole FIFO had
+    already been passed by a fill. `jfh_arb` keeps only the number of such
+    holes, not their ranges, and counts it lost, so `FEED_RECOVERED` reads
+    one below the model. Only the drain's GAP records of the close could
+    tell the two apart.
+  - Seed 148 is a fault of the model. `jfh_arb` moves F to the next kept
+    hole when a loss is declared, and the model applies a loss when its GAP
+    record leaves the port, so a line A frame that reached the model in the
+    cycle of that GAP record was judged against the old F.
+  - Seed 161 sends a GAP record for feed 3 after its session change that
+    the model does not expect, and seeds 50 and 102 differ in trimmed
+    messages. None of these is traced.
 - The clock is missed by `jfh_arb` alone at the small build after four
   attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
   from input ports at the 640 ps input delay. The lane path (from
@@ -431,23 +441,21 @@ failing.
   has no finished synthesis at the large build, and the free list, the
   store and the unit's own logic of `jfh_gapbuf` were not synthesized at
   the large build (see the synthesis table).
-- Layout: `jfh_csr` reached global route (setup +720.3 ps, hold +13.0 ps on
-  estimated parasitics) in its second attempt, at 26 % utilisation on a die
-  sized for its 4,987 pins, but its detailed route was stopped when the
-  router reached 9.2 GB on a machine without free memory. The router's
-  memory grows with the die area, which is what the smaller die with pins
-  on two layers fixed for `jfh_recover`; `jfh_csr` was not run again that
-  way. `jfh_arb` and `jfh_gapbuf` were not laid out. At the small build
-  they have about 415,000 and 309,000 cells, past what this machine can
-  place and route (about 7 GB and two hours for 22,000 cells). By the
-  per-module cell counts of the synthesis runs (about 105,000 per pair
-  lane of `jfh_arb` and 82,000 per drain engine of `jfh_gapbuf`), a build
-  reduced to one pair would still be past 100,000 cells. `jfh_arb` also
-  misses the clock at synthesis. The routed `jfh_recover` netlist has not
-  been run in a top-level test. `jfh_line_rx` has no gate-level top test,
-  because each of its instances has its own parameters and a netlist is
-  laid out at one setting. Release 1.0 is not named, because it needs a
-  passing layout of every unit.
+- Layout (`make pnr`) was not run for `jfh_arb` and `jfh_gapbuf`, so
+  these two units have no layout, routed netlist or sign-off figures. At
+  the small build they have about 418,000 and 309,000 cells, past what a
+  machine of 23 GB can place and route here (`jfh_csr`, at 31,754 cells,
+  took 185 minutes and 11.3 GB in the detailed router). By the per-module
+  cell counts of the synthesis runs (about 105,000 per pair lane of
+  `jfh_arb` and 82,000 per drain engine of `jfh_gapbuf`), a build reduced
+  to one pair would still be past 100,000 cells. Their clock figures are
+  those of the synthesis table and the whole small build. The routed
+  `jfh_recover` netlist has not been run in a top-level test, because its
+  layout (about two hours) was not run again and layouts are not kept.
+  `jfh_line_rx` has no gate-level top test, because each of its instances
+  has its own parameters and a netlist is laid out at one setting. Release
+  1.0 is not named, because the requirements ask for a passing layout of
+  every unit and because faults of the random mix are still open.
 - The proofs of properties 1 to 3 are bounded (15 steps with free traffic,
   70 steps through a full gap life, 16 steps in `jfh_gapbuf`). No
   k-induction closes. In `jfh_gapbuf`, with a ghost owner per page and the
@@ -456,26 +464,26 @@ failing.
   hazard of the drain was found that no run has settled: a row of an
   abandoned stream that is still queued when its two-bit stream tag comes
   round would be taken by a later stream as its own, and its page released
-  from the wrong list. Rows two streams old do reach a row queue head in the
-  top-level test `lost` (they are dropped as dead there), so the aliasing
-  case is one stream switch further. It is checked at the row queue heads
-  in every simulation (`a_row_alias`), and did not fire in the `jfh_gapbuf`
-  unit suite or the top-level tests `basic`, `drain`, `recover`, `lost` and
-  `session`; the rest of the suite has not been run with it. At the top the
+  from the wrong list. It is checked at the row queue heads in every
+  simulation (`a_row_alias`). It does not fire in CI's tests, but it fires
+  in drain 0 at seed 40 of the random mix (`random_s40`), so the hazard is
+  reachable and is a possible data corruption. It is not fixed. A bound on
+  how long dead rows stay queued, or a wider stream tag with such a bound,
+  is the fix to make. At the top the
   step fails on `a_commit_next`, whose monitor is not yet tied to the
   frontier and drain point of each feed, and the part within a frame fails
   on `a_walk_count` of the output walker.
 - Coverage: one cover bin is not hit, because a pool refusal from the
-  floor cannot happen. `make coverage` lists 26 lines and branch points not
+  floor cannot happen. `make coverage` lists 25 lines and branch points not
   reached. Among them is the turn between the two lines' deferred
   candidates in `jfh_arb_lane` when both are ready in the same cycle, which
   may be unreachable (both are of one feed, whose decision in flight holds
   the other),
   the zero request burst of `jfh_recover` (taken as one, without a test),
   and points in `jfh_gapbuf`, `jfh_gapbuf_rsv` and `jfh_line_rx` that were
-  not analysed. `doc/verification.rst` gives the reasons as of the coverage
-  work; its line numbers predate the last changes to `jfh_arb`,
-  `jfh_gapbuf` and `jfh_gapbuf_rsv`. Toggle coverage is measured outside CI
+  not analysed. `doc/verification.rst` names each point by module and
+  block, as of the coverage work, and has not been checked against the
+  latest `make coverage` list. Toggle coverage is measured outside CI
   only, because it halves the simulation speed.
 - Mutants M05 (`jfh_out_walk`) and M20 (`jfh_gapbuf_link`) are waived with
   their reasons in `dv/mutants/waived.tsv`. eqy proves M20 equivalent only
