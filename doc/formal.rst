@@ -161,8 +161,8 @@ as part of it.
 Until the loss, the age advances in every cycle except while ``jfh_req_tx``
 is not ready for a request (``jfh_recover`` picks a request only while it is
 ready), while ``jfh_arb`` holds an offered loss, or while the feed's head is
-locked by a fill. At the loss it restarts at 1 and then advances in every
-cycle in which the pair's output is idle. The output is idle when it carries
+locked by a fill. At the loss it keeps its value and from then on advances
+in every cycle in which the pair's output is idle. The output is idle when it carries
 no beat and no cut-through frame holds it. A cut-through frame holds the
 output from the cycle ``jfh_out`` grants it to the cycle its END record
 leaves, because ``jfh_out`` starts a drained record only when no cut-through
@@ -173,7 +173,7 @@ the cycle the GAP record reaches ``jfh_out``, and the cycles up to its first
 beat belong to that frame. The bound checker also asserts ``a_ct_open``,
 that every cut-through END record follows its grant, so the count of frames
 that hold the output cannot stick. ``a_gap_progress`` states that the age
-never passes
+never passes ``loss`` until the loss and ``loss + drain`` after it, where
 
 .. code-block:: text
 
@@ -181,7 +181,13 @@ never passes
    round = timeout + 1 + NFEEDS * (interval + 5)
    drain = record + 2 * ahead                      (from the loss to its GAP record)
 
-in cycles, so a gap ends within ``loss + drain`` cycles that count. The 5
+in cycles, so a gap ends within ``loss + drain`` cycles that count. The
+interface specification bounds the whole life of a gap, not the part after
+the loss, so a loss taken early (at once on quota pressure, or at a session
+change) leaves the rest of ``loss`` to the GAP record. The top harness keeps
+the stricter form, in which the age restarts at 1 at the loss and the part
+after it must stay within ``drain`` alone, so a GAP record that never comes
+fails within its depth. The stricter form implies the bound checker's. The 5
 cycles of a round are the pick and the three staging stages ahead of the
 request, and NFEEDS requests of other feeds can come first, so
 ``NFEEDS * interval`` is the rate-limit wait. ``record`` is 10 idle output
@@ -194,7 +200,11 @@ of the requirements. The requirements give no figure for
 the path from the loss to the GAP record, so the 10 cycles are a design
 figure: a trace of ``life_bmc``, taken before the loss close of ``jfh_arb``
 was registered, takes the loss in step 39 and hands the GAP record to the
-output in step 48. The registered close adds one cycle.
+output in step 48. The registered close adds one cycle. In the random mix
+of the small build (``random_s30``, 43, 51, 86, 91 and 151) the first record
+after a loss was a drained frame of another feed of the pair, which went out
+after 10 or 11 idle cycles, so the stricter form fails there by one or two
+cycles while the gap ends far inside the bound of the specification.
 
 At the proof build registers the loss bound is 30 cycles. In ``life_bmc``
 gap [2,3) opens in step 14, and the two requests hold ``jfh_req_tx`` for 18

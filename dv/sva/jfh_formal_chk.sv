@@ -224,9 +224,9 @@ module jfh_formal_chk
 
   // gap life cycle per feed
   // the age runs from the gap's opening to its fill or its loss, and stops while a channel to
-  // jfh_req_tx or jfh_arb is held or while the head is locked; it then restarts and runs to the GAP
-  // record in the cycles in which the output is idle, and every record that goes out ahead of the
-  // GAP record adds its idle allowance, while a cut-through frame that holds the output stops it
+  // jfh_req_tx or jfh_arb is held or while the head is locked; it then runs on to the GAP record in
+  // the cycles in which the output is idle, and every record that goes out ahead of the GAP record
+  // adds its idle allowance, while a cut-through frame that holds the output stops it
   logic channel_stall;
   longint unsigned timeout_cycles;
   longint unsigned round_cycles;
@@ -301,8 +301,10 @@ module jfh_formal_chk
     assign record_end = fh_app_tvalid[pair] && app_fh_tready[pair] && fh_app_tlast[pair];
     assign loss_bound = (longint'(csr_feed_cfg[f].hold_ns) * 25 + 63) / 64 + 2 +
         (longint'(csr_feed_cfg[f].retries) + 1) * round_cycles + 3;
-    assign gap_bound = (life_q == LIFE_RECORD) ? RECORD_LATENCY + RECORD_GAP * longint'(ahead_q) :
-        loss_bound;
+    // A loss taken early, at once on quota pressure for example, leaves the rest of the loss
+    // bound to the GAP record, because the specification bounds the whole life and not its parts.
+    assign gap_bound = (life_q == LIFE_RECORD) ?
+        loss_bound + RECORD_LATENCY + RECORD_GAP * longint'(ahead_q) : loss_bound;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -320,7 +322,6 @@ module jfh_formal_chk
           LIFE_OPEN: begin
             if ((loss_take && head_same) || (arb_feed_view[f].epoch != life_epoch_q)) begin
               life_q  <= LIFE_RECORD;
-              age_q   <= AGE_W'(1);
               ahead_q <= '0;
             end else if (!head_same) begin
               life_q <= head_open ? LIFE_OPEN : LIFE_IDLE;
