@@ -81,7 +81,14 @@ count to the design, each from the observation point named.
   GAP record and the drain point only in the record stream, both after the
   data before them has left. A request must therefore match the model's head
   gap at some cycle from 12 cycles before its first beat was valid to 400
-  cycles after, and the log notes how late the model came to it.
+  cycles after, and the log notes how late the model came to it. A GAP
+  record waits behind every buffered record of its feed before it, so with
+  the output held back the model can learn of a loss much later. A request
+  that the model's head gap matches only after those 400 cycles is therefore
+  also accepted when that head gap kept its first sequence from the end of
+  the window until records at the port (a GAP record, or D reaching a hole
+  past the FIFO) moved it to the request's range. Such a check waits for
+  those records and fails at the end of the test if they never come.
 * A frame dropped at its header for lack of pages or line-buffer space is
   known to the model only in ``buffer_full`` and the random mix, which read
   the overflow counters of their lines throughout the test. An increase
@@ -844,7 +851,9 @@ checker                   bound into              checks
                                                   two cycles later
 ``jfh_formal_chk``        ``jfh_top``             the proved properties as concurrent SVA: order per
                                                   pair, page ownership and no leak, and the gap life
-                                                  bound (see Formal proofs)
+                                                  bound over the whole life of a gap, so a loss
+                                                  taken early leaves the rest of the loss bound to
+                                                  its GAP record (see Formal proofs)
 ========================  ======================  =================================================
 
 Coverage

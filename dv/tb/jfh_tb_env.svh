@@ -340,6 +340,8 @@ class jfh_request_view;
   int     count;
   u64_t   session;
   int     feed;
+  // the view came from records at the output port, a GAP or a move of D
+  bit     by_port;
 endclass
 
 class jfh_env;
@@ -486,7 +488,7 @@ class jfh_env;
         note($sformatf("record %s", record.describe()));
       board.record_in(record);
     end
-    track_requests();
+    track_requests(1'b1);
     while (req.frames.size() > 0) begin
       bytes_t frame = req.frames.pop_front();
       longint at = req.frame_cycles.pop_front();
@@ -501,8 +503,14 @@ class jfh_env;
       bytes_t frame = request_checks.pop_front();
       check_request(frame, request_check_cycles.pop_front(), request_check_offers.pop_front());
     end
-    while (range_checks.size() > 0 && range_checks[0].since + REQUEST_LATE + commit_delay < cycle)
-      check_range(range_checks.pop_front());
+    // a check that waits for records at the port holds none of the checks behind it
+    for (int i = 0; i < range_checks.size(); i++) begin
+      if (range_checks[i].since + REQUEST_LATE + commit_delay >= cycle) break;
+      if (check_range(range_checks[i], 1'b0)) begin
+        range_checks.delete(i);
+        i--;
+      end
+    end
     server.tick();
   endfunction
 
@@ -877,7 +885,7 @@ class jfh_env;
   // few cycles ahead of the block, so the views of 12 cycles before the offer are accepted.
   localparam longint REQUEST_ISSUE_WINDOW = 12;
 
-  function void track_requests();
+  function void track_requests(bit by_port = 1'b0);
     longint keep_from = (req.offered ? req.offer_cycle : cycle) - 4 * REQUEST_ISSUE_WINDOW;
     if (request_check_offers.size() > 0 && request_check_offers[0] < keep_from)
       keep_from = request_check_offers[0] - 4 * REQUEST_ISSUE_WINDOW;
@@ -909,6 +917,7 @@ class jfh_env;
       view.first = first;
       view.count = count;
       view.session = st.session;
+      view.by_port = by_port;
       request_views[f].push_back(view);
       while (request_views[f].size() > 1 && request_views[f][1].since < keep_from)
         void'(request_views[f].pop_front());
@@ -916,14 +925,33 @@ class jfh_env;
   endfunction
 
   // A GAP record, and the drain point in the record stream, show the model a loss or a move of
-  // F only when the data before them has left the output, so the model's head gap can follow
-  // the block's by up to REQUEST_LATE cycles.
+  // F only when the data before them has left the output, so the model's head gap follows the
+  // block's by up to REQUEST_LATE cycles while the output keeps up.
   localparam longint REQUEST_LATE = 400;
 
-  function void check_range(jfh_request_view check);
+  // A GAP record waits at the port behind every buffered record of its feed before it, so with
+  // the output held back the model can learn of a loss any time later. A request that the
+  // model's head gap matches only after the window is accepted when that head gap kept its first
+  // sequence from the window's end until records at the port moved it to the request's range.
+  // The check stays open, and the function returns 0, while the model still waits for them.
+  function bit check_range(jfh_request_view check, bit closing);
     jfh_request_view view = matching_view(
         check.feed, check.since - REQUEST_ISSUE_WINDOW, check.since + REQUEST_LATE + commit_delay,
         check.first, check.count, check.session);
+    if (view == null) begin
+      int later = port_view(check, view);
+      if (later < 0 && !closing) return 1'b0;
+      if (later > 0) begin
+        note($sformatf(
+             "request of feed %0d first %0d offered at cycle %0d: the model's head gap matched it %0d cycles later, after records at the port",
+             check.feed,
+             check.first,
+             check.since,
+             view.since - check.since
+             ));
+        return 1'b1;
+      end
+    end
     if (view == null)
       fail($sformatf(
            "request of feed %0d first %0d count %0d session %h offered at cycle %0d: the model's head gap was never that from %0d cycles before to %0d after",
@@ -943,10 +971,37 @@ class jfh_env;
            check.since,
            view.since - check.since
            ));
+    return 1'b1;
+  endfunction
+
+  // 1 when records at the port moved the model's head gap to the request's range after the
+  // window, with its first sequence unchanged until then, -1 while it is still unchanged
+  function int port_view(jfh_request_view check, output jfh_request_view found);
+    longint window_end = check.since + REQUEST_LATE + commit_delay;
+    int held = -1;
+    found = null;
+    if (!request_views.exists(check.feed)) return 0;
+    foreach (request_views[check.feed][i])
+    if (request_views[check.feed][i].since <= window_end) held = i;
+    if (held < 0 || !request_views[check.feed][held].valid) return 0;
+    for (int i = held + 1; i < request_views[check.feed].size(); i++) begin
+      jfh_request_view view = request_views[check.feed][i];
+      if (view.valid && view.first == request_views[check.feed][held].first &&
+          view.session == request_views[check.feed][held].session)
+        continue;
+      if (view.by_port && view.valid && view.first == check.first &&
+          view.session == check.session &&
+          (view.count == check.count || request_upto && view.count > check.count)) begin
+        found = view;
+        return 1;
+      end
+      return 0;
+    end
+    return -1;
   endfunction
 
   function void flush_range_checks();
-    while (range_checks.size() > 0) check_range(range_checks.pop_front());
+    while (range_checks.size() > 0) void'(check_range(range_checks.pop_front(), 1'b1));
   endfunction
 
   // the model's view in force at some cycle of [from, to] that matches the request, if any
