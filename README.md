@@ -407,11 +407,46 @@ failing.
     this design.
   - `random_s40`: `a_row_alias` fires in a drain, the hazard described with
     the proofs below.
-  - `random_s30` (and 43, 51, 86, 91 and 151): `a_gap_progress` still fires for
-    a head gap after the checker's cut-through rule. Not yet traced to the
-    checker or the RTL.
-  - `random_s67` (and 22, 63, 92 and 160): a request is offered for a range that
-    was never the model's head gap. Not yet traced.
+  - `random_s30` (and 43, 51, 86, 91 and 151) failed on `a_gap_progress`, a
+    fault of the checker. After each loss (by quota pressure, or by retries
+    in seed 91) the pair's drain sent a frame of another feed first, and its
+    first record left 10 or 11 idle cycles after the loss. The checker
+    restarted the age at the loss and allowed 10 idle cycles, a design
+    figure, while the interface specification bounds the whole life of a
+    gap. The checker now carries the age through the loss (see
+    `doc/formal.rst`), and these seeds pass.
+  - `random_s67` failed on the request check, a fault of the testbench. The
+    loss of [23591,23594) of feed 1 moved its head gap to [23677,23678) at
+    once and the block requested that, but the model learns of a loss from
+    its GAP record, which left the port about 880 cycles later behind the
+    feed's buffered data under a held output, past the check's window of 400
+    cycles. A request that the model's head gap reaches later through
+    records at the port is now accepted (see `doc/verification.rst`), and
+    the seed passes.
+  - `random_s22` fails in `jfh_arb`, with the cause of `random_s46`. The
+    recovery response [4889,4893) of feed 0 has its word 7 while line 1's
+    copy [4889,4895) holds the head lock, and it is dropped as a duplicate
+    instead of deferred. The copy ends bad, F stays 4889, and the range is
+    requested again after the timeout.
+  - `random_s63` fails in `jfh_arb`. Line 0's first two frames of feed 0
+    after enable end bad. While the second, [33571,33577), is arriving as
+    the feed's first frame, line 1's good copy [33563,33571) is decided
+    against that frame's start and dropped instead of deferred. When the
+    frame ends bad the feed returns to not started, the range is lost
+    without a GAP record, and the feed starts at 33577. The model delivers
+    the copy, and its hole [33571,33577) then never closes.
+  - Seed 92 is the model fault of seed 148. `jfh_arb` declares [93490,93492)
+    of feed 0 lost and moves F to 93573 at once, and line 0's copy
+    [93573,93577) then fills the new head gap. The model applies the loss
+    at its GAP record, which leaves the port 26 cycles after `jfh_arb`
+    decided the copy, and drops the copy as a duplicate.
+  - Seed 160: line 1's copy [65607,65613) of feed 2 and the recovery
+    response [65594,65597) have their word 7 in the same cycle. `jfh_arb`
+    decides the live copy first, against F = 65594, and drops it. The model
+    decides a recovery frame at its end, takes the response first and makes
+    the copy a head fill. The interface specification gives no order for a
+    recovery header and a live header of one feed in the same cycle, so it
+    needs a row for that meeting, and the model the same order.
   - `random_s42`: at the disable of feed 2 a hole past the hole FIFO had
     already been passed by a fill. `jfh_arb` keeps only the number of such
     holes, not their ranges, and counts it lost, so `FEED_RECOVERED` reads
