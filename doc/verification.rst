@@ -584,8 +584,9 @@ given exactly one SES record, and the disable and enable must have taken
 place. The log lists how often each shape, stall, quota refusal and server
 mode occurred. A seed runs about 110,000 cycles in 5 to 16 s.
 
-``make random-seeds SEEDS=200`` was run once on this design: 126 seeds
-passed and 74 failed. The failures and the seeds kept in ``make test`` for
+``make random-seeds SEEDS=200`` failed 74 of 200 seeds on its first run.
+On this design, after fixes of the design and of the checkers, 177 seeds
+passed and 23 failed. The failures and the seeds kept in ``make test`` for
 them are listed with the known issues of the README and in
 ``dv/known_failures.txt``. ``+random_quiet_output`` keeps every output ready, to tell
 backpressure effects apart when a seed fails.
