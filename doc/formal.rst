@@ -247,7 +247,8 @@ The figures below come from ``make formal`` at this commit, run with
 ``FORMAL_JOBS=2`` on a machine of 8 cores beside a synthesis, a layout and
 other builds (load average about 18), so the times are wall times under that
 load. The gap buffer rows were run again, by ``formal/run.sh`` with those two
-tasks, after the last change to their harness. Each top harness run costs the
+tasks and ``FORMAL_JOBS=2``, after the stream id change of the drain and its
+harness invariants. Each top harness run costs the
 model build in sby (Yosys) and then two runs of abc, and the table gives each
 part. The whole run took about 13 minutes.
 
@@ -263,8 +264,8 @@ run                    mode     depth  engine        result                time,
 ``skew_bmc`` model                     sby, Yosys    built                 128
 ``skew_bmc``           bounded  60     abc bmc3      13 assertions pass    216
 ``progress_bmc``       bounded  60     smtbmc yices  pass                  147
-``owner_bmc``          bounded  16     abc bmc3      pass                  332
-``owner_cover``        cover    16     smtbmc yices  pass                  162
+``owner_bmc``          bounded  16     abc bmc3      pass                  252
+``owner_cover``        cover    16     smtbmc yices  pass                  148
 ``progress_cover``     cover    60     smtbmc yices  pass                  8
 =====================  =======  =====  ============  ====================  =======
 
@@ -305,8 +306,8 @@ pass.
 ==========================  ==========  ==  ============  =====================  =======
 task                        properties  k   engine        result                 time, s
 ==========================  ==========  ==  ============  =====================  =======
-``owner_prove``             3           4   smtbmc yices  undecided, step fails  123
-                                                          ``a_owner_back``
+``owner_prove``             3           4   smtbmc yices  undecided, step fails  124
+                                                          ``a_stream_member``
 ``owner_prove``, strict     3           4   smtbmc yices  undecided, step fails  120
                                                           ``a_row_age``
 ``owner_prove``, strict     3           10  smtbmc yices  undecided, step fails  2,358
@@ -338,20 +339,25 @@ Property 3 (``owner_prove``)
    moved two streams on. The same assertion at the row queue heads fired
    three times in the top-level test ``lost`` at the small build, where the
    rows were dropped as dead, so such rows are reachable and the strict form
-   is no invariant. ``a_row_age`` now allows them, and forbids only a dead
-   row whose two-bit stream tag has come round to the stream after the
-   merger's while the issuer has opened none. Such a row would not be
-   dropped, the next stream would take it as its own, and its page would be
-   released from the wrong list. The simulation checker states that case as
-   ``a_row_alias``, and it did not fire in the ``jfh_gapbuf`` unit suite or
-   in the top-level tests ``basic``, ``drain``, ``recover``, ``lost`` and
-   ``session``. With the new form the step fails on ``a_owner_back``, from
-   a state in which the page chain of the recovery lane's waiting frame does
-   not match the pages that the frame owns. Closing it needs further
-   invariants on the commit slot of a write port, and the aliasing case
-   needs either an invariant that bounds the age of dead rows by the cycles
-   since the abandon or a stream tag wide enough that a dead row is dropped
-   before its tag comes round.
+   is no invariant. The form that followed allowed them and forbade only a
+   dead row whose two-bit stream id had come round to the stream after the
+   merger's while the issuer had opened none, because the drain would have
+   taken such a row as the next stream's own and released its page from the
+   wrong list. The step then failed on ``a_owner_back``, and the aliasing
+   case, stated in simulation as ``a_row_alias``, fired in drain 0 of the
+   top-level random mix at seed 40. The drain now keeps an id away from a new
+   stream while rows of its previous stream are in flight (gap buffer
+   reference, section Stream ids). ``a_row_age`` and ``a_row_age_order`` now
+   state that rows lie in stream order from the stream whose id comes next
+   and that dead rows lie ahead of live ones, and ``a_row_count`` and
+   ``a_stream_open`` tie the issuer's row count per id and its open ids to
+   the rows and streams in flight. With them the step fails on
+   ``a_stream_member`` and ``a_stream_order`` for the issuer's cursor on the
+   merger's stream, which needs an invariant between the cursor and the
+   list chain of a stream that the merger holds. The earlier failure on
+   ``a_owner_back``, from a state in which the page chain of the recovery
+   lane's waiting frame does not match the pages that the frame owns, also
+   still needs invariants on the commit slot of a write port.
 
 Properties 1 and 2 (``order_prove``)
    The proof was tried at the top harness, because commit and skip are decided
@@ -452,10 +458,14 @@ invariant                                         statement
 ``a_stream_*``, ``a_open_*``, ``a_issuer_*``      a drain's streams, its row queues and the store's
                                                   reads in flight name pages in chain order from the
                                                   held page
-``a_row_age``, ``a_row_age_order``                rows of abandoned streams lie ahead of the live
-                                                  ones, and a row tagged for the stream after the
-                                                  merger's belongs to a stream that the issuer has
-                                                  opened
+``a_row_age``, ``a_row_age_order``                rows lie in stream order, the oldest possible
+                                                  being the stream whose id the issuer takes next,
+                                                  and rows of finished streams lie ahead of the
+                                                  live ones
+``a_row_count``, ``a_stream_open``                the issuer's count of rows per stream id equals
+                                                  the rows in flight with that id, and its open ids
+                                                  are those of the merger's stream and the streams
+                                                  waiting for it
 ``a_ring_*``, ``a_prefetch*``, ``a_fresh``        pointers and counts of the free ring and the
                                                   prefetch agree, and ``a_free_parts`` ties the free
                                                   count to the free list
@@ -465,10 +475,14 @@ The invariants are assertions of ``owner_bmc``, so they hold to its depth
 and are bounded results as they stand. They are the strengthening that the
 induction of ``a_alloc_free``, ``a_release_held`` and ``a_free_count``
 needs, and section Induction shows where they still fall short.
-The last part of ``a_row_age`` is also a concurrent assertion at the head of
-each row queue (``a_row_alias`` in the checker ``jfh_gapbuf_stream_chk``,
-bound into ``jfh_gapbuf_drain``), so every simulation at every build checks
-it.
+In simulation the checker ``jfh_gapbuf_stream_chk``, bound into
+``jfh_gapbuf_drain``, numbers the streams in full and carries each row's
+stream number from its read grant to its queue head. It asserts that the
+merger takes only rows read for its own stream (``a_row_alias``), that a
+row of a finished stream leaves the queue head in the cycle it gets there
+(``a_row_dead``), and that no row of an open stream is dropped
+(``a_row_live``), so every simulation at every build checks the stream ids
+without relying on them.
 
 ``jfh_recover_prove`` drives ``jfh_recover`` alone with a hold of 2 ns
 (1 cycle), one retry, a timeout of 8 ns (4 cycles) and one request token

@@ -226,6 +226,22 @@ so the next feed's row requests follow the current feed's last rows without
 a gap. At most two streams are open, one in the merger and one in the
 issuer.
 
+Stream ids
+~~~~~~~~~~
+
+Every stream has a two-bit id, and every row read for it carries that id. A
+stream is open from the cycle it is taken until the merger ends it, and a
+row whose stream is no longer open is dropped in the cycle it reaches the
+head of its queue. The merger often ends a stream with rows still on their
+way, for example at a frame that is not ready, and streams of the ``GAP``,
+``SES`` and ``DONE`` kinds read no rows, so four streams can pass while such
+dead rows are still queued. The issuer therefore counts the rows of each id
+on each list from the read grant until the row leaves its queue, and it does
+not take a stream whose id still has rows counted. An id then names exactly
+one stream among the rows in flight, and a dead row can never be taken for
+a row of a later stream. The wait ends when the last dead row of that id has
+left, at most ``DR_LIST_ROWS + 3`` cycles after its stream ended.
+
 Merger
 ~~~~~~
 

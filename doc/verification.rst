@@ -769,6 +769,11 @@ hole_report          a hole past the FIFO is reported once when D reaches it, an
 reset                reset with writes, drains and reservations in flight; every
                      page free and the drain channel idle, then a frame from the
                      first cycle after reset
+stream_tags          a stream ends at a frame that is not ready with its row queue
+                     full, and loss streams of three other feeds follow at once,
+                     so a stream id comes due while rows of its last use are
+                     queued; every round must reach that case, and the records
+                     and the checker ``jfh_gapbuf_stream_chk`` must stay right
 random               appends with overlaps, holes, markers, fills on either lane
                      with aborted copies, losses, late and bad ENDs and
                      cut-through drain point sets, under drain backpressure
@@ -785,67 +790,72 @@ Assertions sit in checker modules in ``dv/sva``, bound into the RTL modules
 below, so every testbench that builds a module runs its checker. The port
 checker of the top-level testbench, ``jfh_top_chk``, is described above.
 
-========================  ======================  =================================================
-checker                   bound into              checks
-========================  ======================  =================================================
-``jfh_line_rx_chk``       ``jfh_line_rx``         ``tready`` low in reset, high from the first cycle
-                                                  after it and never lowered; the early feed one
-                                                  cycle ahead of its header; headers at least eight
-                                                  cycles apart with an area within the limit; words
-                                                  only inside a frame, status on the last word, the
-                                                  word count of a good frame; counter events
-``jfh_arb_chk``           ``jfh_arb``             cut-through starts only to an idle output and
-                                                  between frames; write-port headers only with a
-                                                  granted reservation; stable channel beats; drain
-                                                  point sets in the feed's epoch; the locks exclusive;
-                                                  backlog never negative; F_fill never after N; the
-                                                  hole FIFO in order, below N and within its depth;
-                                                  a declaration taken only with the head lock free,
-                                                  and its loss close one cycle later, never while a
-                                                  loss is pending
-``jfh_arb_linebuf_chk``   ``jfh_arb_linebuf``     queue pointers in order; one header RAM write and
-                                                  one fetch at a time; headers read back from the RAM
-                                                  as written; a buffered frame ends once, after its
-                                                  header and before its retirement
-``jfh_gapbuf_chk``        ``jfh_gapbuf``          page ownership and conservation, drain reads of
-                                                  written rows of held pages, D never after F, a
-                                                  pending loss cleared only at its GAP, and the drain
-                                                  channel handshake (gap buffer reference, section
-                                                  Checks)
-``jfh_gapbuf_drain_chk``  ``jfh_gapbuf_drain``    list queue depths and head registers, and a list
-                                                  head update landing while its feed is held
-``jfh_gapbuf_rsv_chk``    ``jfh_gapbuf_rsv``      grants within the quota and the exact pool, a
-                                                  request without growth granted, no feed on two
-                                                  pair lanes, an idle feed busy until its floor has
-                                                  left the pool sum
-``jfh_recover_chk``       ``jfh_recover``         offered requests keep their fields and leave only
-                                                  when their gap moves on; a pick reaches
-                                                  ``jfh_req_tx`` four cycles later and is taken at
-                                                  once; a token bucket kept on its own; every head
-                                                  gap ends within its bound; a request before the
-                                                  hold needs every enabled line past F; counter
-                                                  events one cycle after their cause
-``jfh_req_tx_chk``        ``jfh_req_tx``          beats held under backpressure, ``tkeep`` and eight
-                                                  beats per frame, one frame per request with its
-                                                  first beat two cycles after the take, quiet in
-                                                  reset, and the IPv4 checksum, lengths, payload and
-                                                  source port of every frame
-``jfh_out_chk``           ``jfh_out``             output beats held under backpressure and quiet in
-                                                  reset, a constant ``tuser`` within a record, the
-                                                  framing and fields of every record kind, both input
-                                                  channels' handshakes, and the feed busy tracking
-``jfh_csr_chk``           ``jfh_csr``             APB requester and slave rules, ``pslverr`` for
-                                                  unmapped and read-only accesses, ``FLOOR`` changed
-                                                  only while every feed is idle, cycle conversions
-                                                  one cycle after their registers, the feed clear at
-                                                  an enable, configuration held while enabled or
-                                                  busy, PAIR in range
-``jfh_csr_counter_chk``   ``jfh_csr_counter``     zero after reset, and every event counted exactly
-                                                  two cycles later
-``jfh_formal_chk``        ``jfh_top``             the proved properties as concurrent SVA: order per
-                                                  pair, page ownership and no leak, and the gap life
-                                                  bound (see Formal proofs)
-========================  ======================  =================================================
+=========================  ======================  =================================================
+checker                    bound into              checks
+=========================  ======================  =================================================
+``jfh_line_rx_chk``        ``jfh_line_rx``         ``tready`` low in reset, high from the first cycle
+                                                   after it and never lowered; the early feed one
+                                                   cycle ahead of its header; headers at least eight
+                                                   cycles apart with an area within the limit; words
+                                                   only inside a frame, status on the last word, the
+                                                   word count of a good frame; counter events
+``jfh_arb_chk``            ``jfh_arb``             cut-through starts only to an idle output and
+                                                   between frames; write-port headers only with a
+                                                   granted reservation; stable channel beats; drain
+                                                   point sets in the feed's epoch; the locks exclusive;
+                                                   backlog never negative; F_fill never after N; the
+                                                   hole FIFO in order, below N and within its depth;
+                                                   a declaration taken only with the head lock free,
+                                                   and its loss close one cycle later, never while a
+                                                   loss is pending
+``jfh_arb_linebuf_chk``    ``jfh_arb_linebuf``     queue pointers in order; one header RAM write and
+                                                   one fetch at a time; headers read back from the RAM
+                                                   as written; a buffered frame ends once, after its
+                                                   header and before its retirement
+``jfh_gapbuf_chk``         ``jfh_gapbuf``          page ownership and conservation, drain reads of
+                                                   written rows of held pages, D never after F, a
+                                                   pending loss cleared only at its GAP, and the drain
+                                                   channel handshake (gap buffer reference, section
+                                                   Checks)
+``jfh_gapbuf_drain_chk``   ``jfh_gapbuf_drain``    list queue depths and head registers, and a list
+                                                   head update landing while its feed is held
+``jfh_gapbuf_stream_chk``  ``jfh_gapbuf_drain``    every row read carries its stream's number from
+                                                   grant to queue head: the merger takes only rows
+                                                   of its own stream, a row of a finished stream is
+                                                   dropped as it reaches the head, and no row of an
+                                                   open stream is dropped
+``jfh_gapbuf_rsv_chk``     ``jfh_gapbuf_rsv``      grants within the quota and the exact pool, a
+                                                   request without growth granted, no feed on two
+                                                   pair lanes, an idle feed busy until its floor has
+                                                   left the pool sum
+``jfh_recover_chk``        ``jfh_recover``         offered requests keep their fields and leave only
+                                                   when their gap moves on; a pick reaches
+                                                   ``jfh_req_tx`` four cycles later and is taken at
+                                                   once; a token bucket kept on its own; every head
+                                                   gap ends within its bound; a request before the
+                                                   hold needs every enabled line past F; counter
+                                                   events one cycle after their cause
+``jfh_req_tx_chk``         ``jfh_req_tx``          beats held under backpressure, ``tkeep`` and eight
+                                                   beats per frame, one frame per request with its
+                                                   first beat two cycles after the take, quiet in
+                                                   reset, and the IPv4 checksum, lengths, payload and
+                                                   source port of every frame
+``jfh_out_chk``            ``jfh_out``             output beats held under backpressure and quiet in
+                                                   reset, a constant ``tuser`` within a record, the
+                                                   framing and fields of every record kind, both input
+                                                   channels' handshakes, and the feed busy tracking
+``jfh_csr_chk``            ``jfh_csr``             APB requester and slave rules, ``pslverr`` for
+                                                   unmapped and read-only accesses, ``FLOOR`` changed
+                                                   only while every feed is idle, cycle conversions
+                                                   one cycle after their registers, the feed clear at
+                                                   an enable, configuration held while enabled or
+                                                   busy, PAIR in range
+``jfh_csr_counter_chk``    ``jfh_csr_counter``     zero after reset, and every event counted exactly
+                                                   two cycles later
+``jfh_formal_chk``         ``jfh_top``             the proved properties as concurrent SVA: order per
+                                                   pair, page ownership and no leak, and the gap life
+                                                   bound (see Formal proofs)
+=========================  ======================  =================================================
 
 Coverage
 --------

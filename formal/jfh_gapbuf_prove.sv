@@ -894,6 +894,27 @@ module jfh_gapbuf_prove
         !u_gapbuf.g_drain[pair].u_drain.u_issue.u_stream.read_ptr_q];
     assign open_streams = u_gapbuf.g_drain[pair].u_drain.u_issue.open_streams_q;
 
+    // a stream id is open from its take until the merger finishes it
+    logic [STREAMS-1:0] stream_open;
+    assign stream_open = u_gapbuf.g_drain[pair].u_drain.u_issue.open_q;
+
+    always_comb begin
+      logic [STREAMS-1:0] expect_open;
+      expect_open = '0;
+      if (cur_valid) begin
+        expect_open[cur_id] = 1'b1;
+      end
+      if (fifo_count != '0) begin
+        expect_open[fifo_head.id] = 1'b1;
+      end
+      if (fifo_count == 2'd2) begin
+        expect_open[fifo_tail.id] = 1'b1;
+      end
+      if (rst_n) begin
+        a_stream_open : assert (stream_open == expect_open);
+      end
+    end
+
     always_comb begin
       if (rst_n) begin
         a_open_streams : assert (32'(open_streams) == 32'(cur_valid) + 32'(fifo_count));
@@ -954,24 +975,42 @@ module jfh_gapbuf_prove
         end
       end
 
-      // rows of abandoned streams sit ahead of the live ones, and a row tagged for the stream
-      // after the merger's belongs to a stream that the issuer has opened
+      // Rows lie in stream order, the oldest possible being the stream whose id the issuer takes
+      // next. Rows of finished streams sit ahead of the live ones, and the issuer counts the rows
+      // of each stream id exactly.
       for (genvar r = 0; r < NREFS; r++) begin : g_age
         always_comb begin
-          dr_id_t base;
           dr_id_t age;
           dr_id_t prior_age;
-          base = cur_valid ? cur_id : issue_id;
-          age = ref_tag[l][r][DR_TAG_W-1-:STREAM_ID_W] - base + 2'd2;
+          logic   prior_open;
+          age = ref_tag[l][r][DR_TAG_W-1-:STREAM_ID_W] - issue_id - 1'b1;
           prior_age = '0;
+          prior_open = 1'b0;
           for (int q = 0; q < r; q++) begin
             if (ref_valid[l][q]) begin
-              prior_age = ref_tag[l][q][DR_TAG_W-1-:STREAM_ID_W] - base + 2'd2;
+              prior_age  = ref_tag[l][q][DR_TAG_W-1-:STREAM_ID_W] - issue_id - 1'b1;
+              prior_open = stream_open[ref_tag[l][q][DR_TAG_W-1-:STREAM_ID_W]];
             end
           end
           if (rst_n && ref_valid[l][r]) begin
-            a_row_age : assert ((age <= 2'd2) || (cur_valid && (issue_id == cur_id + 1'b1)));
+            a_row_age : assert (!prior_open || stream_open[ref_tag[l][r][DR_TAG_W-1-:STREAM_ID_W]]);
             a_row_age_order : assert (prior_age <= age);
+          end
+        end
+      end
+
+      for (genvar id = 0; id < STREAMS; id++) begin : g_count
+        always_comb begin
+          int rows;
+          rows = 0;
+          for (int r = 0; r < NREFS; r++) begin
+            if (ref_valid[l][r] && (ref_tag[l][r][DR_TAG_W-1-:STREAM_ID_W] == dr_id_t'(id))) begin
+              rows++;
+            end
+          end
+          if (rst_n) begin
+            a_row_count :
+            assert (32'(u_gapbuf.g_drain[pair].u_drain.u_issue.id_rows_q[l][id]) == rows);
           end
         end
       end

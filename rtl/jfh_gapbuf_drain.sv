@@ -83,7 +83,7 @@ module jfh_gapbuf_drain
   logic stream_valid;
   dr_stream_t stream_out;
   logic stream_pop;
-  dr_id_t issue_id;
+  logic [STREAMS-1:0] issue_open;
   logic [1:0] issue_more;
 
   // per-list row queues
@@ -91,6 +91,7 @@ module jfh_gapbuf_drain
   logic [1:0] listq_head_valid;
   logic [1:0][LISTQ_COUNT_W-1:0] listq_count;
   logic [1:0][ROW_W-1:0] head_row;
+  dr_id_t [1:0] head_id;
   logic [1:0] head_id_is_cur;
   logic [1:0] head_id_dead;
   logic [1:0] peek_valid;
@@ -236,7 +237,8 @@ module jfh_gapbuf_drain
       .merge_issue_accepted(accepted_q),
       .merge_issue_progress(progress_q),
       .merge_issue_row_pop(listq_pop),
-      .issue_merge_id(issue_id),
+      .merge_issue_row_pop_id(head_id),
+      .issue_merge_open(issue_open),
       .issue_merge_free(issuer_free_issue),
       .issue_merge_more(issue_more),
       .issue_merge_issued(cur_issued),
@@ -312,18 +314,18 @@ module jfh_gapbuf_drain
     assign listq_head_valid[l] = head_valid_q;
     assign listq_count[l] = count_q;
 
+    // a row of a stream that has finished is dropped as it reaches the head
     always_comb begin
       dr_id_t tag_id;
       tag_id = head_q.tag[DR_TAG_W-1-:STREAM_ID_W];
+      head_id[l] = tag_id;
       head_row[l] = head_q.row;
       head_pos[l] = '{
           page: head_q.tag[ROW_IDX_W+:PAGE_W],
           row: POS_ROW_W'(head_q.tag[0+:ROW_IDX_W])
       };
       head_id_is_cur[l] = listq_head_valid[l] && cur_valid_q && (tag_id == cur_q.id);
-      head_id_dead[l] = listq_head_valid[l] && !(cur_valid_q && (tag_id == cur_q.id)) &&
-          !(tag_id == (cur_valid_q ? cur_q.id + 1'b1 : issue_id)) &&
-          !(!cur_valid_q && (tag_id == issue_id + 1'b1));
+      head_id_dead[l] = listq_head_valid[l] && !issue_open[tag_id];
       head_hdr[l] = row_head(head_q.row);
       head_end[l] = head_q.end_seq;
       head_rows[l] = head_q.rows;

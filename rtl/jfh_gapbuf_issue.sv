@@ -21,21 +21,22 @@ module jfh_gapbuf_issue
     input  logic [       1:0]             link_drain_data_valid,
     input  logic [PAGE_W-1:0]             link_drain_next,
 
-    output logic             issue_merge_stream_valid,
-    output dr_stream_t       issue_merge_stream,
-    input  logic             merge_issue_stream_pop,
-    input  logic             merge_issue_cur_valid,
-    input  dr_id_t           merge_issue_cur_id,
-    input  feed_t            merge_issue_cur_feed,
-    input  logic             merge_issue_finish,
-    input  dr_rows_t   [1:0] merge_issue_accepted,
-    input  logic             merge_issue_progress,
-    input  logic       [1:0] merge_issue_row_pop,
-    output dr_id_t           issue_merge_id,
-    output logic             issue_merge_free,
-    output logic       [1:0] issue_merge_more,
-    output dr_rows_t   [1:0] issue_merge_issued,
-    output pos_t       [1:0] issue_merge_cursor
+    output logic                     issue_merge_stream_valid,
+    output dr_stream_t               issue_merge_stream,
+    input  logic                     merge_issue_stream_pop,
+    input  logic                     merge_issue_cur_valid,
+    input  dr_id_t                   merge_issue_cur_id,
+    input  feed_t                    merge_issue_cur_feed,
+    input  logic                     merge_issue_finish,
+    input  dr_rows_t   [        1:0] merge_issue_accepted,
+    input  logic                     merge_issue_progress,
+    input  logic       [        1:0] merge_issue_row_pop,
+    input  dr_id_t     [        1:0] merge_issue_row_pop_id,
+    output logic       [STREAMS-1:0] issue_merge_open,
+    output logic                     issue_merge_free,
+    output logic       [        1:0] issue_merge_more,
+    output dr_rows_t   [        1:0] issue_merge_issued,
+    output pos_t       [        1:0] issue_merge_cursor
 );
 
   localparam int LISTQ_COUNT_W = $clog2(DR_LIST_ROWS + 1);
@@ -95,6 +96,13 @@ module jfh_gapbuf_issue
   logic want_close;
   logic close_done;
   logic issue_abandon;
+  dr_id_t next_id;
+  dr_id_t grant_id;
+  logic next_id_clear;
+  logic [STREAMS-1:0] open_q;
+  logic [1:0][STREAMS-1:0][LISTQ_COUNT_W-1:0] id_rows_q;
+  logic [1:0][STREAMS-1:0] id_grant;
+  logic [1:0][STREAMS-1:0] id_pop;
 
   // stream handoff
   logic stream_push;
@@ -176,12 +184,20 @@ module jfh_gapbuf_issue
     end
   end
 
+  // Rows of each stream id from the read grant until the merger pops them. A stream id is not
+  // taken again while a row of its previous stream is still in flight, because that row would
+  // then pass for one of the new stream's.
+  assign next_id = issue_id_q + 1'b1;
+  assign next_id_clear = (id_rows_q[0][next_id] == '0) && (id_rows_q[1][next_id] == '0);
+
   // issuer
-  assign take = pick_valid_q && (issuer_q == I_IDLE) && stream_ready && (open_streams_q < 3'd2);
+  assign take = pick_valid_q && (issuer_q == I_IDLE) && stream_ready && (open_streams_q < 3'd2) &&
+      next_id_clear;
   assign take_run = take && (pick_act_q.kind == ACT_RUN);
+  assign grant_id = take_run ? next_id : issue_id_q;
 
   assign stream_push = take;
-  assign stream_in = '{feed: pick_feed_q, id: issue_id_q + 1'b1, act: pick_act_q};
+  assign stream_in = '{feed: pick_feed_q, id: next_id, act: pick_act_q};
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
@@ -210,10 +226,7 @@ module jfh_gapbuf_issue
       drain_store_read_valid[l] = ((issuer_q != I_IDLE) || take_run) && can_issue[l];
       drain_store_read_row[l] = row_addr(view_cursor[l]);
       drain_store_read_tag[l] = {
-        take_run ? issue_id_q + 1'b1 : issue_id_q,
-        l[0],
-        view_cursor[l].page,
-        view_cursor[l].row[ROW_IDX_W-1:0]
+        grant_id, l[0], view_cursor[l].page, view_cursor[l].row[ROW_IDX_W-1:0]
       };
       row_grant[l] = drain_store_read_valid[l] && store_drain_read_grant[l];
       drain_link_valid[l] = (issuer_q != I_IDLE) && !link_wait_q[l] && link_need[l];
@@ -228,6 +241,37 @@ module jfh_gapbuf_issue
   assign close_done = (issuer_q == I_CLOSE) && (owe_rows == '0);
   assign issue_abandon = merge_issue_finish && (merge_issue_cur_id == issue_id_q) &&
       (issuer_q != I_IDLE);
+
+  // stream ids in flight and open streams
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      for (int id = 0; id < STREAMS; id++) begin
+        id_grant[l][id] = row_grant[l] && (grant_id == dr_id_t'(id));
+        id_pop[l][id]   = merge_issue_row_pop[l] && (merge_issue_row_pop_id[l] == dr_id_t'(id));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_rows_q <= '0;
+      open_q <= '0;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        for (int id = 0; id < STREAMS; id++) begin
+          if (id_grant[l][id] != id_pop[l][id]) begin
+            id_rows_q[l][id] <= id_grant[l][id] ? id_rows_q[l][id] + 1'b1 : id_rows_q[l][id] - 1'b1;
+          end
+        end
+      end
+      if (take) begin
+        open_q[next_id] <= 1'b1;
+      end
+      if (merge_issue_finish) begin
+        open_q[merge_issue_cur_id] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,7 +311,7 @@ module jfh_gapbuf_issue
       case (issuer_q)
         I_IDLE: begin
           if (take) begin
-            issue_id_q <= issue_id_q + 1'b1;
+            issue_id_q <= next_id;
             for (int l = 0; l < 2; l++) begin
               issued_q[l] <= dr_rows_t'(row_grant[l]);
             end
@@ -339,8 +383,8 @@ module jfh_gapbuf_issue
       end
     end
     if (take && (pick_act_q.kind != ACT_RUN)) begin
-      end_q[issue_id_q+1'b1].issued <= '0;
-      end_q[issue_id_q+1'b1].cursor <= '0;
+      end_q[next_id].issued <= '0;
+      end_q[next_id].cursor <= '0;
     end
     if (close_done) begin
       end_q[issue_id_q].issued <= issued_q;
@@ -379,7 +423,7 @@ module jfh_gapbuf_issue
     end
   end
 
-  assign issue_merge_id   = issue_id_q;
+  assign issue_merge_open = open_q;
   assign issue_merge_more = more_to_issue;
 
 endmodule

@@ -375,6 +375,66 @@ task automatic test_dr12();
   end
 endtask
 
+// A stream that stops at a frame which is not ready leaves up to a queue of rows in flight, and
+// three loss streams of other feeds follow it at once, so the next stream id comes round while
+// those rows are still queued.
+task automatic test_stream_tags();
+  localparam int LOSS_FEEDS = 3;
+  seq_t next[NFEEDS];
+  int rounds_seen;
+  bit seen;
+  csr_cfg.floor_pages <= 4;
+  for (int k = 0; k <= LOSS_FEEDS; k++) begin
+    enable_feed(2 * k, 0, big_quota_kib());
+    next[2*k] = seq_base() + seq_t'(1000 * k);
+    dset(2 * k, next[2*k]);
+  end
+  tick(4);
+  rounds_seen = 0;
+  for (int round = 0; round < 12; round++) begin
+    int   ready_frames;
+    int   waiting_frames;
+    seq_t hole;
+    ready_frames = 5 + round % 3;
+    waiting_frames = 12 + round % 4;
+    hole = next[0] + seq_t'(ready_frames);
+
+    // ready one-row frames ahead of a hole, then one-row frames behind it
+    hold_sinks(1);
+    for (int i = 0; i < ready_frames; i++) begin
+      send(make_frame(0, LIST_BUF, next[0] + seq_t'(i), 1, 3));
+    end
+    for (int i = 0; i < waiting_frames; i++) begin
+      send(make_frame(0, LIST_BUF, hole + seq_t'(5 + i), 1, 3));
+    end
+    wait_written();
+
+    // losses on the other feeds of the pair, picked as soon as the stream of feed 0 ends
+    for (int k = 1; k <= LOSS_FEEDS; k++) begin
+      close(CLOSE_LOSS, 2 * k, next[2*k], next[2*k] + 3);
+      next[2*k] += 3;
+    end
+    tick(8 + round % 5);
+    hold_sinks(0);
+    seen = 1'b0;
+    for (int i = 0; i < 80; i++) begin
+      tick();
+      if (dut.g_drain[0].u_drain.u_jfh_gapbuf_stream_chk.tag_round) seen = 1'b1;
+    end
+    if (seen) rounds_seen++;
+    expect_quiet(0, 20, "stream tags hole");
+
+    // the fill closes the hole and every frame behind it drains
+    send(make_frame(0, LIST_FILL, hole, 5, 20), REC_LANE);
+    next[0] = hole + seq_t'(5 + waiting_frames);
+    wait_drained();
+    checkpoint($sformatf("stream tags round %0d", round));
+  end
+  $display("measure %s: %0d of 12 rounds reached a stream id due with rows of its last use queued",
+           test_name, rounds_seen);
+  if (rounds_seen == 0) fail("no round reached a stream id due while its old rows were queued");
+endtask
+
 // buffered frames that a fill covers in part, trimmed over long messages
 task automatic test_trim();
   seq_t base;
@@ -864,6 +924,7 @@ task automatic run_test(string name);
     "dr8": test_dr8();
     "dr12": test_dr12();
     "dr13": test_dr13();
+    "stream_tags": test_stream_tags();
     "trim": test_trim();
     "quota": test_quota();
     "floor": test_floor();

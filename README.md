@@ -202,7 +202,7 @@ a loaded machine), and the induction rows from runs by hand.
 | `skew_bmc`, the same script with line B's frame in the same cycle | 1 to 4 at the top | bounded, abc bmc3 | 60 | pass | `make formal` |
 | page ownership in `jfh_gapbuf`, with the ghost page owners and their invariants | 3 | bounded, abc bmc3 | 16 | pass | `make formal` |
 | gap progress in `jfh_recover` | 4 | bounded, smtbmc yices | 60 | pass | `make formal` |
-| `owner_prove`, k-induction in `jfh_gapbuf` | 3 | prove, smtbmc yices | k = 4 | undecided, step fails `a_owner_back`; not part of `make formal` | by hand |
+| `owner_prove`, k-induction in `jfh_gapbuf`, with the stream id invariants | 3 | prove, smtbmc yices | k = 4 | undecided, step fails `a_stream_member` and `a_stream_order`; not part of `make formal` | by hand |
 | `owner_prove` with the strict row age of `doc/formal.rst` | 3 | prove, smtbmc yices | k = 4 and 10 | undecided, step fails `a_row_age` | by hand |
 | `owner_prove` with the strict row age | 3 | prove, abc pdr | | undecided, stopped at 1,800 s | by hand |
 | `order_prove`, k-induction at the top | 1, 2 | prove, smtbmc yices | k = 4 | undecided, step fails `a_commit_next`; not part of `make formal` | by hand |
