@@ -264,8 +264,8 @@ run                    mode     depth  engine        result                time,
 ``skew_bmc`` model                     sby, Yosys    built                 128
 ``skew_bmc``           bounded  60     abc bmc3      13 assertions pass    216
 ``progress_bmc``       bounded  60     smtbmc yices  pass                  147
-``owner_bmc``          bounded  16     abc bmc3      pass                  252
-``owner_cover``        cover    16     smtbmc yices  pass                  148
+``owner_bmc``          bounded  16     abc bmc3      pass                  200
+``owner_cover``        cover    16     smtbmc yices  pass                  115
 ``progress_cover``     cover    60     smtbmc yices  pass                  8
 =====================  =======  =====  ============  ====================  =======
 
@@ -306,8 +306,8 @@ pass.
 ==========================  ==========  ==  ============  =====================  =======
 task                        properties  k   engine        result                 time, s
 ==========================  ==========  ==  ============  =====================  =======
-``owner_prove``             3           4   smtbmc yices  undecided, step fails  124
-                                                          ``a_stream_member``
+``owner_prove``             3           4   smtbmc yices  undecided, step fails  96
+                                                          ``a_stream_list``
 ``owner_prove``, strict     3           4   smtbmc yices  undecided, step fails  120
                                                           ``a_row_age``
 ``owner_prove``, strict     3           10  smtbmc yices  undecided, step fails  2,358
@@ -351,10 +351,13 @@ Property 3 (``owner_prove``)
    state that rows lie in stream order from the stream whose id comes next
    and that dead rows lie ahead of live ones, and ``a_row_count`` and
    ``a_stream_open`` tie the issuer's row count per id and its open ids to
-   the rows and streams in flight. With them the step fails on
-   ``a_stream_member`` and ``a_stream_order`` for the issuer's cursor on the
-   merger's stream, which needs an invariant between the cursor and the
-   list chain of a stream that the merger holds. The earlier failure on
+   the rows and streams in flight. With them the step first failed on
+   ``a_stream_member`` for the issuer's cursor, from a state in which the
+   issuer and the merger held streams of the same feed, which the pick never
+   allows, and ``a_stream_feeds`` now states that. The step then fails on
+   ``a_stream_list``, ``a_stream_member`` and ``a_stream_order`` for the
+   rows of the merger's stream, which need invariants between a stream that
+   the merger holds and its feed's list state. The earlier failure on
    ``a_owner_back``, from a state in which the page chain of the recovery
    lane's waiting frame does not match the pages that the frame owns, also
    still needs invariants on the commit slot of a write port.
@@ -462,10 +465,11 @@ invariant                                         statement
                                                   being the stream whose id the issuer takes next,
                                                   and rows of finished streams lie ahead of the
                                                   live ones
-``a_row_count``, ``a_stream_open``                the issuer's count of rows per stream id equals
-                                                  the rows in flight with that id, and its open ids
-                                                  are those of the merger's stream and the streams
-                                                  waiting for it
+``a_row_count``, ``a_stream_open``,               the issuer's count of rows per stream id equals
+``a_stream_feeds``                                the rows in flight with that id, its open ids are
+                                                  those of the merger's stream and the streams
+                                                  waiting for it, and a waiting stream is of
+                                                  another feed than the merger's
 ``a_ring_*``, ``a_prefetch*``, ``a_fresh``        pointers and counts of the free ring and the
                                                   prefetch agree, and ``a_free_parts`` ties the free
                                                   count to the free list

@@ -924,6 +924,7 @@ module jfh_gapbuf_prove
                    u_gapbuf.g_drain[pair].u_drain.u_issue.u_stream.read_ptr_q) == 1'(fifo_count));
         if (cur_valid && (fifo_count != '0)) begin
           a_stream_next : assert ((fifo_head.id == cur_id + 1'b1) && (issue_id == fifo_head.id));
+          a_stream_feeds : assert (fifo_head.feed != cur_feed);
         end
         if (cur_valid && (fifo_count == '0)) begin
           a_stream_last : assert (issue_id == cur_id);

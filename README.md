@@ -118,7 +118,9 @@ they were taken on.
 
 The random tests of the unit testbenches also ran at seeds 1 to 200 each
 with `make unit-seeds`, outside CI, on 8 cores beside other builds, and
-every row was measured on this design. CI runs seeds 1 to 3 of each, seeds 10, 131, 154
+every row was measured on this design. The two `jfh_gapbuf` rows were run
+again after the drain's stream id change, with the seeds script of that
+unit alone (`make -C dv/units/gapbuf seeds`, `SEED_JOBS=2`). CI runs seeds 1 to 3 of each, seeds 10, 131, 154
 and 169 of `arb_random_recovery`, and seeds 12 and 24 of
 `gapbuf_proof_random`. In an earlier run the 400 runs of each unit took
 4.8 minutes for `jfh_gapbuf` and 1.1 minutes for `jfh_arb`, three at a
@@ -202,7 +204,7 @@ a loaded machine), and the induction rows from runs by hand.
 | `skew_bmc`, the same script with line B's frame in the same cycle | 1 to 4 at the top | bounded, abc bmc3 | 60 | pass | `make formal` |
 | page ownership in `jfh_gapbuf`, with the ghost page owners and their invariants | 3 | bounded, abc bmc3 | 16 | pass | `make formal` |
 | gap progress in `jfh_recover` | 4 | bounded, smtbmc yices | 60 | pass | `make formal` |
-| `owner_prove`, k-induction in `jfh_gapbuf`, with the stream id invariants | 3 | prove, smtbmc yices | k = 4 | undecided, step fails `a_stream_member` and `a_stream_order`; not part of `make formal` | by hand |
+| `owner_prove`, k-induction in `jfh_gapbuf`, with the stream id invariants | 3 | prove, smtbmc yices | k = 4 | undecided, step fails `a_stream_list`, `a_stream_member` and `a_stream_order`; not part of `make formal` | by hand |
 | `owner_prove` with the strict row age of `doc/formal.rst` | 3 | prove, smtbmc yices | k = 4 and 10 | undecided, step fails `a_row_age` | by hand |
 | `owner_prove` with the strict row age | 3 | prove, abc pdr | | undecided, stopped at 1,800 s | by hand |
 | `order_prove`, k-induction at the top | 1, 2 | prove, smtbmc yices | k = 4 | undecided, step fails `a_commit_next`; not part of `make formal` | by hand |
@@ -237,7 +239,8 @@ files. Each row names the state of the design it was taken on.
 | `jfh_gapbuf_rsv` (9 lanes, 2 release ports, the parameter's default) | large | 36,778 | 1,762 | 4,432.0 | +49.9 ps | `make synth UNIT=jfh_gapbuf_rsv` |
 | `jfh_gapbuf_rsv` (9 lanes, 9 release ports as in the unit), this design | large | 39,432 | 1,804 | 4,740.5 | +31.7 ps | `make synth UNIT=jfh_gapbuf_rsv VERILOG_TOP_PARAMS="NRELEASE 9"` |
 | `jfh_gapbuf_drain` | small | 82,901 | 11,644 | | +276.5 ps | `make synth UNIT=jfh_gapbuf_drain BUILD_SIZE=small` |
-| `jfh_gapbuf_drain` (with its issuer and emitter), this design | large | 126,442 | 11,816 | 14,492.1 | +270.3 ps | `make synth UNIT=jfh_gapbuf_drain` |
+| `jfh_gapbuf_drain` (with its issuer and emitter), before the stream id change | large | 126,442 | 11,816 | 14,492.1 | +270.3 ps | `make synth UNIT=jfh_gapbuf_drain` |
+| `jfh_gapbuf_drain` (with its issuer and emitter), this design | large | 125,308 | 11,852 | 14,449.1 | +336.6 ps | `make synth UNIT=jfh_gapbuf_drain` |
 | `jfh_gapbuf_issue`, this design | large | 28,389 | 919 | 2,766.3 | +661.7 ps | `make synth UNIT=jfh_gapbuf_issue` |
 | `jfh_gapbuf_emit`, this design | large | 20,188 | 3,702 | 2,801.6 | +1,165.7 ps | `make synth UNIT=jfh_gapbuf_emit` |
 | `jfh_gapbuf_write` (one write port), this design | large | 10,656 | 1,995 | 1,490.5 | +1,000.5 ps | `make synth UNIT=jfh_gapbuf_write` |
@@ -313,9 +316,12 @@ the table), each within 1.9 GB and 11 minutes. The free list
 (`VERILOG_TOP_PARAMS="NSOURCES 18"`), the store (`"NREAD 16 TAG_W 18"`) and
 the unit's own logic were not run at the large build: the free list passed
 4.4 GB in its first two minutes and was stopped, and the others would not
-fit beside the layout that was running. The drain's worst path leaves
-through its `drain_feed_run` port with +270.3 ps at the 640 ps output
-delay, and its other end is in the unit's own logic, which was not run.
+fit beside the layout that was running. The drain's worst path runs from
+its `list_drain_state` input to its `drain_feed_run` port with +336.6 ps at
+the 640 ps input and output delays, and both ends are in the unit's own
+logic, which was not run. Inside the drain the issuer meets the clock with
++811.6 ps, after the row count per stream id that now gates its take. That
+run took 554 s.
 `jfh_arb` at the large build (`make synth UNIT=jfh_arb`) was started on
 this design, after the tail-lock hole fix, and had not finished when these
 figures were taken. After 61 minutes it was in technology mapping at
