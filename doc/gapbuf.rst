@@ -396,7 +396,13 @@ register is full, that the merger takes a row only from a full head
 register, and that the feed of a list head update is still held out of the
 pick and the page return when the update lands.
 
-A third checker, ``jfh_gapbuf_rsv_chk``, recomputes every lane's request from
+The checker ``jfh_gapbuf_stream_chk``, also bound to each drain engine,
+numbers the streams in full and follows every row from its read grant to its
+queue head. It asserts that the merger takes only rows of its own stream,
+that a row of a finished stream is dropped in the cycle it reaches the head,
+and that no row of an open stream is dropped.
+
+The checker ``jfh_gapbuf_rsv_chk`` recomputes every lane's request from
 the counts at the start of the cycle and the grants of lower lanes for the
 same feed. It asserts that a grant keeps its feed within the quota, that the
 growth granted in a cycle fits in the pool left by the exact sum of

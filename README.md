@@ -377,13 +377,26 @@ failing.
   every port at minimum frames, at 5 idle cycles against 2. A frame that
   commits just ahead of the drain reaches the drain channel about 8 cycles
   after its commit (action and pick registers, bank read, merger, emitter
-  and any bank wait). Every top-level drain test meets the target.
+  and any bank wait). The test's writes are slower than the drains, because
+  the recovery lane carries the fills of all eight feeds, so each drain
+  catches up and then waits for every commit. At seed 1, for example, feed
+  2's frame [1017,1018) retires in cycle 306 while pair 0 serves feed 0,
+  whose fill [1018,1019) retires in cycle 305. The fill's last word leaves
+  in cycle 316 and feed 2's header in cycle 322, the 5 idle cycles. Only
+  the testbench's records and retires were traced, not the drain's stages.
+  Without a backlog the merger cannot run ahead of the emitter, so the end
+  of one feed's stream, the load of the next and its first decision show at
+  the output. Meeting the target there needs a shorter path from a commit
+  or a stream switch to the drain channel, which has not been tried. Every
+  top-level drain test meets the target.
 - The random mix (`make random-seeds SEEDS=200`) failed 74 of 200 seeds
   on its first run. Three faults it found are fixed (a fill that closes two
   holes, `FEED_LOST` at a session change, and the gap bound of the checker
   behind a cut-through frame), and on this design it fails 30 of 200 seeds:
-  4, 5, 11, 20, 22, 29, 30, 33, 40, 42, 43, 46, 50, 51, 63, 67, 80, 86, 91, 92, 102, 130, 142, 146, 148, 150, 151, 160, 161 and 170. Seeds 4, 5, 30, 40, 42, 46 and 67 run in `make test` as known
-  failures, with seeds 1 to 3, 6, 24 and 76, which pass. By first error:
+  4, 5, 11, 20, 22, 29, 30, 33, 40, 42, 43, 46, 50, 51, 63, 67, 80, 86, 91, 92, 102, 130, 142, 146, 148, 150, 151, 160, 161 and 170. Seed 40 passes since the drain's stream id fix
+  (see the proofs below), and the other seeds were not run again after it.
+  Seeds 4, 5, 30, 42, 46 and 67 run in `make test` as known failures, with
+  seeds 1 to 3, 6, 24, 40 and 76, which pass. By first error:
   - `random_s4`: the recovery fill [146,147) of feed 1 has its word 7 four
     cycles before line 2's copy [164,170), but its header waits behind line
     3's decision of the same feed in the same cycle, and `jfh_arb` decides
@@ -411,8 +424,6 @@ failing.
     overlaps a locked range ahead of every other test makes the seed pass,
     but that change has not been through the whole suite and is not in
     this design.
-  - `random_s40`: `a_row_alias` fires in a drain, the hazard described with
-    the proofs below.
   - `random_s30` (and 43, 51, 86, 91 and 151): `a_gap_progress` still fires for
     a head gap after the checker's cut-through rule. Not yet traced to the
     checker or the RTL.
@@ -466,16 +477,21 @@ failing.
   70 steps through a full gap life, 16 steps in `jfh_gapbuf`). No
   k-induction closes. In `jfh_gapbuf`, with a ghost owner per page and the
   invariants that tie it to the free list, the write ports, the list chains
-  and the drains, the step fails on `a_owner_back` at k = 4. On the way, a
-  hazard of the drain was found that no run has settled: a row of an
-  abandoned stream that is still queued when its two-bit stream tag comes
+  and the drains, the step fails at k = 4 on the streams of a drain
+  (`a_stream_list`). On the way, a hazard of the drain was found: a row of
+  an abandoned stream that is still queued when its two-bit stream id comes
   round would be taken by a later stream as its own, and its page released
-  from the wrong list. It is checked at the row queue heads in every
-  simulation (`a_row_alias`). It does not fire in CI's tests, but it fires
-  in drain 0 at seed 40 of the random mix (`random_s40`), so the hazard is
-  reachable and is a possible data corruption. It is not fixed. A bound on
-  how long dead rows stay queued, or a wider stream tag with such a bound,
-  is the fix to make. At the top the
+  from the wrong list. The check of that case fired in drain 0 at seed 40
+  of the random mix (`random_s40`). It is fixed: the issuer counts the rows of
+  each stream id in flight and takes no stream under an id while rows of its
+  previous stream remain, and a row of a finished stream is dropped at the
+  queue head (section Stream ids of `doc/gapbuf.rst`). The checker
+  `jfh_gapbuf_stream_chk` numbers streams in full and asserts in every
+  simulation that the merger takes only its own stream's rows. The unit
+  test `gapbuf_stream_tags` drives the case in every one of its 12 rounds
+  and passes, and on the design before the fix it left a dead row at a
+  queue head from its first round and ended with 12 frames of feed 0 not
+  drained. `random_s40` now passes. At the top the
   step fails on `a_commit_next`, whose monitor is not yet tied to the
   frontier and drain point of each feed, and the part within a frame fails
   on `a_walk_count` of the output walker.
