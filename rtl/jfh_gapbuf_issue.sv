@@ -184,9 +184,9 @@ module jfh_gapbuf_issue
     end
   end
 
-  // Rows of each stream id from the read grant until the merger pops them. A stream id is not
-  // taken again while a row of its previous stream is still in flight, because that row would
-  // then pass for one of the new stream's.
+  // Rows are counted per stream id from the read grant until the merger pops them, and an id is
+  // not taken again while a row of its previous stream is in flight, because that row would then
+  // pass for one of the new stream's.
   assign next_id = issue_id_q + 1'b1;
   assign next_id_clear = (id_rows_q[0][next_id] == '0) && (id_rows_q[1][next_id] == '0);
 

@@ -375,9 +375,9 @@ task automatic test_dr12();
   end
 endtask
 
-// A stream that stops at a frame which is not ready leaves up to a queue of rows in flight, and
-// three loss streams of other feeds follow it at once, so the next stream id comes round while
-// those rows are still queued.
+// A stream that stops at a frame which is not ready leaves a full row queue behind, and three
+// loss streams of other feeds follow it at once, so the next stream id comes round while those
+// rows are still queued.
 task automatic test_stream_tags();
   localparam int LOSS_FEEDS = 3;
   seq_t next[NFEEDS];
