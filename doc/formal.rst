@@ -271,7 +271,12 @@ run                    mode     depth  engine        result                time,
 
 The rows of the top harness were measured before ``a_gap_progress`` stopped
 the age while a cut-through frame holds the output. The figures of the final
-``make formal`` run are in the README.
+``make formal`` run are in the README. After the stream id change of the
+drain, the three top harness runs were repeated by ``formal/run.sh`` with
+``FORMAL_JOBS=2`` on a loaded machine. Every assertion held to its depth,
+and every scenario was reached at the step given below. The abc runs of
+the assertions took 662 s (``life_bmc``), 216 s (``order_bmc``) and 422 s
+(``skew_bmc``).
 
 =====================  ============  =====
 scenario               run           step
