@@ -111,7 +111,7 @@ they were taken on.
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
-| random mix, seeds 1 to 200, small build | every record and counter as the model | 170 seeds passed, 30 failed (see the known issues); 74 failed on the first run, before three fixes | `make random-seeds SEEDS=200` |
+| random mix, seeds 1 to 200, small build | every record and counter as the model | 171 seeds passed, 29 failed (see the known issues); 74 failed on the first run, before three fixes and the drain's stream id fix | `make random-seeds SEEDS=200` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.7 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 26 killed and 2 waived in the CI run; M14, re-pointed at its changed statement, killed by `skew` alone; M08 survives `append_abort_replay` and 12 other top-level tests on this design and is assigned to the `jfh_arb` unit suite, whose run had not finished (see the known issues) | `make mutants` |
@@ -392,11 +392,15 @@ failing.
 - The random mix (`make random-seeds SEEDS=200`) failed 74 of 200 seeds
   on its first run. Three faults it found are fixed (a fill that closes two
   holes, `FEED_LOST` at a session change, and the gap bound of the checker
-  behind a cut-through frame), and on this design it fails 30 of 200 seeds:
-  4, 5, 11, 20, 22, 29, 30, 33, 40, 42, 43, 46, 50, 51, 63, 67, 80, 86, 91, 92, 102, 130, 142, 146, 148, 150, 151, 160, 161 and 170. Seed 40 passes since the drain's stream id fix
-  (see the proofs below), and the other seeds were not run again after it.
-  Seeds 4, 5, 30, 42, 46 and 67 run in `make test` as known failures, with
-  seeds 1 to 3, 6, 24, 40 and 76, which pass. By first error:
+  behind a cut-through frame). Before the drain's stream id fix (see the
+  proofs below) it failed 30 of 200 seeds, and on this design it fails 29:
+  4, 5, 11, 20, 22, 29, 30, 33, 42, 43, 46, 50, 51, 63, 67, 80, 86, 91, 92,
+  102, 130, 142, 146, 148, 150, 151, 160, 161 and 170. Seed 40 passes since
+  that fix, and no seed changed from pass to fail. This run used the
+  commands of `make random-seeds` on the testbench built for this design,
+  two seeds at a time. Seeds 4, 5, 30, 42, 46 and 67 run in `make test` as
+  known failures, with seeds 1 to 3, 6, 24, 40 and 76, which pass. By first
+  error:
   - `random_s4`: the recovery fill [146,147) of feed 1 has its word 7 four
     cycles before line 2's copy [164,170), but its header waits behind line
     3's decision of the same feed in the same cycle, and `jfh_arb` decides
