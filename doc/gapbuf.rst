@@ -226,6 +226,22 @@ so the next feed's row requests follow the current feed's last rows without
 a gap. At most two streams are open, one in the merger and one in the
 issuer.
 
+Stream ids
+~~~~~~~~~~
+
+Every stream has a two-bit id, and every row read for it carries that id. A
+stream is open from the cycle it is taken until the merger ends it, and a
+row whose stream is no longer open is dropped in the cycle it reaches the
+head of its queue. The merger often ends a stream with rows still on their
+way, for example at a frame that is not ready, and streams of the ``GAP``,
+``SES`` and ``DONE`` kinds read no rows, so four streams can pass while such
+dead rows are still queued. The issuer therefore counts the rows of each id
+on each list from the read grant until the row leaves its queue, and it does
+not take a stream whose id still has rows counted. An id then names exactly
+one stream among the rows in flight, and a dead row can never be taken for
+a row of a later stream. The wait ends when the last dead row of that id has
+left, at most ``DR_LIST_ROWS + 3`` cycles after its stream ended.
+
 Merger
 ~~~~~~
 
@@ -380,7 +396,13 @@ register is full, that the merger takes a row only from a full head
 register, and that the feed of a list head update is still held out of the
 pick and the page return when the update lands.
 
-A third checker, ``jfh_gapbuf_rsv_chk``, recomputes every lane's request from
+The checker ``jfh_gapbuf_stream_chk``, also bound to each drain engine,
+numbers the streams in full and follows every row from its read grant to its
+queue head. It asserts that the merger takes only rows of its own stream,
+that a row of a finished stream is dropped in the cycle it reaches the head,
+and that no row of an open stream is dropped.
+
+The checker ``jfh_gapbuf_rsv_chk`` recomputes every lane's request from
 the counts at the start of the cycle and the grants of lower lanes for the
 same feed. It asserts that a grant keeps its feed within the quota, that the
 growth granted in a cycle fits in the pool left by the exact sum of
