@@ -52,8 +52,9 @@ The transaction-level model in ``dv/model`` classifies every ingress frame
 by the acceptance, matching and status rules of the specification and
 counts frames, FCS aborts and malformed frames per line. It then applies the
 decision rules of each feed in decision order. A frame whose word 7 arrives
-while a frame of the same feed from the other line is still arriving waits
-for that frame's end, and line A goes first in a tie. A frame that ends bad
+while a frame of the same feed from another line, the recovery line
+included, is still arriving waits for that frame's end. In a tie line A
+goes first and the recovery line last. A frame that ends bad
 is counted as a duplicate or trimmed by its decision and changes nothing
 else. The model gives the expected sequence N, the holes, the duplicate and
 trimmed counts, and the gap, recovered and lost counts.
@@ -68,6 +69,10 @@ count to the design, each from the observation point named.
   came before that record is stale. The SES record leaves a few cycles after
   the drain has ended, so a frame decided in that window is one that tests
   avoid.
+* A recovery-line header in the same cycle as a header of line A or B of
+  the same feed is decided after it. The interface specification orders
+  only the two live lines in a tie, and offset 0 of ``recovery_under_fill``
+  and ``recovery_order`` rests on this choice.
 * Past the depth of the hole FIFO (``HOLE_DEPTH`` holes) F follows the
   drain point D, and a hole opened while the FIFO was full becomes the head
   gap only when D reaches its start. The model takes D from the record
@@ -498,6 +503,42 @@ pool_race       a quota refusal decided 6 cycles before to 9 cycles after the   
                 declares the gap lost, with its GAP within 200 cycles           is issued
 ==============  ==============================================================  ==================
 
+The recovery tests build their frames in the testbench and place them at
+exact cycles on one feed of pair 0. The server stays silent, so every
+recovery frame is one that the test places, and ``hold_ns`` (10,000) and
+``RECOV_TIMEOUT`` (1 ms) keep retries out of the rounds. Besides the
+streams and every counter against the model, each round checks where its
+headers fell and which line delivered the sequences in question.
+
+===================  ==============================================================  =================
+test                 what it checks                                                  covers
+===================  ==============================================================  =================
+recovery_under_fill  line A loses [s+5, s+10) and opens the hole, line B's copy is   first arrival
+                     the head fill, and the response for [s+5, s+10), or for         and replay,
+                     [s+5, s+7) with the rest 150 cycles later, has its word 7 0,    recovery frame
+                     1, 2, 3 or 8 cycles after B's, inside B's frame; with B's fill  under a lock
+                     ending bad the range comes from the responses, with it ending
+                     good from B and the responses are recovery-line duplicates;
+                     20 rounds, each closed by a response for the whole hole so
+                     that a round that goes wrong leaves no hole to the next
+recovery_order       both lines lose [s+4, s+5) and line B opens it and then         decision order
+                     [s+9, s+15); the recovery fill of the head hole and a decision
+                     of line B on the feed (a new frame, or a duplicate) have their
+                     word 7 in one cycle, and line A's copy of [s+9, s+15) comes 0
+                     to 6 cycles later; from 1 cycle on the fill is decided first
+                     and A's copy is the head fill, at 0 cycles A's copy is a
+                     duplicate and a later response fills the hole; 14 rounds
+disable_past_fifo    nine holes with a hole FIFO of two, frames 80 cycles apart so   disable, hole
+                     that the drain after each fill has reached the port before the  FIFO
+                     next frame is decided; line B fills the first, fills the
+                     second with a frame that passes the third, and fills the
+                     fourth at the head gap; responses fill the fifth, passing the
+                     sixth, and the seventh; the disable sends GAP records for the
+                     eighth and ninth between the buffered frames; ``FEED_GAPS`` 9,
+                     ``FEED_RECOVERED`` 7 and ``FEED_LOST`` 2, from the model and
+                     from the rules alike
+===================  ==============================================================  =================
+
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
@@ -577,8 +618,8 @@ given exactly one SES record, and the disable and enable must have taken
 place. The log lists how often each shape, stall, quota refusal and server
 mode occurred. A seed runs about 110,000 cycles in 5 to 16 s.
 
-``make random-seeds SEEDS=200`` was run once on this design: 126 seeds
-passed and 74 failed. The failures and the seeds kept in ``make test`` for
+``make random-seeds SEEDS=200`` was last run on this design with the model
+as described above: 172 seeds passed and 28 failed. The failures and the seeds kept in ``make test`` for
 them are listed with the known issues of the README and in
 ``dv/known_failures.txt``. ``+random_quiet_output`` keeps every output ready, to tell
 backpressure effects apart when a seed fails.

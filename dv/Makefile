@@ -29,6 +29,7 @@ EDGE_TESTS := edge_wrap edge_bigjump edge_sizes edge_match edge_recfcs edge_dr1 
               edge_bothbad edge_inflight
 SESSION_TESTS := session_skew
 POOL_TESTS := pool_pressure pool_race pool_samecycle
+RECOVERY_TESTS := recovery_under_fill recovery_order disable_past_fifo
 # the constrained-random mix runs in CI at seeds 1 to 5, each as a test of its own, and at the
 # seeds after them that found a fault listed in known_failures.txt
 RANDOM_SEEDS := 1 2 3 4 5 6 24 30 40 42 46 67 76
@@ -40,6 +41,7 @@ SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HA
                $(COVER_TESTS) $(EDGE_TESTS) $(SURVIVOR_TESTS)
 SMALL_TESTS += $(SESSION_TESTS)
 SMALL_TESTS += $(POOL_TESTS)
+SMALL_TESTS += $(RECOVERY_TESTS)
 SMALL_TESTS += $(RANDOM_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \

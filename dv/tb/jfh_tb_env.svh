@@ -513,7 +513,7 @@ class jfh_env;
     frame.classified = 1'b1;
     board.ingress(frame);
     if (model.page_check && frame.kind == FRAME_COUNTED) reserve_batch.push_back(frame);
-    if (frame.kind == FRAME_COUNTED && frame.line != REC_LINE) in_progress.push_back(frame);
+    if (frame.kind == FRAME_COUNTED) in_progress.push_back(frame);
   endfunction
 
   function void ingress_end(jfh_frame frame);
@@ -573,9 +573,9 @@ class jfh_env;
            ));
   endfunction
 
-  // a frame decided while another line's frame of the feed was arriving waits for its end
+  // A frame decided while another line's frame of the feed was arriving waits for its end. The
+  // recovery line takes part like a third line, after both live lines in a tie.
   function bit blocked(jfh_frame frame);
-    if (frame.line == REC_LINE) return 1'b0;
     foreach (in_progress[i]) if (blocks(in_progress[i], frame)) return 1'b1;
     foreach (delayed[i]) if (blocks(delayed[i], frame)) return 1'b1;
     // a blocker that has just ended waits in deferred too, and is still decided first
@@ -584,7 +584,7 @@ class jfh_env;
   endfunction
 
   function bit blocks(jfh_frame other, jfh_frame frame);
-    if (other.feed != frame.feed || other.line == frame.line || other.line == REC_LINE) return 1'b0;
+    if (other.feed != frame.feed || other.line == frame.line) return 1'b0;
     return other.word7_cycle < frame.word7_cycle ||
         (other.word7_cycle == frame.word7_cycle && other.line < frame.line);
   endfunction
@@ -602,8 +602,10 @@ class jfh_env;
           track_requests();
           if (deferred[i].line == REC_LINE || deferred[i].feed == trace_feed)
             note($sformatf(
-                 "model: %s is %s, trim %0d, F %0d, N %0d, holes %0d",
+                 "model: %s, word 7 at %0d, tlast at %0d, is %s, trim %0d, F %0d, N %0d, holes %0d",
                  deferred[i].describe(),
+                 deferred[i].word7_cycle,
+                 deferred[i].last_cycle,
                  deferred[i].decision.name(),
                  deferred[i].trim,
                  model.frontier_at(deferred[i].feed, cycle),

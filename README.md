@@ -27,13 +27,13 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 |---|---|
 | 64-bit AXI4-Stream ingress per line with an FCS flag, Ethernet with one optional 802.1Q tag, IPv4 with header checksum, UDP and the feed framing | `basic`, `errors`, `pairs`, `cover_reqvlan`, `edge_sizes` |
 | feed matching by group and port per pair, and by port range on the recovery line | `pairs`, `recover`, `edge_match` |
-| first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512`, `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `cover_retry`, `append_abort_replay`, `abort_hole_copy` |
+| first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512`, `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `cover_retry`, `append_abort_replay`, `abort_hole_copy`, `recovery_under_fill`, `recovery_order` |
 | message-level trimming of overlapping and straddling frames | `straddle`, `opposite`, `edge_sizes`, `edge_wrap`, `trim_straddle_inflight`, `trim_straddle_serial` |
 | serial sequence order across the 64-bit wrap, and across the 8-bit wrap of the proof build | `edge_wrap`, `proof_wrap`, `proof_dr2` |
 | paged gap buffer on fakeram7_256x256 macros with per-feed quotas, a reserved floor and a shared pool, with the requests of one cycle decided together | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill`, `cover_pressure`, `pool_pressure`, `pool_samecycle`, `pool_race` |
 | drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists`, `edge_dr1`, `edge_dr2` |
 | gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `request_burst` |
-| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog` |
+| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog`, `disable_past_fifo` |
 | heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
 | sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `session_readback` |
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
@@ -111,7 +111,7 @@ they were taken on.
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
-| random mix, seeds 1 to 200, small build | every record and counter as the model | 170 seeds passed, 30 failed (see the known issues); 74 failed on the first run, before three fixes | `make random-seeds SEEDS=200` |
+| random mix, seeds 1 to 200, small build | every record and counter as the model | 172 seeds passed, 28 failed (see the known issues), with the model deciding recovery frames in header order with the live lines; 170 passed before that change, and 74 failed on the first run, before three fixes | `make random-seeds SEEDS=200` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.7 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 26 killed and 2 waived in the CI run; M14, re-pointed at its changed statement, killed by `skew` alone; M08 survives `append_abort_replay` and 12 other top-level tests on this design and is assigned to the `jfh_arb` unit suite, whose run had not finished (see the known issues) | `make mutants` |
@@ -375,9 +375,15 @@ failing.
 - The random mix (`make random-seeds SEEDS=200`) failed 74 of 200 seeds
   on its first run. Three faults it found are fixed (a fill that closes two
   holes, `FEED_LOST` at a session change, and the gap bound of the checker
-  behind a cut-through frame), and on this design it fails 30 of 200 seeds:
-  4, 5, 11, 20, 22, 29, 30, 33, 40, 42, 43, 46, 50, 51, 63, 67, 80, 86, 91, 92, 102, 130, 142, 146, 148, 150, 151, 160, 161 and 170. Seeds 4, 5, 30, 40, 42, 46 and 67 run in `make test` as known
-  failures, with seeds 1 to 3, 6, 24 and 76, which pass. By first error:
+  behind a cut-through frame), and it then failed 30 of 200 seeds. The
+  model now decides a recovery frame in header order with the frames of
+  the live lines, as the ordering rule of the interface specification
+  asks, where it used to decide it at its own END. On this design it fails
+  28 of 200 seeds: 3, 4, 5, 11, 20, 22, 29, 30, 33, 40, 42, 43, 46, 51, 63,
+  67, 80, 86, 91, 92, 102, 130, 142, 146, 148, 150, 151 and 161. Seeds 50,
+  160 and 170 pass since that change, and seed 3 fails since it. Seeds 3,
+  4, 5, 30, 40, 42, 46 and 67 run in `make test` as known failures, with
+  seeds 1, 2, 6, 24 and 76, which pass. By first error:
   - `random_s4`: the recovery fill [146,147) of feed 1 has its word 7 four
     cycles before line 2's copy [164,170), but its header waits behind line
     3's decision of the same feed in the same cycle, and `jfh_arb` decides
@@ -385,14 +391,21 @@ failing.
     [164,166) a fill, where the model, in word 7 order, makes the copy a
     head fill. This breaks the ordering rule of the interface specification
     (the earlier header is decided first), so the fault is in `jfh_arb`.
+    The directed test `recovery_order` places this case.
+  - `random_s3` has the same fault on feed 2. The recovery fill
+    [17309,17315) has its word 7 before line 1's copy [17313,17316), which
+    ends with an FCS error, and `jfh_arb` decides the copy first, as a
+    duplicate inside the hole. The model defers the copy behind the fill
+    and counts its first 2 messages as trimmed, so line 1 reads 4 trimmed
+    messages against 6 and pair 0 one duplicate more.
   - `random_s5`: line 1's copy [912,919) of feed 0 holds sequences between
     the port's D and D. `jfh_arb` counts it a duplicate against D, and the
     model, which takes D from the records at the port, makes it a head fill.
     The interface specification allows one such difference per frame that
     meets the lead, but the test compares the pair's duplicates exactly, so
-    the testbench is to be changed. Seeds 11, 20, 29, 33, 80, 130, 142, 146,
-    150 and 170 also end with duplicates 1 or 2 from the model and were
-    not traced to one of these two causes.
+    the testbench is to be changed. Seeds 11, 20, 29, 33, 80, 130, 142, 146
+    and 150 also end with duplicates 1 or 2 from the model and were not
+    traced to one of these two causes.
   - `random_s46` (feed 2) fails in `jfh_arb`. Line A's cut-through copy of
     [1953,1959) ends bad, line A's next frame opens the hole [1953,1959),
     and line B's copy takes the head lock as a head fill, under which F has
@@ -404,26 +417,27 @@ failing.
     arriving to wait for that frame's END. Deferring a recovery frame that
     overlaps a locked range ahead of every other test makes the seed pass,
     but that change has not been through the whole suite and is not in
-    this design.
+    this design. The directed test `recovery_under_fill` places this case.
   - `random_s40`: `a_row_alias` fires in a drain, the hazard described with
     the proofs below.
   - `random_s30` (and 43, 51, 86, 91 and 151): `a_gap_progress` still fires for
     a head gap after the checker's cut-through rule. Not yet traced to the
     checker or the RTL.
-  - `random_s67` (and 22, 63, 92 and 160): a request is offered for a range that
+  - `random_s67` (and 22, 63 and 92): a request is offered for a range that
     was never the model's head gap. Not yet traced.
   - `random_s42`: at the disable of feed 2 a hole past the hole FIFO had
     already been passed by a fill. `jfh_arb` keeps only the number of such
     holes, not their ranges, and counts it lost, so `FEED_RECOVERED` reads
     one below the model. Only the drain's GAP records of the close could
-    tell the two apart.
+    tell the two apart. The directed test `disable_past_fifo` places this
+    case.
   - Seed 148 is a fault of the model. `jfh_arb` moves F to the next kept
     hole when a loss is declared, and the model applies a loss when its GAP
     record leaves the port, so a line A frame that reached the model in the
     cycle of that GAP record was judged against the old F.
   - Seed 161 sends a GAP record for feed 3 after its session change that
-    the model does not expect, and seeds 50 and 102 differ in trimmed
-    messages. None of these is traced.
+    the model does not expect, and seed 102 differs in trimmed messages.
+    Neither is traced.
 - The clock is missed by `jfh_arb` alone at the small build after four
   attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
   from input ports at the 640 ps input delay. The lane path (from
