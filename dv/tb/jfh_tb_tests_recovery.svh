@@ -112,6 +112,38 @@
     return null;
   endfunction
 
+  // The ingress frame that each committed sequence of the feed came from. Copies that start in
+  // one cycle share a timestamp, so the frame is the one whose status its END reports.
+  function automatic void recovery_committed_frames(ref jfh_frame sources[longint]);
+    jfh_record frame_records[$];
+    foreach (env.outs[0].records[i]) begin
+      jfh_record record = env.outs[0].records[i];
+      if (int'(record.user.feed) != RECOVERY_FEED) continue;
+      if (record.user.kind == REC_MSG) frame_records.push_back(record);
+      if (record.user.kind != REC_END) continue;
+      if (record.user.good && frame_records.size() > 0) begin
+        jfh_frame source = env.board.find_end(record, 1'b0);
+        foreach (frame_records[j]) sources[longint'(frame_records[j].user.seq)] = source;
+      end
+      frame_records.delete();
+    end
+  endfunction
+
+  // every sequence of [first, last_end) was committed from the frame expected
+  function automatic void recovery_expect_frame(jfh_frame sources[longint], u64_t first,
+                                                u64_t last_end, jfh_frame expected, string round);
+    for (u64_t seq = first; seq < last_end; seq++)
+      if (!sources.exists(longint'(seq)) || sources[longint'(seq)] != expected) begin
+        fail($sformatf(
+             "%s: sequence %0d did not come from %s",
+             round,
+             seq,
+             expected == null ? "the expected frame" : expected.describe()
+             ));
+        return;
+      end
+  endfunction
+
   // every sequence of [first, last_end) was committed from line
   function automatic void recovery_expect_source(int lines[longint], u64_t first, u64_t last_end,
                                                  int line, string round);
@@ -159,6 +191,7 @@
     bit round_good[$];
     bit round_partial[$];
     int lines[longint];
+    jfh_frame sources[longint];
     longint t = 100;
     u64_t s = 1000;
     recovery_setup();
@@ -180,11 +213,13 @@
     check_status_idle();
     review_expect_stream(RECOVERY_FEED, review_range(1000, s));
     review_committed_lines(RECOVERY_FEED, lines);
+    recovery_committed_frames(sources);
 
     foreach (round_seq[r]) begin
       u64_t base = round_seq[r];
       jfh_frame fill = recovery_find(1, base + 5);
       jfh_frame response = recovery_find(REC_LINE, base + 5);
+      jfh_frame rest = recovery_find(REC_LINE, base + 7);
       string round = $sformatf(
           "under fill: B's fill [%0d, %0d) %s, %s response, offset %0d",
           base + 5,
@@ -208,8 +243,15 @@
           response.word7_cycle > fill.last_cycle)
         fail($sformatf("%s: the response's word 7 is not %0d cycles after B's, inside B's frame",
                        round, round_offset[r]));
-      if (round_good[r]) recovery_expect_source(lines, base + 5, base + 10, 1, round);
-      else recovery_expect_source(lines, base + 5, base + 10, REC_LINE, round);
+      // after B's END bad the hole comes from the response under test, not the closing one
+      if (round_good[r]) begin
+        recovery_expect_source(lines, base + 5, base + 10, 1, round);
+      end else if (round_partial[r]) begin
+        recovery_expect_frame(sources, base + 5, base + 7, response, round);
+        recovery_expect_frame(sources, base + 7, base + 10, rest, round);
+      end else begin
+        recovery_expect_frame(sources, base + 5, base + 10, response, round);
+      end
     end
   endtask
 
@@ -313,15 +355,15 @@
   // Frames of 2 messages from 1000 on, one every 80 cycles on each line, so that the drain after
   // a fill has handed over and sent its records before the next frame is decided. Line A loses
   // every third frame from [1006, 1008) on, so nine holes open and the third to ninth are past the
-  // hole FIFO. Line B, 300 cycles behind,
-  // fills [1006, 1008), fills [1012, 1014) with one frame that reaches to 1020 and so passes the
-  // third hole, and fills the fourth hole [1024, 1026) at the head gap. B loses the fifth to ninth
-  // holes. A response for [1030, 1038) fills the fifth and passes the sixth, and one for
+  // hole FIFO. Line B, 600 cycles behind, so that line A has opened the third hole before B fills
+  // the first, fills [1006, 1008), fills [1012, 1014) with one frame that reaches to 1020 and so
+  // passes the third hole, and fills the fourth hole [1024, 1026) at the head gap. B loses the
+  // fifth to ninth holes. A response for [1030, 1038) fills the fifth and passes the sixth, and one for
   // [1042, 1044) fills the seventh. The feed is then disabled with [1048, 1050) and [1054, 1056)
   // open and frames buffered behind each.
   task automatic test_disable_past_fifo();
     localparam int FRAMES = 30;
-    localparam longint LAG = 300;
+    localparam longint LAG = 600;
     localparam longint SPACING = 80;
     int lines[longint];
     logic [31:0] status;

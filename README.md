@@ -392,12 +392,13 @@ failing.
     head fill. This breaks the ordering rule of the interface specification
     (the earlier header is decided first), so the fault is in `jfh_arb`.
     The directed test `recovery_order` places this case.
-  - `random_s3` has the same fault on feed 2. The recovery fill
-    [17309,17315) has its word 7 before line 1's copy [17313,17316), which
-    ends with an FCS error, and `jfh_arb` decides the copy first, as a
-    duplicate inside the hole. The model defers the copy behind the fill
-    and counts its first 2 messages as trimmed, so line 1 reads 4 trimmed
-    messages against 6 and pair 0 one duplicate more.
+  - `random_s3` (feed 2): the recovery fill [17309,17315) has its word 7
+    7 cycles before line 1's copy [17313,17316), with no lock held on the
+    feed, and the copy ends with an FCS error 3 cycles before the fill
+    ends. The rules defer the copy behind the fill and then trim its first
+    2 messages, as the model does. `jfh_arb` counts the copy as a
+    duplicate, so line 1 reads 4 trimmed messages against 6 and pair 0 one
+    duplicate more. It is taken to be the ordering fault of `random_s4`.
   - `random_s5`: line 1's copy [912,919) of feed 0 holds sequences between
     the port's D and D. `jfh_arb` counts it a duplicate against D, and the
     model, which takes D from the records at the port, makes it a head fill.
@@ -438,6 +439,25 @@ failing.
   - Seed 161 sends a GAP record for feed 3 after its session change that
     the model does not expect, and seed 102 differs in trimmed messages.
     Neither is traced.
+- The directed recovery tests fail on faults of `jfh_arb`, which they
+  place one round at a time:
+  - `recovery_under_fill`: in every round where line B's head fill ends
+    bad, at word 7 offsets 0, 1, 2, 3 and 8 and for the whole and the
+    partial response, the response is dropped as a recovery-line duplicate
+    while B's fill is still arriving. The hole then stays open, is
+    requested, and is filled only by the response that closes the round.
+    The rules defer the response to B's END and take it as the fill. The
+    rounds where B's fill ends good pass.
+  - `recovery_order`: with line B's new frame in the cycle of the recovery
+    fill's word 7, line A's copy of the next hole 1 to 4 cycles later is
+    decided before the fill and dropped inside the hole, so the hole is
+    filled by the later response. With B's duplicate in that cycle, only
+    offset 1 fails. Offsets 0, 5 and 6 pass.
+  - `disable_past_fifo`: the two holes past the hole FIFO that a fill
+    passed, [1018,1020) by line B's frame and [1036,1038) by a response,
+    are counted lost at the disable: `FEED_RECOVERED` reads 5 and
+    `FEED_LOST` 4, where the rules give 7 and 2. The records, with GAP
+    records for [1048,1050) and [1054,1056) only, are right.
 - The clock is missed by `jfh_arb` alone at the small build after four
   attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
   from input ports at the 640 ps input delay. The lane path (from
