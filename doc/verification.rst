@@ -539,6 +539,9 @@ disable_past_fifo    nine holes with a hole FIFO of two, frames 80 cycles apart 
                      from the rules alike
 ===================  ==============================================================  =================
 
+All three fail on this design, each on a fault of ``jfh_arb`` given in the
+known-failure list, and each runs in under 14,000 cycles.
+
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
