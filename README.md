@@ -27,13 +27,13 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 |---|---|
 | 64-bit AXI4-Stream ingress per line with an FCS flag, Ethernet with one optional 802.1Q tag, IPv4 with header checksum, UDP and the feed framing | `basic`, `errors`, `pairs`, `cover_reqvlan`, `edge_sizes` |
 | feed matching by group and port per pair, and by port range on the recovery line | `pairs`, `recover`, `edge_match` |
-| first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512`, `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `cover_retry`, `append_abort_replay`, `abort_hole_copy` |
+| first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512`, `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `cover_retry`, `append_abort_replay`, `abort_hole_copy`, `recovery_under_fill`, `recovery_order` |
 | message-level trimming of overlapping and straddling frames | `straddle`, `opposite`, `edge_sizes`, `edge_wrap`, `trim_straddle_inflight`, `trim_straddle_serial` |
 | serial sequence order across the 64-bit wrap, and across the 8-bit wrap of the proof build | `edge_wrap`, `proof_wrap`, `proof_dr2` |
 | paged gap buffer on fakeram7_256x256 macros with per-feed quotas, a reserved floor and a shared pool, with the requests of one cycle decided together | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill`, `cover_pressure`, `pool_pressure`, `pool_samecycle`, `pool_race` |
 | drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists`, `edge_dr1`, `edge_dr2` |
 | gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `request_burst` |
-| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog` |
+| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog`, `disable_past_fifo` |
 | heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
 | sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `session_readback` |
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
@@ -406,14 +406,22 @@ failing.
     [164,166) a fill, where the model, in word 7 order, makes the copy a
     head fill. This breaks the ordering rule of the interface specification
     (the earlier header is decided first), so the fault is in `jfh_arb`.
+    The directed test `recovery_order` places this case.
+  - `random_s3` (feed 2): the recovery fill [17309,17315) has its word 7
+    7 cycles before line 1's copy [17313,17316), with no lock held on the
+    feed, and the copy ends with an FCS error 3 cycles before the fill
+    ends. The rules defer the copy behind the fill and then trim its first
+    2 messages, as the model does. `jfh_arb` counts the copy as a
+    duplicate, so line 1 reads 4 trimmed messages against 6 and pair 0 one
+    duplicate more. It is taken to be the ordering fault of `random_s4`.
   - `random_s5`: line 1's copy [912,919) of feed 0 holds sequences between
     the port's D and D. `jfh_arb` counts it a duplicate against D, and the
     model, which takes D from the records at the port, makes it a head fill.
     The interface specification allows one such difference per frame that
     meets the lead, but the test compares the pair's duplicates exactly, so
-    the testbench is to be changed. Seeds 11, 20, 29, 33, 80, 130, 142, 146,
-    150 and 170 also end with duplicates 1 or 2 from the model and were
-    not traced to one of these two causes.
+    the testbench is to be changed. Seeds 11, 20, 29, 33, 80, 130, 142, 146
+    and 150 also end with duplicates 1 or 2 from the model and were not
+    traced to one of these two causes.
   - `random_s46` (feed 2) fails in `jfh_arb`. Line A's cut-through copy of
     [1953,1959) ends bad, line A's next frame opens the hole [1953,1959),
     and line B's copy takes the head lock as a head fill, under which F has
@@ -472,14 +480,34 @@ failing.
     already been passed by a fill. `jfh_arb` keeps only the number of such
     holes, not their ranges, and counts it lost, so `FEED_RECOVERED` reads
     one below the model. Only the drain's GAP records of the close could
-    tell the two apart.
+    tell the two apart. The directed test `disable_past_fifo` places this
+    case.
   - Seed 148 is a fault of the model. `jfh_arb` moves F to the next kept
     hole when a loss is declared, and the model applies a loss when its GAP
     record leaves the port, so a line A frame that reached the model in the
     cycle of that GAP record was judged against the old F.
   - Seed 161 sends a GAP record for feed 3 after its session change that
-    the model does not expect, and seeds 50 and 102 differ in trimmed
-    messages. None of these is traced.
+    the model does not expect, and seed 102 differs in trimmed messages.
+    Neither is traced.
+- The directed recovery tests fail on faults of `jfh_arb`, which they
+  place one round at a time:
+  - `recovery_under_fill`: in every round where line B's head fill ends
+    bad, at word 7 offsets 0, 1, 2, 3 and 8 and for the whole and the
+    partial response, the response is dropped as a recovery-line duplicate
+    while B's fill is still arriving. The hole then stays open, is
+    requested, and is filled only by the response that closes the round.
+    The rules defer the response to B's END and take it as the fill. The
+    rounds where B's fill ends good pass.
+  - `recovery_order`: with line B's new frame in the cycle of the recovery
+    fill's word 7, line A's copy of the next hole 1 to 4 cycles later is
+    decided before the fill and dropped inside the hole, so the hole is
+    filled by the later response. With B's duplicate in that cycle, only
+    offset 1 fails. Offsets 0, 5 and 6 pass.
+  - `disable_past_fifo`: the two holes past the hole FIFO that a fill
+    passed, [1018,1020) by line B's frame and [1036,1038) by a response,
+    are counted lost at the disable: `FEED_RECOVERED` reads 5 and
+    `FEED_LOST` 4, where the rules give 7 and 2. The records, with GAP
+    records for [1048,1050) and [1054,1056) only, are right.
 - The clock is missed by `jfh_arb` alone at the small build after four
   attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
   from input ports at the 640 ps input delay. The lane path (from
