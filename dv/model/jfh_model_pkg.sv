@@ -67,6 +67,13 @@ package jfh_model_pkg;
     int           page_request;
     bit           pages_held;
     bit           page_fill_list;
+    // decided while the drain point could enter the rules (a hole not kept, or a session refusal)
+    bit           lead_exposed;
+    // the outcome had it been decided in the other order of a pair whose order is free
+    bit           alt_valid;
+    bit           delivered;
+    int           alt_trim;
+    bit           alt_duplicate;
     bit           enabled_at_start[];
     longint       first_cycle;
     longint       word7_cycle;
@@ -133,6 +140,8 @@ package jfh_model_pkg;
     u64_t hole_start[$];
     u64_t hole_end[$];
     bit hole_in_fifo[$];
+    int hole_id[$];
+    int hole_serial;
     bit hole_overflow;
     longint drain_cycle[$];
     u64_t drain_point[$];
@@ -142,6 +151,13 @@ package jfh_model_pkg;
     longint hole_open_cycle;
     u64_t last_progress[2];
     bit progress_valid[2];
+    // requests of the head gap, and the loss they lead to
+    bit request_valid;
+    int request_hole;
+    int request_count;
+    longint loss_due[$];
+    int loss_hole[$];
+    longint loss_applied;
   endclass
 
   class jfh_model;
@@ -152,6 +168,8 @@ package jfh_model_pkg;
     jfh_feed_setup        feed_setup      [];
     logic          [31:0] local_ip;
     int                   recov_port_base;
+    longint               timeout_cycles;
+    localparam longint DECLARE_LAG = 8;
 
     jfh_feed_state        state           [];
     longint               line_frames     [];
@@ -336,6 +354,7 @@ package jfh_model_pkg;
         void'(st.hole_start.pop_front());
         void'(st.hole_end.pop_front());
         void'(st.hole_in_fifo.pop_front());
+        void'(st.hole_id.pop_front());
         if (by_fill) feed_recovered[f]++;
         // a fill can reach past the start of the next hole, so F only moves forward
         if (st.hole_start.size() == 0) begin
@@ -414,6 +433,7 @@ package jfh_model_pkg;
       end
       st.hole_start.push_back(first);
       st.hole_end.push_back(last_end);
+      st.hole_id.push_back(++st.hole_serial);
       st.hole_in_fifo.push_back(!st.hole_overflow && holes_in_fifo(f) < HOLE_DEPTH);
       if (!st.hole_in_fifo[$]) begin
         st.hole_overflow = 1'b1;
@@ -581,7 +601,10 @@ package jfh_model_pkg;
           list_frames[2*f+int'(frame.page_fill_list)].push_back(frame);
         end
         frame.page_request = pages;
-        if (frame.overflow) pressure_cycle[f].push_back(at_cycle);
+        if (frame.overflow) begin
+          pressure_cycle[f].push_back(at_cycle);
+          refusal_seen(frame);
+        end
       end
       foreach (granted[f]) feed_pages[f] += granted[f];
     endfunction
@@ -621,6 +644,9 @@ package jfh_model_pkg;
       st = state[frame.feed];
       s = frame.seq;
       e = wrap(frame.end_seq());
+      apply_losses(frame.feed, frame.word7_cycle > 0 ? frame.word7_cycle : now);
+      frame.lead_exposed = st.hole_overflow || (st.started && frame.session > st.session &&
+                                                epoch_draining(st, frame));
 
       // dropped at its header for lack of space, as the line's overflow counter showed
       if (frame.overflow) begin
@@ -676,13 +702,21 @@ package jfh_model_pkg;
         end
         DECIDE_SESSION: begin
           foreach (st.hole_start[i]) begin
+            u64_t first = st.hole_start[i];
+            // a partial fill leaves F inside the first hole, while past the FIFO's depth F can
+            // still trail the hole's start
+            if (i == 0 && earlier(first, frontier_at(frame.feed, now)))
+              first = frontier_at(frame.feed, now);
             feed_lost[frame.feed]++;
-            st.lost_first.push_back(i == 0 ? frontier_at(frame.feed, now) : st.hole_start[i]);
+            st.lost_first.push_back(first);
             st.lost_end.push_back(st.hole_end[i]);
           end
           st.hole_start.delete();
           st.hole_end.delete();
           st.hole_in_fifo.delete();
+          st.hole_id.delete();
+          st.loss_due.delete();
+          st.loss_hole.delete();
           st.hole_overflow = 1'b0;
           st.drain_cycle.delete();
           st.drain_point.delete();
@@ -707,9 +741,10 @@ package jfh_model_pkg;
     endfunction
 
     // a head gap declared lost
-    function void declare_loss(int f, output u64_t first, output u64_t last_end);
+    function void declare_loss(int f, output u64_t first, output u64_t last_end,
+                               input longint at = now);
       jfh_feed_state st = state[f];
-      first = frontier_at(f, now);
+      first = frontier_at(f, at);
       last_end = first;
       if (st.hole_start.size() == 0) return;
       last_end = st.hole_end[0];
@@ -718,8 +753,109 @@ package jfh_model_pkg;
       advance_frontier(f, 1'b0);
     endfunction
 
+    function bit duplicate(decision_e decision);
+      return decision inside {DECIDE_STALE, DECIDE_DUPLICATE, DECIDE_RECOVERY_DUPLICATE};
+    endfunction
+
+    // Decide two frames of a feed in the other order on a copy of the feed's state, keep their
+    // outcomes on the frames, and leave the model as it was.
+    function void commit_other_order(jfh_frame first, jfh_frame second);
+      int f = first.feed;
+      jfh_feed_state current = state[f];
+      jfh_feed_state saved = new current;
+      longint duplicates[] = line_duplicates;
+      longint trimmed[] = line_trimmed;
+      longint overflows[] = line_overflows;
+      longint gaps[] = feed_gaps;
+      longint lost[] = feed_lost;
+      longint recovered[] = feed_recovered;
+      longint unkept[] = feed_unkept;
+      decision_e decision[2] = '{first.decision, second.decision};
+      int trim[2] = '{first.trim, second.trim};
+      bit exposed[2] = '{first.lead_exposed, second.lead_exposed};
+      commit(first);
+      commit(second);
+      first.alt_valid = 1'b1;
+      first.alt_trim = first.trim;
+      first.alt_duplicate = duplicate(first.decision);
+      second.alt_valid = 1'b1;
+      second.alt_trim = second.trim;
+      second.alt_duplicate = duplicate(second.decision);
+      state[f] = saved;
+      line_duplicates = duplicates;
+      line_trimmed = trimmed;
+      line_overflows = overflows;
+      feed_gaps = gaps;
+      feed_lost = lost;
+      feed_recovered = recovered;
+      feed_unkept = unkept;
+      first.decision = decision[0];
+      second.decision = decision[1];
+      first.trim = trim[0];
+      second.trim = trim[1];
+      first.lead_exposed = exposed[0];
+      second.lead_exposed = exposed[1];
+    endfunction
+
     function bit has_hole(int f);
       return state[f].hole_start.size() > 0;
+    endfunction
+
+    // The head gap is declared lost at a quota refusal, or when the timeout of its last request
+    // runs out. The declaration moves F at once, and its GAP record follows the data before it.
+    // A hole of -1 stands for the head gap as it is when the declaration falls due, seen without
+    // the declarations of the DECLARE_LAG cycles before, which the block has not yet applied.
+    function void due_loss(int f, longint at, int hole);
+      jfh_feed_state st = state[f];
+      int i = st.loss_due.size();
+      while (i > 0 && st.loss_due[i-1] > at) i--;
+      st.loss_due.insert(i, at);
+      st.loss_hole.insert(i, hole);
+    endfunction
+
+    // a frame refused at its header for lack of pages, known from the overflow counter
+    function void refusal_seen(jfh_frame frame);
+      if (frame.kind != FRAME_COUNTED || frame.detached || frame.feed < 0) return;
+      if (!enabled(frame, frame.feed)) return;
+      due_loss(frame.feed, frame.word7_cycle, -1);
+    endfunction
+
+    // A request offered in cycle at_cycle counts for the head gap it starts in. One that starts
+    // before it was issued for a gap that a fill has closed since.
+    function void request_seen(int f, u64_t first, longint at_cycle);
+      jfh_feed_state st = state[f];
+      apply_losses(f, at_cycle);
+      if (!has_hole(f) || earlier(first, st.hole_start[0])) return;
+      if (!st.request_valid || st.request_hole != st.hole_id[0]) begin
+        st.request_valid = 1'b1;
+        st.request_hole = st.hole_id[0];
+        st.request_count = 0;
+      end
+      st.request_count++;
+      if (st.request_count == feed_setup[f].retries + 1)
+        due_loss(f, at_cycle + timeout_cycles, st.hole_id[0]);
+    endfunction
+
+    // a declaration that has fallen due by cycle at, dropped when a fill closed its gap
+    function void apply_losses(int f, longint at);
+      jfh_feed_state st = state[f];
+      u64_t first;
+      u64_t last_end;
+      u64_t start;
+      while (st.loss_due.size() > 0 && st.loss_due[0] <= at) begin
+        longint due = st.loss_due.pop_front();
+        int hole = st.loss_hole.pop_front();
+        if (!has_hole(f) || (hole >= 0 && st.hole_id[0] != hole)) continue;
+        if (hole < 0 && st.loss_applied > 0 && due - st.loss_applied < DECLARE_LAG) continue;
+        st.loss_applied = due;
+        start = st.hole_start[0];
+        declare_loss(f, first, last_end, due);
+        // The GAP starts where D stands when it is handed over. F, taken from the port's D past
+        // the FIFO's depth, can still trail the hole then, and a partial fill leaves it inside.
+        if (earlier(first, start)) first = start;
+        st.lost_first.push_back(first);
+        st.lost_end.push_back(last_end);
+      end
     endfunction
   endclass
 

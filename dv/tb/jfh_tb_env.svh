@@ -236,6 +236,13 @@ class jfh_scoreboard;
         if (record.user.buffered && !record.user.good)
           fail($sformatf("%s: a drained frame ended bad", record.describe()));
         if (record.user.buffered && record.user.good) model.release_pages(frame);
+        // the first place where the block and the model part is often a frame that only one of
+        // them delivers
+        if (frame != null && record.user.good) frame.delivered = 1'b1;
+        if (frame != null && record.user.good && record.user.length != 0 &&
+            frame.decision inside {DECIDE_STALE, DECIDE_DUPLICATE, DECIDE_RECOVERY_DUPLICATE})
+          note($sformatf("%s: delivers %s, which the model decided %s", record.describe(),
+                         frame.describe(), frame.decision.name()));
         if (record.user.good) begin
           foreach (pending[p][i]) commit(pending[p][i]);
           if (started[f]) model.drain_seen(f, next[f], cycle - delay);
@@ -291,12 +298,12 @@ class jfh_scoreboard;
     u64_t first;
     u64_t last_end;
     if (!check_model_gaps) return;
+    model.apply_losses(f, cycle - delay);
     if (st.lost_first.size() > 0 && st.lost_first[0] == record.user.seq) begin
       first = st.lost_first.pop_front();
       last_end = st.lost_end.pop_front();
       if (model.wrap(last_end - first) != count)
-        fail($sformatf("%s: the session change lost [%0d, %0d)", record.describe(), first, last_end
-             ));
+        fail($sformatf("%s: the model lost [%0d, %0d)", record.describe(), first, last_end));
       return;
     end
     if (!model.has_hole(f) || model.frontier_at(f, cycle - delay) != record.user.seq) begin
@@ -326,6 +333,19 @@ class jfh_scoreboard;
   endfunction
 
   function void final_check(bit expect_quiet);
+    int listed = 0;
+    foreach (by_timestamp[timestamp]) begin
+      foreach (by_timestamp[timestamp].frames[i]) begin
+        jfh_frame frame = by_timestamp[timestamp].frames[i];
+        if (listed < 10 && frame.good() && !frame.detached && !frame.delivered &&
+            frame.trim < frame.count &&
+            frame.decision inside {DECIDE_IN_ORDER, DECIDE_FILL, DECIDE_NEW, DECIDE_SESSION}) begin
+          note($sformatf("%s (word 7 %0d) is %s in the model, and no END of it left the block",
+                         frame.describe(), frame.word7_cycle, frame.decision.name()));
+          listed++;
+        end
+      end
+    end
     foreach (pending[p])
     if (pending[p].size() > 0)
       fail($sformatf("pair %0d: %0d MSG records without END at the end", p, pending[p].size()));
@@ -383,6 +403,16 @@ class jfh_env;
   // the model sees the loss, so with request_upto a request may stop short of the view's end.
   bit                      request_upto;
   jfh_record               record_queue            [$];
+  // cycles from a frame's word 7 to its end at most, for a frame of 1,514 bytes
+  localparam longint LOSS_SETTLE = 200;
+  // With order_free, a frame deferred behind another line's frame and a fresh frame of a third
+  // line whose word 7 comes by that frame's end, or ORDER_WINDOW cycles after, may be decided in
+  // either order, and the counters may differ by the other order's outcome.
+  bit                      order_free;
+  localparam longint ORDER_WINDOW = 8;
+  longint                  order_trimmed           [NRX];
+  longint                  order_duplicates        [NRX];
+  jfh_frame                recent                  [int][$];
 
   function new(virtual jfh_tb_if vif);
     this.vif = vif;
@@ -477,6 +507,8 @@ class jfh_env;
       end
     end
     release_delayed();
+    // a loss falls due in the model once every frame decided before it has ended
+    for (int f = 0; f < NFEEDS; f++) model.apply_losses(f, cycle - commit_delay - LOSS_SETTLE);
     model.now = cycle - record_delay;
     board.delay = record_delay;
     foreach (outs[p]) while (outs[p].inbox.size() > 0) record_queue.push_back(outs[p].inbox.pop_front());
@@ -513,7 +545,7 @@ class jfh_env;
     frame.classified = 1'b1;
     board.ingress(frame);
     if (model.page_check && frame.kind == FRAME_COUNTED) reserve_batch.push_back(frame);
-    if (frame.kind == FRAME_COUNTED && frame.line != REC_LINE) in_progress.push_back(frame);
+    if (frame.kind == FRAME_COUNTED) in_progress.push_back(frame);
   endfunction
 
   function void ingress_end(jfh_frame frame);
@@ -561,6 +593,7 @@ class jfh_env;
       if (increase == 0) break;
       if (frame.line != line || frame.overflow || frame.word7_cycle >= read_cycle) continue;
       frame.overflow = 1'b1;
+      model.refusal_seen(frame);
       note($sformatf("%s dropped at its header, from the overflow counter", frame.describe()));
       increase--;
     end
@@ -573,9 +606,10 @@ class jfh_env;
            ));
   endfunction
 
-  // a frame decided while another line's frame of the feed was arriving waits for its end
+  // A frame decided while another line's frame of the feed was arriving waits for its end. The
+  // recovery line counts as another line, so a response and a line frame are decided in the
+  // order of their word 7.
   function bit blocked(jfh_frame frame);
-    if (frame.line == REC_LINE) return 1'b0;
     foreach (in_progress[i]) if (blocks(in_progress[i], frame)) return 1'b1;
     foreach (delayed[i]) if (blocks(delayed[i], frame)) return 1'b1;
     // a blocker that has just ended waits in deferred too, and is still decided first
@@ -584,7 +618,7 @@ class jfh_env;
   endfunction
 
   function bit blocks(jfh_frame other, jfh_frame frame);
-    if (other.feed != frame.feed || other.line == frame.line || other.line == REC_LINE) return 1'b0;
+    if (other.feed != frame.feed || other.line == frame.line) return 1'b0;
     return other.word7_cycle < frame.word7_cycle ||
         (other.word7_cycle == frame.word7_cycle && other.line < frame.line);
   endfunction
@@ -596,14 +630,18 @@ class jfh_env;
       foreach (deferred[i]) begin
         if (!blocked(deferred[i])) begin
           model.now = cycle - commit_delay;
+          if (order_free) other_order(deferred[i]);
           model.commit(deferred[i]);
+          if (order_free) order_outcome(deferred[i]);
           // a hole that a frame opens and the next frame of the same cycle closes is still a
           // head gap that the block may request
           track_requests();
           if (deferred[i].line == REC_LINE || deferred[i].feed == trace_feed)
             note($sformatf(
-                 "model: %s is %s, trim %0d, F %0d, N %0d, holes %0d",
+                 "model: %s (word 7 %0d, end %0d) is %s, trim %0d, F %0d, N %0d, holes %0d",
                  deferred[i].describe(),
+                 deferred[i].word7_cycle,
+                 deferred[i].last_cycle,
                  deferred[i].decision.name(),
                  deferred[i].trim,
                  model.frontier_at(deferred[i].feed, cycle),
@@ -616,6 +654,53 @@ class jfh_env;
         end
       end
     end
+  endfunction
+
+  // The frame that held a frame's decision, and a fresh frame that may go ahead of it. A frame
+  // waits behind a fill, and behind any other frame that changed the feed when it reaches past
+  // that frame's start, as a fill below an append does not wait.
+  function void other_order(jfh_frame frame);
+    jfh_frame holder;
+    jfh_frame fresh;
+    jfh_frame candidates[$];
+    if (frame.alt_valid || frame.kind != FRAME_COUNTED || frame.detached || model.page_check) return;
+    foreach (recent[frame.feed][i]) begin
+      jfh_frame other = recent[frame.feed][i];
+      if (other.line != frame.line && other.word7_cycle < frame.word7_cycle &&
+          frame.word7_cycle <= other.last_cycle && other.good() &&
+          (other.decision == DECIDE_FILL ||
+           other.decision inside {DECIDE_IN_ORDER, DECIDE_NEW, DECIDE_SESSION,
+                                  DECIDE_HEARTBEAT_HOLE} &&
+           model.earlier(other.seq, frame.end_seq())))
+        holder = other;
+    end
+    if (holder == null) return;
+    foreach (in_progress[i]) candidates.push_back(in_progress[i]);
+    foreach (delayed[i]) candidates.push_back(delayed[i]);
+    foreach (deferred[i]) candidates.push_back(deferred[i]);
+    foreach (candidates[i]) begin
+      jfh_frame other = candidates[i];
+      if (other == frame || other.feed != frame.feed || other.line == frame.line ||
+          other == holder || other.detached || other.alt_valid ||
+          other.word7_cycle <= frame.word7_cycle ||
+          other.word7_cycle > holder.last_cycle + ORDER_WINDOW)
+        continue;
+      if (fresh == null || other.word7_cycle < fresh.word7_cycle) fresh = other;
+    end
+    if (fresh == null) return;
+    model.commit_other_order(fresh, frame);
+    if (frame.feed == trace_feed)
+      note($sformatf("model: %s and %s may be decided in either order", frame.describe(),
+                     fresh.describe()));
+  endfunction
+
+  function void order_outcome(jfh_frame frame);
+    recent[frame.feed].push_back(frame);
+    if (recent[frame.feed].size() > 8) void'(recent[frame.feed].pop_front());
+    if (!frame.alt_valid) return;
+    order_trimmed[frame.line] += (frame.trim > frame.alt_trim) ? frame.trim - frame.alt_trim :
+        frame.alt_trim - frame.trim;
+    order_duplicates[frame.line] += longint'(model.duplicate(frame.decision) != frame.alt_duplicate);
   endfunction
 
   function void forget_feed(int f);
@@ -694,6 +779,7 @@ class jfh_env;
     apb.write(REG_FLOOR, 32'(global_cfg.floor_pages));
     model.local_ip = global_cfg.local_ip;
     model.recov_port_base = int'(global_cfg.recov_port_base);
+    model.timeout_cycles = (longint'(global_cfg.recov_timeout_ns) * 25 + 63) / 64;
     server.global_cfg = global_cfg;
   endtask
 
@@ -1012,6 +1098,7 @@ class jfh_env;
     first = get64(frame, offset + 36);
     count = get16(frame, offset + 44);
     if (count == 0) fail($sformatf("request of feed %0d with count zero", feed));
+    model.request_seen(feed, first, offer_cycle);
     begin
       jfh_request_view check = new();
       check.since = offer_cycle;

@@ -93,6 +93,8 @@ class jfh_tests;
   longint segment_cycle[NPAIRS][$];
   int segment_feed[NPAIRS][$];
   u64_t segment_point[NPAIRS][$];
+  // the ingress frame of an END record, which cannot be in D before that frame has ended
+  jfh_frame segment_source[NPAIRS][$];
   // the first sequence that each feed's stream delivers or reports lost, where D starts
   u64_t stream_start[int];
 
@@ -103,6 +105,7 @@ class jfh_tests;
       segment_cycle[p].delete();
       segment_feed[p].delete();
       segment_point[p].delete();
+      segment_source[p].delete();
       foreach (env.outs[p].records[i]) begin
         jfh_record record = env.outs[p].records[i];
         int f = int'(record.user.feed);
@@ -125,6 +128,8 @@ class jfh_tests;
         segment_cycle[p].push_back(record.last_cycle);
         segment_feed[p].push_back(f);
         segment_point[p].push_back(point[f]);
+        segment_source[p].push_back(record.user.kind == REC_END ? env.board.find_end(record, 1'b1) :
+                                    null);
       end
     end
   endfunction
@@ -152,7 +157,19 @@ class jfh_tests;
   // A frame meets the lead when its range holds a sequence at or after the port's D and before
   // D. At a decision D lies at most LEAD_SEGMENTS segments ahead of the port, so the lead of a
   // frame is taken from the port's D at the start of its decision window to the port's D after
-  // the LEAD_SEGMENTS segments that follow the window's end.
+  // the LEAD_SEGMENTS segments that follow the window's end. Segments reach the port in the
+  // order they are handed over, so the count stops at the frame's own END and at an END whose
+  // frame had not ended by the window's end, as neither can be in D at the decision.
+  function automatic int segments_in_lead(jfh_frame frame, int p, longint window_end);
+    int count = segments_before(p, window_end);
+    for (int extra = 0; extra < LEAD_SEGMENTS && count < segment_cycle[p].size(); extra++) begin
+      jfh_frame source = segment_source[p][count];
+      if (source != null && (source == frame || source.last_cycle >= window_end)) break;
+      count++;
+    end
+    return count;
+  endfunction
+
   function automatic void measure_lead();
     jfh_frame frames[$];
     longint decided_by[$];
@@ -195,11 +212,13 @@ class jfh_tests;
       jfh_frame frame = frames[i];
       int p = env.model.feed_setup[frame.feed].pair;
       u64_t low = port_point(frame.feed, segments_before(p, frame.word7_cycle - LEAD_MARGIN));
-      u64_t high = port_point(frame.feed, segments_before(p, decided_by[i]) + LEAD_SEGMENTS);
+      u64_t high = port_point(frame.feed, segments_in_lead(frame, p, decided_by[i]));
       u64_t first = env.model.earlier(frame.seq, low) ? low : frame.seq;
       u64_t last_end = env.model.earlier(high, frame.end_seq()) ? high :
           env.model.wrap(frame.end_seq());
       u64_t overlap;
+      // D enters the rules only while a hole is not kept or a newer session is refused
+      if (!frame.lead_exposed) continue;
       if (frame.count == 0 || !env.model.earlier(first, last_end)) continue;
       overlap = env.model.wrap(last_end - first);
       lead_frames[frame.line]++;
@@ -216,7 +235,8 @@ class jfh_tests;
 
   // A frame deferred behind a lock and a fresh copy from the other line may be decided in either
   // order, which moves a duplicate between the two lines. With pair_duplicates the duplicates
-  // of a pair are compared as one sum, and each line's overflows still on their own.
+  // of a pair are compared as one sum, within the lead of both lines with lead_bound, and each
+  // line's overflows still on their own.
   bit pair_duplicates;
 
   task automatic check_within(string name, logic [ADDR_W-1:0] addr, longint expected,
@@ -239,13 +259,15 @@ class jfh_tests;
                         env.model.line_frames[line]);
       if (lead_bound) begin
         if (!loose) begin
-          check_within({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
-                       env.model.line_duplicates[line], lead_frames[line]);
+          if (!pair_duplicates || line == REC_LINE)
+            check_within({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
+                         env.model.line_duplicates[line],
+                         lead_frames[line] + env.order_duplicates[line]);
           check_within({prefix, "overflows"}, env.line_reg(line, LINE_OVERFLOWS),
                        env.model.line_overflows[line], lead_frames[line]);
         end
         check_within({prefix, "trimmed"}, env.line_reg(line, LINE_TRIMMED),
-                     env.model.line_trimmed[line], lead_sequences[line]);
+                     env.model.line_trimmed[line], lead_sequences[line] + env.order_trimmed[line]);
       end else begin
         if (!loose) begin
           if (!pair_duplicates || line == REC_LINE)
@@ -265,6 +287,7 @@ class jfh_tests;
     for (int p = 0; p < NPAIRS && pair_duplicates; p++) begin
       longint sum = 0;
       longint expected = 0;
+      longint lead = 0;
       for (int line = 2 * p; line < 2 * p + 2; line++) begin
         longint value;
         env.read_counter(env.line_reg(line, LINE_DUPLICATES), value);
@@ -272,9 +295,12 @@ class jfh_tests;
                        env.model.line_duplicates[line]));
         sum += value;
         expected += env.model.line_duplicates[line];
+        if (lead_bound) lead += lead_frames[line];
+        lead += env.order_duplicates[line];
       end
-      if (sum != expected)
-        fail($sformatf("pair %0d: duplicates add up to %0d, model %0d", p, sum, expected));
+      if (sum < expected - lead || sum > expected + lead)
+        fail($sformatf("pair %0d: duplicates add up to %0d, model %0d, %0d frames meet the lead", p,
+                       sum, expected, lead));
     end
     for (int p = 0; p < NPAIRS; p++) begin
       longint sum = 0;

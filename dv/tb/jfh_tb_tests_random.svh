@@ -386,6 +386,7 @@
       if (frame.line != line || frame.overflow || frame.word7_cycle >= read_cycle) continue;
       if (frame.feed < 0 || !random_pressured[frame.feed]) continue;
       frame.overflow = 1'b1;
+      env.model.refusal_seen(frame);
       random_count("quota refusal");
       note($sformatf("%s refused at its header, from the overflow counter", frame.describe()));
       increase--;
@@ -597,6 +598,8 @@
 
     env.configure();
     pair_duplicates = 1'b1;
+    lead_bound = 1'b1;
+    env.order_free = 1'b1;
     env.request_upto = 1'b1;
     env.commit_delay = RANDOM_DELAY;
     env.record_delay = RANDOM_DELAY;
