@@ -169,6 +169,8 @@ package jfh_model_pkg;
     logic          [31:0] local_ip;
     int                   recov_port_base;
     longint               timeout_cycles;
+    // with time_losses a loss is declared when it falls due, otherwise when its GAP record is seen
+    bit                   time_losses;
     localparam longint DECLARE_LAG = 8;
 
     jfh_feed_state        state           [];
@@ -808,6 +810,7 @@ package jfh_model_pkg;
     function void due_loss(int f, longint at, int hole);
       jfh_feed_state st = state[f];
       int i = st.loss_due.size();
+      if (!time_losses) return;
       while (i > 0 && st.loss_due[i-1] > at) i--;
       st.loss_due.insert(i, at);
       st.loss_hole.insert(i, hole);
