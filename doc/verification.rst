@@ -52,8 +52,9 @@ The transaction-level model in ``dv/model`` classifies every ingress frame
 by the acceptance, matching and status rules of the specification and
 counts frames, FCS aborts and malformed frames per line. It then applies the
 decision rules of each feed in decision order. A frame whose word 7 arrives
-while a frame of the same feed from the other line is still arriving waits
-for that frame's end, and line A goes first in a tie. A frame that ends bad
+while a frame of the same feed from another line, the recovery line
+included, is still arriving waits for that frame's end, and the lower line
+goes first in a tie. A frame that ends bad
 is counted as a duplicate or trimmed by its decision and changes nothing
 else. The model gives the expected sequence N, the holes, the duplicate and
 trimmed counts, and the gap, recovered and lost counts.
@@ -77,9 +78,9 @@ count to the design, each from the observation point named.
 * A request carries the range that the head gap had when it was issued, at
   most 6 cycles before its first beat is valid, however long
   ``req_fh_tready`` then holds it. The model decides a frame at its ingress
-  end, a few cycles ahead of the block, but sees a declared loss only at its
-  GAP record and the drain point only in the record stream, both after the
-  data before them has left. A request must therefore match the model's head
+  end, a few cycles ahead of the block, but sees the drain point only in the
+  record stream, after the data before it has left. A request must therefore
+  match the model's head
   gap at some cycle from 12 cycles before its first beat was valid to 400
   cycles after, and the log notes how late the model came to it.
 * A frame dropped at its header for lack of pages or line-buffer space is
@@ -92,9 +93,24 @@ count to the design, each from the observation point named.
   scores records 300 cycles after they end, so that a frame deferred behind
   the other line's copy is also known in time. Elsewhere a pair whose lines
   can overflow has its duplicates and overflows checked as one sum.
-* A GAP record applies the loss of the model's head gap when it is seen, so a
-  declaration that was dropped because a fill closed the hole or the epoch
-  changed leaves no trace.
+* In the random mix a loss is declared in the model when it falls due, and
+  moves F at once. A refusal for lack of pages declares the head gap lost at
+  the refused frame's word 7. The request that brings the head gap's requests to
+  ``retries + 1`` declares it lost ``RECOV_TIMEOUT`` after its first beat,
+  rounded up to whole cycles, and a request counts for the head gap it
+  starts in. The model times the retries from the first beat, at most 6
+  cycles after the issue, so a frame decided in those cycles is one that
+  tests avoid. A declaration applies to the head gap as it stands when it
+  falls due, and is dropped when a fill has closed the gap it was made for
+  or the session has changed. A refusal within 8 cycles of a declaration
+  that the model has applied declares nothing more, because the block makes
+  it for the gap just declared. The GAP record must then carry the declared
+  range, which starts at the hole, or at F when a partial fill left F
+  inside it, and ends at the hole's end. A loss that the model does not time
+  (the holes of a disabled feed) is applied when its GAP record is seen. The
+  other tests apply every loss when its GAP record is seen, because in
+  ``edge_storm`` a timed declaration left a GAP record that the model did
+  not expect, which is not yet traced.
 * In the pool tests the model also keeps the pages of the gap buffer. At
   each frame's word 7 it takes the decision the frame would get, and a frame
   that is buffered reserves the pages given by its area length. The
@@ -458,7 +474,12 @@ its word 7 to 8 cycles after the end of every frame of its feed on another
 line that was arriving at its word 7, and after the decision of the frame
 before it on its own line. It meets the lead when its range reaches into
 the interval from the port's D at the start of that window to the most that
-D can be at its end. Each line's duplicates and overflows (for a stalled
+D can be at its end. That is the port's D after the three following
+records, counted no further than the frame's own END or an END whose frame
+had not ended by then, because records reach the port in the order they
+are handed over. Only a frame decided while its feed had a hole outside the
+FIFO, or while a newer session was refused, counts, because D enters the
+rules only then. Each line's duplicates and overflows (for a stalled
 pair, their sum) may then differ from the model's by the line's frames that
 meet the lead, and its trimmed messages by their sequences in the lead, at
 most 971 per frame. Each feed's ``RECOVERED`` and ``LOST`` may differ by the
@@ -550,22 +571,32 @@ live, which keeps the hole FIFO from overflowing in most runs.
 
 Every record of both pairs is scored against the model as described above,
 and at the end every line and feed counter, ``FEED_EXPECTED`` and
-``FEED_STATUS`` are compared. Three rules differ from the other tests, each
+``FEED_STATUS`` are compared. Four rules differ from the other tests, each
 because the specification leaves an order free or the model sees an event
 late:
 
 * The duplicates of the two lines of a pair are compared as one sum, because
   a frame deferred behind a lock and a fresh copy from the other line may be
   decided in either order (interface specification, Events that meet), which
-  moves a duplicate from one line to the other. Every other line counter,
-  the overflows included, is compared per line.
+  moves a duplicate from one line to the other. The model finds such pairs
+  (a frame whose word 7 came while another line's frame that changed the
+  feed was arriving, and a frame of a third line whose word 7 came before
+  that frame's end or at most 8 cycles after it), decides them in the other
+  order on a copy of the feed's state, and allows the duplicates and the
+  trimmed messages of each line to differ by that order's outcome.
+* The duplicates, trimmed messages and overflows of each line, and the
+  recovered and lost counts of each feed, are compared within the bound of
+  the interface specification (Drain point and the port), measured as for
+  ``edge_storm`` above, because the generator keeps the hole FIFO from
+  overflowing in most runs but not in all. Every other counter is compared
+  exactly.
 * A request must start at the model's head gap, and its count may stop short
   of the model's, because a hole that opens between a loss and its GAP
   record is already in the model's head gap when the model sees the loss.
 * A gap answered after its loss is answered with its first sequence only,
   so that the late response cannot fill a later hole of the requested range
-  just as that hole's own loss falls due, a race that the model, which sees
-  the loss only at its GAP record, cannot order.
+  just as that hole's own loss falls due, a race that the model, which times
+  a loss to within 6 cycles only, cannot order.
 
 The output and request monitors start at the first rising edge of ``clk``,
 because from random initial state (``+verilator+seed+N`` differs per seed)

@@ -111,7 +111,7 @@ they were taken on.
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
-| random mix, seeds 1 to 200, small build | every record and counter as the model | 170 seeds passed, 30 failed (see the known issues); 74 failed on the first run, before three fixes | `make random-seeds SEEDS=200` |
+| random mix, seeds 1 to 200, small build | every record and counter as the model | 183 seeds passed, 17 failed (see the known issues); 74 failed on the first run, and 30 after three design fixes, before five fixes of the model and testbench | `make random-seeds SEEDS=200` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.7 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 26 killed and 2 waived in the CI run; M14, re-pointed at its changed statement, killed by `skew` alone; M08 survives `append_abort_replay` and 12 other top-level tests on this design and is assigned to the `jfh_arb` unit suite, whose run had not finished (see the known issues) | `make mutants` |
@@ -373,26 +373,69 @@ failing.
   after its commit (action and pick registers, bank read, merger, emitter
   and any bank wait). Every top-level drain test meets the target.
 - The random mix (`make random-seeds SEEDS=200`) failed 74 of 200 seeds
-  on its first run. Three faults it found are fixed (a fill that closes two
-  holes, `FEED_LOST` at a session change, and the gap bound of the checker
-  behind a cut-through frame), and on this design it fails 30 of 200 seeds:
-  4, 5, 11, 20, 22, 29, 30, 33, 40, 42, 43, 46, 50, 51, 63, 67, 80, 86, 91, 92, 102, 130, 142, 146, 148, 150, 151, 160, 161 and 170. Seeds 4, 5, 30, 40, 42, 46 and 67 run in `make test` as known
-  failures, with seeds 1 to 3, 6, 24 and 76, which pass. By first error:
-  - `random_s4`: the recovery fill [146,147) of feed 1 has its word 7 four
-    cycles before line 2's copy [164,170), but its header waits behind line
-    3's decision of the same feed in the same cycle, and `jfh_arb` decides
-    line 2's copy first. The copy is then a duplicate and the later response
-    [164,166) a fill, where the model, in word 7 order, makes the copy a
-    head fill. This breaks the ordering rule of the interface specification
-    (the earlier header is decided first), so the fault is in `jfh_arb`.
-  - `random_s5`: line 1's copy [912,919) of feed 0 holds sequences between
-    the port's D and D. `jfh_arb` counts it a duplicate against D, and the
-    model, which takes D from the records at the port, makes it a head fill.
-    The interface specification allows one such difference per frame that
-    meets the lead, but the test compares the pair's duplicates exactly, so
-    the testbench is to be changed. Seeds 11, 20, 29, 33, 80, 130, 142, 146,
-    150 and 170 also end with duplicates 1 or 2 from the model and were
-    not traced to one of these two causes.
+  on its first run. Three faults it found in the design are fixed (a fill
+  that closes two holes, `FEED_LOST` at a session change, and the gap bound
+  of the checker behind a cut-through frame), and then it failed 30 of 200
+  seeds. Five faults of the model and the testbench were then fixed:
+  - The duplicates of a pair were compared exactly, although the interface
+    specification (Drain point and the port) lets a frame that meets the
+    lead of D over the port's D be decided differently (`random_s5`, and
+    seeds 11 and 20). The random mix now checks the duplicates, trimmed
+    messages and overflows of each line within that bound, as `edge_storm`
+    does. Only a frame decided while its feed had a hole outside the hole
+    FIFO, or refused a newer session, counts, because D enters the rules
+    only then, and D is taken no further than the records that can have
+    been handed over by the decision.
+  - The model applied a loss when its GAP record left the port, while the
+    block moves F when the loss is declared (`random_s148`). The model now
+    declares the loss when it falls due: at the word 7 of a frame refused
+    for lack of pages, or `RECOV_TIMEOUT` after the first beat of the head
+    gap's last request.
+  - At a session change the model started the first lost range at F, which
+    past the FIFO's depth can trail the hole (`random_s161`). It now starts
+    at the hole, or at F when a partial fill left F inside it.
+  - The model decided a recovery frame at its end without regard to the
+    line frames of its feed (`random_s50`). It now takes the recovery line
+    as another line, so a response and a line frame are decided in the
+    order of their word 7.
+  - A frame deferred behind a lock and a fresh frame of the other line may
+    be decided in either order, which the random mix allowed for the
+    duplicates but not for the trimmed messages (`random_s102`). The model
+    now decides such pairs in the other order as well and allows each
+    line's counters to differ by that order's outcome.
+
+  After these fixes it fails 17 of 200 seeds: 3, 4, 22, 30, 40, 43, 46,
+  51, 63, 80, 86, 91, 150, 151, 171, 175 and 189. Seeds 5, 11, 20, 29, 33,
+  42, 50, 67, 92, 102, 130, 142, 146, 148, 160, 161 and 170 now pass, seed
+  42 because `FEED_RECOVERED` is checked within the bound that the
+  interface specification gives for a hole that is not kept. Seeds 3, 4,
+  30, 40, 46 and 80 run in `make test` as known failures, and seeds 1, 2,
+  5, 6, 24, 42, 50, 67, 76, 102, 148 and 161 run there and pass (42 and 67
+  are still in the known-failure list). By first error:
+  - `random_s4` (and 3): a recovery fill whose word 7 comes first is
+    decided after a later copy of a line. At seed 4 the fill [146,147) of
+    feed 1 has its word 7 four cycles before line 2's copy [164,170), but
+    its header waits behind line 3's decision of the same feed in the same
+    cycle, and `jfh_arb` decides line 2's copy first. The copy is then a
+    duplicate and the later response [164,166) a fill, where the model, in
+    word 7 order, makes the copy a head fill. At seed 3 the fill
+    [17309,17315) of feed 2 comes seven cycles before line 1's copy
+    [17313,17316), which ends bad. The interface specification decides the
+    fill first and defers the copy behind its head lock, so the copy is a
+    head fill trimmed by 2, but `jfh_arb` counts it a duplicate. This
+    breaks the ordering rule of the interface specification (the earlier
+    header is decided first), so the fault is in `jfh_arb`.
+  - `random_s80`: the first two frames of feed 3 on line 2 end bad. Line
+    3's good copy [26397,26402) has its word 7 while line 2's [26402,26410)
+    is arriving and holds the feed's first-frame adoption, and `jfh_arb`
+    drops it as a duplicate instead of deferring it until that frame's END.
+    When that frame ends bad, the feed starts at 26410 with the next frame,
+    so [26397,26410), which line 3 delivered good, is lost without a GAP
+    record, and `FEED_GAPS` and `FEED_RECOVERED` read 12 and 4 against the
+    model's 13 and 5. The interface specification returns the feed exactly
+    to its state before an aborted frame, and a winner's END bad never
+    loses a range that the other line delivered good, so the fault is in
+    `jfh_arb`.
   - `random_s46` (feed 2) fails in `jfh_arb`. Line A's cut-through copy of
     [1953,1959) ends bad, line A's next frame opens the hole [1953,1959),
     and line B's copy takes the head lock as a head fill, under which F has
@@ -401,29 +444,21 @@ failing.
     tests its overlap with the locked range, so it is dropped. Line B's copy
     then ends bad too, F returns to 1953, and the hole is requested again.
     The interface specification asks a frame that overlaps a frame still
-    arriving to wait for that frame's END. Deferring a recovery frame that
-    overlaps a locked range ahead of every other test makes the seed pass,
-    but that change has not been through the whole suite and is not in
-    this design.
+    arriving to wait for that frame's END.
   - `random_s40`: `a_row_alias` fires in a drain, the hazard described with
     the proofs below.
-  - `random_s30` (and 43, 51, 86, 91 and 151): `a_gap_progress` still fires for
-    a head gap after the checker's cut-through rule. Not yet traced to the
-    checker or the RTL.
-  - `random_s67` (and 22, 63, 92 and 160): a request is offered for a range that
-    was never the model's head gap. Not yet traced.
-  - `random_s42`: at the disable of feed 2 a hole past the hole FIFO had
-    already been passed by a fill. `jfh_arb` keeps only the number of such
-    holes, not their ranges, and counts it lost, so `FEED_RECOVERED` reads
-    one below the model. Only the drain's GAP records of the close could
-    tell the two apart.
-  - Seed 148 is a fault of the model. `jfh_arb` moves F to the next kept
-    hole when a loss is declared, and the model applies a loss when its GAP
-    record leaves the port, so a line A frame that reached the model in the
-    cycle of that GAP record was judged against the old F.
-  - Seed 161 sends a GAP record for feed 3 after its session change that
-    the model does not expect, and seeds 50 and 102 differ in trimmed
-    messages. None of these is traced.
+  - `random_s30` (and 43, 51, 86, 91 and 151): `a_gap_progress` still fires
+    for a head gap after the checker's cut-through rule. Not yet traced to
+    the checker or the RTL.
+  - `random_s22` (and 63): a request is offered for a range that was never
+    the model's head gap. Not yet traced. Seed 67, which failed this way,
+    passes since the model times its losses.
+  - Seeds 171, 175 and 189 offer a request of feed 5, which is under quota
+    pressure, for a range that was never the model's head gap. They passed
+    before the model timed its losses, so the model's timing of a
+    declaration by refusal is the first suspect. Not yet traced.
+  - Seed 150 reads 13 trimmed messages on line 3 against the model's 17,
+    and 7 on the recovery line against 3. Not yet traced.
 - The clock is missed by `jfh_arb` alone at the small build after four
   attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
   from input ports at the 640 ps input delay. The lane path (from
