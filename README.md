@@ -457,8 +457,16 @@ failing.
     pressure, for a range that was never the model's head gap. They passed
     before the model timed its losses, so the model's timing of a
     declaration by refusal is the first suspect. Not yet traced.
-  - Seed 150 reads 13 trimmed messages on line 3 against the model's 17,
-    and 7 on the recovery line against 3. Not yet traced.
+  - Seed 150 reads 13 trimmed messages on line 3 against the model's 17.
+    Line 3's [28213,28218) of feed 3 is deferred behind the recovery fill
+    [28213,28217), whose END comes in cycle 26422. The model decides it
+    then, as a head fill trimmed by 4. `jfh_arb` first decides the next
+    response [28217,28218), whose word 7 comes 10 cycles after that END,
+    and then counts line 3's copy a duplicate. The interface specification
+    lets a deferred frame and a fresh frame go in either order when the
+    lock is released, but gives no bound on how late the fresh frame may
+    come, and the testbench allows 8 cycles. The bound is to be stated in
+    the specification before the model or `jfh_arb` is changed.
 - The clock is missed by `jfh_arb` alone at the small build after four
   attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
   from input ports at the 640 ps input delay. The lane path (from
