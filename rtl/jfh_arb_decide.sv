@@ -210,12 +210,15 @@ module jfh_arb_decide
     if (!cmp_s2_q.enabled) begin
       klass = CLASS_DROP;
     end else if (RECOVERY) begin
-      if (!cmp_s2_q.started || !cmp_s2_q.session_current || cmp_s2_q.beat ||
+      // A line frame that holds a lock over this range has already moved F past it, and its
+      // END bad would reopen the range, so the response waits for that END before it is judged.
+      if (cmp_s2_q.overlap) begin
+        klass = CLASS_DEFER;
+      end else if (!cmp_s2_q.started || !cmp_s2_q.session_current || cmp_s2_q.beat ||
           !cmp_s2_q.start_le_frontier || cmp_s2_q.frontier_eq_expected ||
           cmp_s2_q.end_le_frontier || cmp_s2_q.end_gt_expected) begin
         klass = CLASS_DUP;
-      end else if (cmp_s2_q.overlap || cmp_s2_q.tail_session || cmp_s2_q.head_held ||
-                   cmp_s2_q.fill_other ||
+      end else if (cmp_s2_q.tail_session || cmp_s2_q.head_held || cmp_s2_q.fill_other ||
                    (cmp_s2_q.tail_held && !cmp_s2_q.end_le_tail_saved)) begin
         klass = CLASS_DEFER;
       end else begin
