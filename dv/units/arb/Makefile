@@ -12,7 +12,7 @@ TESTS := in_order straddle replay fill overflow heartbeat session enable loss dr
   fill_owner line_buffer overflow_count reset abort_1514 abort_96 abort_512 abort_stalled \
   abort_cut_stalled
 TESTS += skew_latency tail_hole_fill loss_fill loss_epoch third_epoch session_order
-TESTS += pick_order end_race fill_two_holes
+TESTS += pick_order end_race fill_two_holes response_under_fill
 PROOF_TESTS := in_order straddle dr3 fill heartbeat reset
 TB := $(CURDIR)/jfh_arb_tb_pkg.sv $(CURDIR)/jfh_arb_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)

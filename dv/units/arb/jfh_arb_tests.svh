@@ -987,6 +987,57 @@ task automatic test_fill_two_holes();
   checkpoint("fill into the next hole");
 endtask
 
+// A live head fill of the head gap holds the head lock, and the recovery response for the same
+// range has its header while the fill is still arriving. The response waits for the fill's END,
+// after END bad it is the fill of the gap and after END good a duplicate.
+task automatic response_under_fill(bit fill_good, int offset, ref seq_t s);
+  jfh_arb_frame fill;
+  jfh_arb_frame response;
+  longint fill_header;
+  int duplicates;
+  send_new(LINE_A, 0, s, 10);
+  send_new(LINE_A, 0, s + 20, 10);
+  wait_rx();
+  fill = sized_frame(LINE_B, 0, s + 10, 10, 1200);
+  fill.fcs_error = !fill_good;
+  response = make_frame(REC_LINE, 0, s + 10, 10);
+  send(fill);
+  send(response, offset);
+  wait_decided(fill);
+  fill_header = cycle;
+  wait_decided(response);
+  if (cycle - fill_header != offset) begin
+    fail($sformatf("response header %0d cycles after the fill's, meant %0d", cycle - fill_header,
+                   offset));
+  end
+  duplicates = seen_duplicates[REC_LINE];
+  wait_ended(fill);
+  if (response.seen_write || seen_duplicates[REC_LINE] != duplicates) begin
+    fail($sformatf("fill good %0d offset %0d: response decided before the fill's END", fill_good,
+                   offset));
+  end
+  settle();
+  if (fill_good == response.seen_write) begin
+    fail($sformatf("fill good %0d offset %0d: response written %0d", fill_good, offset,
+                   response.seen_write));
+  end
+  s += 30;
+  expect_delivered(0, s, "response under a fill");
+  checkpoint($sformatf("response under a fill, good %0d offset %0d", fill_good, offset));
+endtask
+
+task automatic test_response_under_fill();
+  int offsets[5];
+  seq_t s;
+  offsets = '{0, 1, 2, 3, 8};
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  s = 1000;
+  for (int good = 0; good <= 1; good++) begin
+    foreach (offsets[k]) response_under_fill(1'(good), offsets[k], s);
+  end
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
     "end_race": test_end_race();
@@ -998,6 +1049,7 @@ task automatic run_decide_test(string name);
     "session_order": test_session_order();
     "pick_order": test_pick_order();
     "fill_two_holes": test_fill_two_holes();
+    "response_under_fill": test_response_under_fill();
     default: fail({"unknown test ", name});
   endcase
 endtask
