@@ -57,6 +57,9 @@ module jfh_arb
 
   logic [NLANES-1:0] try_valid;
   feed_t [NLANES-1:0] try_feed;
+  logic [NLANES-1:0] try_retry;
+  arrival_t [NLANES-1:0] try_arrival;
+  logic [NLANES-1:0] try_yield;
   logic [NLANES-1:0] valid_s2;
   feed_t [NLANES-1:0] feed_s2;
   logic [NLANES-1:0] valid_s3;
@@ -74,6 +77,16 @@ module jfh_arb
   logic [NFEEDS-1:0] dirty;
   logic [NFEEDS-1:0] close_pending;
 
+  // header arrival stamps
+  arrival_t arrival_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_q <= '0;
+    end else begin
+      arrival_q <= arrival_q + 1'b1;
+    end
+  end
+
   // pair lanes
   for (genvar p = 0; p < NPAIRS; p++) begin : g_pair
     jfh_arb_lane #(
@@ -88,14 +101,21 @@ module jfh_arb
         .gb_arb_drain_epoch(gb_arb_drain_epoch),
         .tab_lane_close_pending(close_pending),
         .tab_lane_dirty(dirty),
+        .arb_lane_arrival(arrival_q),
         .lane_lane_try_valid(try_valid),
         .lane_lane_try_feed(try_feed),
+        .lane_lane_try_retry(try_retry),
+        .lane_lane_try_arrival(try_arrival),
+        .lane_lane_try_yield(try_yield),
         .lane_lane_valid_s2(valid_s2),
         .lane_lane_feed_s2(feed_s2),
         .lane_lane_valid_s3(valid_s3),
         .lane_lane_feed_s3(feed_s3),
         .lane_tab_try_valid(try_valid[p]),
         .lane_tab_try_feed(try_feed[p]),
+        .lane_tab_try_retry(try_retry[p]),
+        .lane_tab_try_arrival(try_arrival[p]),
+        .lane_tab_try_yield(try_yield[p]),
         .lane_tab_valid_s2(valid_s2[p]),
         .lane_tab_feed_s2(feed_s2[p]),
         .lane_tab_valid_s3(valid_s3[p]),
@@ -154,14 +174,21 @@ module jfh_arb
       .gb_arb_drain_epoch(gb_arb_drain_epoch),
       .tab_lane_close_pending(close_pending),
       .tab_lane_dirty(dirty),
+      .arb_lane_arrival(arrival_q),
       .lane_lane_try_valid(try_valid),
       .lane_lane_try_feed(try_feed),
+      .lane_lane_try_retry(try_retry),
+      .lane_lane_try_arrival(try_arrival),
+      .lane_lane_try_yield(try_yield),
       .lane_lane_valid_s2(valid_s2),
       .lane_lane_feed_s2(feed_s2),
       .lane_lane_valid_s3(valid_s3),
       .lane_lane_feed_s3(feed_s3),
       .lane_tab_try_valid(try_valid[REC_LANE]),
       .lane_tab_try_feed(try_feed[REC_LANE]),
+      .lane_tab_try_retry(try_retry[REC_LANE]),
+      .lane_tab_try_arrival(try_arrival[REC_LANE]),
+      .lane_tab_try_yield(try_yield[REC_LANE]),
       .lane_tab_valid_s2(valid_s2[REC_LANE]),
       .lane_tab_feed_s2(feed_s2[REC_LANE]),
       .lane_tab_valid_s3(valid_s3[REC_LANE]),

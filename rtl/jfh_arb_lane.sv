@@ -16,18 +16,28 @@ module jfh_arb_lane
     input logic          [NFEEDS-1:0] tab_lane_close_pending,
     input logic          [NFEEDS-1:0] tab_lane_dirty,
 
-    input  logic  [NLANES-1:0] lane_lane_try_valid,
-    input  feed_t [NLANES-1:0] lane_lane_try_feed,
-    input  logic  [NLANES-1:0] lane_lane_valid_s2,
-    input  feed_t [NLANES-1:0] lane_lane_feed_s2,
-    input  logic  [NLANES-1:0] lane_lane_valid_s3,
-    input  feed_t [NLANES-1:0] lane_lane_feed_s3,
-    output logic               lane_tab_try_valid,
-    output feed_t              lane_tab_try_feed,
-    output logic               lane_tab_valid_s2,
-    output feed_t              lane_tab_feed_s2,
-    output logic               lane_tab_valid_s3,
-    output feed_t              lane_tab_feed_s3,
+    input  arrival_t              arb_lane_arrival,
+    input  logic     [NLANES-1:0] lane_lane_try_valid,
+    input  feed_t    [NLANES-1:0] lane_lane_try_feed,
+    // a pair lane reads the recovery lane's entries, and the recovery lane the yields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     [NLANES-1:0] lane_lane_try_retry,
+    input  arrival_t [NLANES-1:0] lane_lane_try_arrival,
+    input  logic     [NLANES-1:0] lane_lane_try_yield,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [NLANES-1:0] lane_lane_valid_s2,
+    input  feed_t    [NLANES-1:0] lane_lane_feed_s2,
+    input  logic     [NLANES-1:0] lane_lane_valid_s3,
+    input  feed_t    [NLANES-1:0] lane_lane_feed_s3,
+    output logic                  lane_tab_try_valid,
+    output feed_t                 lane_tab_try_feed,
+    output logic                  lane_tab_try_retry,
+    output arrival_t              lane_tab_try_arrival,
+    output logic                  lane_tab_try_yield,
+    output logic                  lane_tab_valid_s2,
+    output feed_t                 lane_tab_feed_s2,
+    output logic                  lane_tab_valid_s3,
+    output feed_t                 lane_tab_feed_s3,
 
     input logic           [NL-1:0] rx_arb_early_valid,
     input feed_t          [NL-1:0] rx_arb_early_feed,
@@ -79,6 +89,7 @@ module jfh_arb_lane
   logic [NL-1:0] cand_ended;
   logic [NL-1:0] cand_good;
   logic [NL-1:0] cand_retry;
+  arrival_t [NL-1:0] cand_arrival;
   // head entry fields serve only the output engine, absent from the recovery lane
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NL-1:0][HDRQ_W-1:0] cand_entry;
@@ -139,6 +150,7 @@ module jfh_arb_lane
     jfh_arb_linebuf u_linebuf (
         .clk(clk),
         .rst_n(rst_n),
+        .arrival(arb_lane_arrival),
         .rx_arb_early_valid(rx_arb_early_valid[i]),
         .rx_arb_early_feed(rx_arb_early_feed[i]),
         .rx_arb_hdr_valid(rx_arb_hdr_valid[i]),
@@ -152,6 +164,7 @@ module jfh_arb_lane
         .cand_good(cand_good[i]),
         .cand_retry(cand_retry[i]),
         .cand_entry(cand_entry[i]),
+        .cand_arrival(cand_arrival[i]),
         .early_read(early_read[i]),
         .early_feed(early_feed[i]),
         .decide_done(lb_done[i]),
@@ -340,9 +353,28 @@ module jfh_arb_lane
   end
 
   assign lane_tab_try_valid = try_valid;
-  assign lane_tab_try_feed  = cand_hdr[pick].feed;
+  assign lane_tab_try_feed = cand_hdr[pick].feed;
+  assign lane_tab_try_retry = cand_retry[pick];
+  assign lane_tab_try_arrival = cand_arrival[pick];
 
-  // interlock against decisions of the feed still in flight
+  // order against the recovery lane
+  // The recovery candidate goes first when it arrived earlier, and a deferred candidate gives
+  // way to one that is not. Each line's answer comes from registers, so the pick only selects it.
+  logic [NL-1:0] recovery_first;
+  always_comb begin
+    for (int i = 0; i < NL; i++) begin
+      if (RECOVERY) begin
+        recovery_first[i] = 1'b0;
+      end else if (lane_lane_try_retry[REC_LANE] == cand_retry[i]) begin
+        recovery_first[i] = arrival_before(lane_lane_try_arrival[REC_LANE], cand_arrival[i]);
+      end else begin
+        recovery_first[i] = cand_retry[i];
+      end
+    end
+  end
+  assign lane_tab_try_yield = recovery_first[pick];
+
+  // interlock against decisions of the feed still in flight, and the turn of a same-feed try
   always_comb begin
     conflict = 1'b0;
     for (int k = 0; k < NLANES; k++) begin
@@ -352,8 +384,14 @@ module jfh_arb_lane
       if (lane_lane_valid_s3[k] && (lane_lane_feed_s3[k] == lane_tab_try_feed)) begin
         conflict = 1'b1;
       end
-      if ((k < LANE) && lane_lane_try_valid[k] && (lane_lane_try_feed[k] == lane_tab_try_feed)) begin
-        conflict = 1'b1;
+      if ((k != LANE) && lane_lane_try_valid[k] && (lane_lane_try_feed[k] == lane_tab_try_feed)) begin
+        if (RECOVERY) begin
+          conflict = conflict || !lane_lane_try_yield[k];
+        end else if (k == REC_LANE) begin
+          conflict = conflict || lane_tab_try_yield;
+        end else if (k < LANE) begin
+          conflict = 1'b1;
+        end
       end
     end
   end

@@ -5,6 +5,8 @@ module jfh_arb_linebuf
     input logic clk,
     input logic rst_n,
 
+    input arrival_t arrival,
+
     input logic           rx_arb_early_valid,
     input feed_t          rx_arb_early_feed,
     input logic           rx_arb_hdr_valid,
@@ -20,6 +22,7 @@ module jfh_arb_linebuf
     output logic                        cand_good,
     output logic                        cand_retry,
     output logic           [HDRQ_W-1:0] cand_entry,
+    output arrival_t                    cand_arrival,
     output logic                        early_read,
     output feed_t                       early_feed,
 
@@ -100,6 +103,7 @@ module jfh_arb_linebuf
   jfh_arb_kind_e kind_q[HDRQ_DEPTH];
   jfh_list_e list_q[HDRQ_DEPTH];
   logic [RSV_W-1:0] pages_q[HDRQ_DEPTH];
+  arrival_t arrived_q[HDRQ_DEPTH];
   logic [HDRQ_DEPTH-1:0] ended_q;
   logic [HDRQ_DEPTH-1:0] retry_q;
   logic [HDRQ_DEPTH-1:0] epoch_q;
@@ -252,6 +256,7 @@ module jfh_arb_linebuf
 
   // consumer side
   assign cand_entry = decide_index;
+  assign cand_arrival = (decide_q != tail_q) ? arrived_q[decide_index] : arrival;
   assign head_entry = head_index;
   assign head_valid = head_q != decide_q;
   assign head_kind = kind_q[head_index];
@@ -513,6 +518,7 @@ module jfh_arb_linebuf
       feed_q[tail_index] <= rx_arb_hdr.feed;
       count_q[tail_index] <= rx_arb_hdr.count;
       area_len_q[tail_index] <= rx_arb_hdr.area_len;
+      arrived_q[tail_index] <= arrival;
       recv_feed_q <= rx_arb_hdr.feed;
       recv_seq_q <= rx_arb_hdr.seq;
       start_q[tail_index] <= alloc_ptr_q[LB_ADDR_W-1:0];

@@ -7,6 +7,10 @@ package jfh_arb_pkg;
   localparam int HOLE_PTR_W = (HOLE_DEPTH > 1) ? $clog2(HOLE_DEPTH) : 1;
   localparam int HOLE_COUNT_W = $clog2(HOLE_DEPTH + 1);
   localparam int BACKLOG_W = $clog2(NPAGES * PAGE_ROWS + 2 * NRX * HDRQ_DEPTH + 1);
+  // headers more than 2 ** (ARRIVAL_W - 1) - 1 cycles apart are ordered freely
+  localparam int ARRIVAL_W = 9;
+
+  typedef logic [ARRIVAL_W-1:0] arrival_t;
 
   typedef enum logic [1:0] {
     KIND_DROP = 2'd0,
@@ -128,6 +132,12 @@ package jfh_arb_pkg;
     words = (AREA_WORDS_W + 2)'(area_words(area_len)) + (AREA_WORDS_W + 2)'(2 + ROW_WORDS - 1);
     rows  = words >> $clog2(ROW_WORDS);
     return RSV_W'((rows + (AREA_WORDS_W + 2)'(PAGE_ROWS - 1)) >> $clog2(PAGE_ROWS));
+  endfunction
+
+  function automatic logic arrival_before(input arrival_t a, input arrival_t b);
+    arrival_t distance;
+    distance = b - a;
+    return (distance != '0) && !distance[ARRIVAL_W-1];
   endfunction
 
   function automatic logic ranges_overlap(input jfh_arb_range_t a, input jfh_arb_range_t b);
