@@ -72,6 +72,7 @@ module jfh_arb_feed
   logic tail_end;
   logic tail_good;
   seq_t hole_end;
+  logic unkept_passed;
 
   assign upd = lane_feed_update_s3;
 
@@ -82,6 +83,13 @@ module jfh_arb_feed
   assign committed_count = cur_q.hole_count - HOLE_COUNT_W'(cur_q.tail.valid && cur_q.tail.pushed);
   assign feed_tab_hole_end = cur_q.holes[cur_q.hole_head].last_end;
   assign hole_end = cur_q.holes[cur_q.hole_head].last_end;
+
+  // Every hole past the FIFO lies before gap_hi, and only a fill moves F_fill past one the drain
+  // has not reported, so once F_fill reaches gap_hi with the locks free all of them were filled.
+  assign unkept_passed = cur_q.overflow && (cur_q.unkept != '0) && (cur_q.hole_count == '0) &&
+      !cur_q.head.valid && !cur_q.tail.valid && seq_at_or_before(
+      cur_q.gap_hi, cur_q.fill
+  );
 
   // a declaration applies only to the committed head hole of its epoch; each feed compares its
   // own entry so the serial compares do not sit behind the feed multiplexer
@@ -356,6 +364,11 @@ module jfh_arb_feed
       end
     end
 
+    if (unkept_passed) begin
+      nx.recovered_pending = nx.recovered_pending + (UNKEPT_W + 1)'(nx.unkept);
+      nx.unkept = '0;
+    end
+
     // backlog and fill ownership
     nx.backlog = nx.backlog - BACKLOG_W'(gb_feed_drained) - BACKLOG_W'(gb_feed_retire_bad);
     nx.fill_pending = nx.fill_pending - $bits(nx.fill_pending)'(gb_feed_retire_fill);
@@ -391,9 +404,12 @@ module jfh_arb_feed
     // disable once no decision is in flight, the locks are free and every buffered frame has
     // joined its list
     // The drain ends a disable when the lists are empty, so a frame still on its way would be
-    // stranded, and a fill not yet listed would be covered by the disable's GAP.
-    if (!csr_feed_cfg.enable && nx.started && !nx.closed && !nx.head.valid && !nx.tail.valid &&
-        (unjoined_next == '0) && !tab_feed_decide_busy) begin
+    // stranded, and a fill not yet listed would be covered by the disable's GAP. The locks must
+    // also have been free for a cycle, so that the holes past the FIFO that fills passed have
+    // been counted as recovered.
+    if (!csr_feed_cfg.enable && nx.started && !nx.closed && !cur_q.head.valid &&
+        !cur_q.tail.valid && !nx.head.valid && !nx.tail.valid && (unjoined_next == '0) &&
+        !tab_feed_decide_busy) begin
       nx.closed = 1'b1;
       evt.dropped = HOLE_CNT_W'(nx.hole_count) + HOLE_CNT_W'(nx.unkept);
       nx.hole_count = '0;
