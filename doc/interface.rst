@@ -224,7 +224,9 @@ no previous session is kept.
 Duplicates and trimmed messages are counted per line, by the outcome that
 these rules give the frame, whatever its own status. A copy that ends bad is
 therefore counted as a duplicate when the rules make it one, whether its END
-came before or after its decision. A recovery-line frame is accepted only
+came before or after its decision. Step 2 applies to recovery-line frames
+too, ahead of the head-gap test below, so a response that overlaps a frame
+still arriving waits for that frame's END. A recovery-line frame is accepted only
 when it carries the current session and lies at the head gap: s at or before
 F, F before N, e after F, and e at or before N. A response that reaches past
 N would be a head fill that moves F past N. Every other recovery frame of an enabled feed
@@ -528,12 +530,17 @@ a header that waits behind its own line's   the earlier header is decided first.
 deferred frame, a decision in flight or a   deferred frame itself gives up its place
 hazard, and a later header of the other
 line
+a recovery header and a live header of one  the earlier header is decided first, and the live
+feed, ready to be decided in one cycle      header when both arrived in the same cycle. A
+                                            deferred header gives up its place. A header that
+                                            waits behind its own line's decision in flight
+                                            may be passed by a later header of the other lane
 live frame and a drained frame for a pair   the live frame is cut through only if its feed has
                                             nothing buffered and the output is idle; otherwise
                                             it is buffered. Either way the feed's order holds
 a frame inside the hole that a live append  the frame is decided after the append's END, as
-of the other line opened, and that append's a duplicate after END good and as new data after
-END                                         END bad
+of the other line opened, and that          a duplicate after END good and as new data after
+append's END                                END bad
 recovery fill and a live append, one feed   a fill that ends at or before the N that the
                                             append found proceeds without waiting. Any other
                                             fill, including one of a hole that the append

@@ -238,7 +238,14 @@ the FIFO and the holes past it that the drain has not yet reported, which
 ``jfh_arb`` counts up to 7 per feed. A hole that did not fit and that the drain
 never reported has been passed by fills when the backlog drains, so
 ``jfh_arb`` counts such holes and reports one ``filled`` event for each, one
-per cycle, when ``hole_overflow`` clears. A hole removed by a
+per cycle, when ``hole_overflow`` clears. Every such hole ends at or before
+gap_hi, so the same events are reported as soon as F_fill reaches gap_hi
+with both locks free, which a response to the whole request does. A disable
+is closed only after the locks have been free for a cycle, so it never counts
+these holes as dropped. A fill that passes some of them and stops short of
+gap_hi leaves them counted, because ``jfh_arb`` keeps their number and not
+their ranges, and a disable or session change before the backlog drains then
+reports them as ``dropped``. A hole removed by a
 loss that ``jfh_recover`` declared is reported by neither, because
 ``jfh_recover`` counts it when ``arb_rec_loss_ready`` takes the declaration.
 
@@ -404,6 +411,23 @@ frame goes ahead of a deferred one, and two deferred frames take turns. The
 hold is decoded from flops (the counts, the undecided counts and the
 candidate's entry) and from line A's ingress header valid, which stands in
 for its admission, so it adds no compare to the pick.
+
+Only one lane may fire a decision on a feed in a cycle. Pair lanes never
+share a feed, so they keep a fixed order among themselves, but a pair lane
+and the recovery lane that try the same feed in one cycle are ordered by
+arrival. Every header queue entry holds an arrival stamp of ``ARRIVAL_W``
+(9) bits, taken from a counter in ``jfh_arb`` when the header is accepted,
+and a header decided in its arrival cycle carries the counter itself. The
+recovery candidate goes first when its stamp is earlier and neither or both
+candidates are deferred retries, or when only the pair candidate is a
+deferred retry. On equal stamps the pair lane goes first. Each pair lane compares the recovery
+candidate with both of its lines' candidates from flops and hands the
+answer for its pick to the recovery lane (``lane_tab_try_yield``), so the
+pick only selects a precomputed bit beside the feed compare. Stamps more
+than 255 cycles apart wrap and may be ordered either way. The order applies
+to tries in the same cycle only: a recovery header that waits behind its own
+line's decision in flight or a fetch holds no pair header back, and the
+reverse.
 
 Feed rules that settle open cases
 ---------------------------------

@@ -22,12 +22,13 @@ run                                       states      rules fired   check time  
 feed model, heartbeat and session plan    7,118,177   46,441,536    332 s       passed
 feed model, plan of single frames         9,372,904   59,256,271    426 s       passed
 feed model, plan of three sessions        1,109,375   6,946,305     24 s        passed
-feed table pipeline model                 72,622      1,506,544     175 s       passed
+feed table pipeline model                 74,130      1,531,592     199 s       passed
 ========================================  ==========  ============  ==========  ========
 
 The runs used two checker threads on a machine shared with other builds, so
 the wall-clock times above are long. The plans took 225 s, 286 s and 35 s of
-CPU time and the pipeline model 125 s. The first two plans reach nearly the
+CPU time. The pipeline model was run again with one checker thread after the
+recovery lane was ordered by arrival, and took 133 s of CPU time. The first two plans reach nearly the
 state counts of the earlier model (7,123,363 and 9,393,763), whose runs took
 249 s and 281 s on an idle 8-core machine of the project, so they stay close
 to the five-minute limit. The times exclude compiling the generated C, which
@@ -181,9 +182,10 @@ forwarding. Every cycle is one rule, in this order:
 #. Decisions at s3 are resolved and written. A deferred frame returns to its
    line, and a frame that ended bad before its write changes nothing.
 #. Decisions at s1 are classified on the entry they read.
-#. One line of the pair fires, or else the recovery line, unless a decision
-   that writes the entry is at s2 or s3, or the line's read took place in a
-   cycle in which the entry was written.
+#. One ready line fires, unless a decision that writes the entry is at s2 or
+   s3, or the line's read took place in a cycle in which the entry was
+   written. The line is chosen freely, which covers the arrival order that
+   ``jfh_arb`` uses between the recovery lane and the pair.
 #. D may move up to the committed F_fill.
 #. New frames arrive or are lost, and every waiting line reads the entry as
    it stood in this cycle.

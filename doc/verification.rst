@@ -708,6 +708,10 @@ pick_order           a header queued behind its own line's deferred copy is deci
 fill_two_holes       a recovery frame closes two adjacent holes at once, and a line
                      B fill closes the head hole and ends inside the next, which
                      stays the head gap from the fill's end
+response_under_fill  line B's head fill of the head gap is in flight when the
+                     recovery response for the same range arrives 0, 1, 2, 3 and
+                     8 cycles later; the response waits for the fill's END and is
+                     the fill after END bad and a duplicate after END good
 random               A/B traffic on three feeds of both pairs with aborts, losses
                      on one line and output holds; delivery only
 random_recovery      both lines sometimes lose a frame, which a recovery response

@@ -418,7 +418,6 @@ ruleset ea: 0..2; eb: 0..2; er: 0..1; xa: 0..2; xb: 0..2; xr: 0..2; grant: boole
   var wrote: boolean;
   var held: boolean;
   var dup: boolean;
-  var fire_pair: boolean;
   var before: rec_t;
   begin
     before := table;
@@ -457,15 +456,15 @@ ruleset ea: 0..2; eb: 0..2; er: 0..1; xa: 0..2; xb: 0..2; xr: 0..2; grant: boole
       endif;
     endfor;
 
-    -- one line of the pair fires, the recovery lane only when the pair lane does not try
-    fire_pair := false;
+    -- one line fires, and the pick stands for the arrival order, so the recovery lane may go
+    -- ahead of a pair line that is ready in the same cycle
     if !held then
       if pick != LR & ready(pick) then
         cover "decision fires behind a duplicate" dup;
         line[pick].st := S1;
-        fire_pair := true;
       endif;
-      if !fire_pair & !ready(LA) & !ready(LB) & ready(LR) then
+      if pick = LR & ready(LR) then
+        cover "recovery lane ahead of a ready pair line" ready(LA) | ready(LB);
         line[LR].st := S1;
       endif;
     endif;

@@ -213,7 +213,7 @@ a loaded machine), and the induction rows from runs by hand.
 | feed rules, heartbeat and session plan | 7,118,177 | passed | `make model` |
 | feed rules, plan of single frames | 9,372,904 | passed | `make model` |
 | feed rules, three sessions (third session refused while the old epoch drains) | 1,109,375 | passed | `make model` |
-| feed table pipeline, holds as built | 72,622 | passed | `make model` |
+| feed table pipeline, holds as built | 74,130 | passed | `make model` |
 
 Synthesis runs one unit at a time (Yosys with the slang front end, ASAP7,
 OpenSTA at the slow corner at 2.56 ns with 25 % input and output delays,
@@ -376,15 +376,15 @@ failing.
   on its first run. Three faults it found are fixed (a fill that closes two
   holes, `FEED_LOST` at a session change, and the gap bound of the checker
   behind a cut-through frame), and on this design it fails 30 of 200 seeds:
-  4, 5, 11, 20, 22, 29, 30, 33, 40, 42, 43, 46, 50, 51, 63, 67, 80, 86, 91, 92, 102, 130, 142, 146, 148, 150, 151, 160, 161 and 170. Seeds 4, 5, 30, 40, 42, 46 and 67 run in `make test` as known
-  failures, with seeds 1 to 3, 6, 24 and 76, which pass. By first error:
-  - `random_s4`: the recovery fill [146,147) of feed 1 has its word 7 four
-    cycles before line 2's copy [164,170), but its header waits behind line
-    3's decision of the same feed in the same cycle, and `jfh_arb` decides
-    line 2's copy first. The copy is then a duplicate and the later response
-    [164,166) a fill, where the model, in word 7 order, makes the copy a
-    head fill. This breaks the ordering rule of the interface specification
-    (the earlier header is decided first), so the fault is in `jfh_arb`.
+  4, 5, 11, 20, 22, 29, 30, 33, 40, 42, 43, 46, 50, 51, 63, 67, 80, 86, 91, 92, 102, 130, 142, 146, 148, 150, 151, 160, 161 and 170. Three
+  faults of `jfh_arb` behind seeds 4, 42 and 46 have been fixed since (a
+  recovery header decided after a later live header of its feed, holes past
+  the hole FIFO that a fill had passed counted as lost at a disable, and a
+  recovery frame judged a duplicate before its overlap with a locked
+  range), and the three seeds pass in `make test`. The 200 seeds were not
+  run again after these fixes. Seeds 5, 30, 40 and 67 run in `make test` as
+  known failures, with seeds 1 to 4, 6, 24, 42, 46 and 76, which pass. By
+  first error:
   - `random_s5`: line 1's copy [912,919) of feed 0 holds sequences between
     the port's D and D. `jfh_arb` counts it a duplicate against D, and the
     model, which takes D from the records at the port, makes it a head fill.
@@ -392,19 +392,7 @@ failing.
     meets the lead, but the test compares the pair's duplicates exactly, so
     the testbench is to be changed. Seeds 11, 20, 29, 33, 80, 130, 142, 146,
     150 and 170 also end with duplicates 1 or 2 from the model and were
-    not traced to one of these two causes.
-  - `random_s46` (feed 2) fails in `jfh_arb`. Line A's cut-through copy of
-    [1953,1959) ends bad, line A's next frame opens the hole [1953,1959),
-    and line B's copy takes the head lock as a head fill, under which F has
-    moved ahead to 1979. The recovery frame for [1953,1959) arrives while
-    that lock is held, and the decision tests it as a duplicate before it
-    tests its overlap with the locked range, so it is dropped. Line B's copy
-    then ends bad too, F returns to 1953, and the hole is requested again.
-    The interface specification asks a frame that overlaps a frame still
-    arriving to wait for that frame's END. Deferring a recovery frame that
-    overlaps a locked range ahead of every other test makes the seed pass,
-    but that change has not been through the whole suite and is not in
-    this design.
+    not traced to this cause or to the decision order fixed for seed 4.
   - `random_s40`: `a_row_alias` fires in a drain, the hazard described with
     the proofs below.
   - `random_s30` (and 43, 51, 86, 91 and 151): `a_gap_progress` still fires for
@@ -412,11 +400,6 @@ failing.
     checker or the RTL.
   - `random_s67` (and 22, 63, 92 and 160): a request is offered for a range that
     was never the model's head gap. Not yet traced.
-  - `random_s42`: at the disable of feed 2 a hole past the hole FIFO had
-    already been passed by a fill. `jfh_arb` keeps only the number of such
-    holes, not their ranges, and counts it lost, so `FEED_RECOVERED` reads
-    one below the model. Only the drain's GAP records of the close could
-    tell the two apart.
   - Seed 148 is a fault of the model. `jfh_arb` moves F to the next kept
     hole when a loss is declared, and the model applies a loss when its GAP
     record leaves the port, so a line A frame that reached the model in the
@@ -424,6 +407,20 @@ failing.
   - Seed 161 sends a GAP record for feed 3 after its session change that
     the model does not expect, and seeds 50 and 102 differ in trimmed
     messages. None of these is traced.
+- `FEED_RECOVERED` and `FEED_LOST` are exact at a disable or a session
+  change only when every hole past the hole FIFO has been reported by the
+  drain or passed by fills up to gap_hi. `jfh_arb` keeps the number of
+  such holes and not their ranges, so when a fill passes some of them and
+  stops short of gap_hi (a response split over frames, with the disable
+  between them), the passed holes are counted lost instead of recovered.
+  Counting them exactly needs their ranges in `jfh_arb`, or the number of
+  GAP records of the drain's close reported back from `jfh_gapbuf`, and the
+  architecture gives `jfh_arb` neither. No test reaches this case.
+- The arrival order between the recovery lane and a pair lane holds for
+  headers of one feed that are ready to be decided in the same cycle, and
+  for stamps less than 256 cycles apart. A recovery header that waits
+  behind its own line's decision in flight or a header fetch can still be
+  passed by a later live header of its feed, and the reverse.
 - The clock is missed by `jfh_arb` alone at the small build after four
   attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
   from input ports at the 640 ps input delay. The lane path (from
