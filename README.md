@@ -415,7 +415,7 @@ failing.
   between them), the passed holes are counted lost instead of recovered.
   Counting them exactly needs their ranges in `jfh_arb`, or the number of
   GAP records of the drain's close reported back from `jfh_gapbuf`, and the
-  architecture gives `jfh_arb` neither. No test reaches this case.
+  architecture gives `jfh_arb` neither. No test covers this case.
 - The arrival order between the recovery lane and a pair lane holds for
   headers of one feed that are ready to be decided in the same cycle, and
   for stamps less than 256 cycles apart. A recovery header that waits
