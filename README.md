@@ -110,7 +110,7 @@ they were taken on.
 | throughput, both lines of every pair at full rate, 96-byte frames, large build | nothing lost, output keeps up | 3,840 frames and 10,945 output beats in 6,485 cycles, nothing buffered or lost | `make test`, `throughput` |
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
-| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
+| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-66.0 ps at the small build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
 | random mix, seeds 1 to 200, small build | every record and counter as the model | 170 seeds passed, 30 failed (see the known issues); 74 failed on the first run, before three fixes | `make random-seeds SEEDS=200` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.7 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
@@ -231,6 +231,7 @@ files. Each row names the state of the design it was taken on.
 | `jfh_arb`, second attempt (feed view formed from the feed registers) | small | 404,625 | 35,939 | 53,814.3 | -203.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, third attempt (loss close registered) | small | 415,007 | 37,387 | 55,302.4 | -321.7 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, fourth attempt, before the fixes of the random runs | small | 417,994 | 38,199 | 55,844.1 | -62.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_arb`, fifth attempt, with arrival stamps in the header queues, this design | small | 428,459 | 39,683 | 57,288.7 | -66.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_gapbuf`, first attempt (with 32 fakeram7_256x256 and 16 fakeregfile_128x64) | small | 312,770 | 35,133 | 131,720.7 | -2,194.8 ps (missed) | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf`, second attempt, before the two fixes of the unit seed runs | small | 308,775 | 38,264 | 132,026.7 | +455.0 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf_rsv` | small | 7,127 | 456 | 881.9 | +756.5 ps | `make synth UNIT=jfh_gapbuf_rsv BUILD_SIZE=small` |
@@ -260,7 +261,12 @@ design, reads a decision's end state from its queued header only and picks
 headers in arrival order. It misses by 62.0 ps from a header's input
 (`rx_arb_hdr`) through the line buffer's admission into the decision's
 registered serial compares, and the
-feed table by 10.6 ps. `jfh_arb` runs took 22 to 48 minutes and 1.4 GB.
+feed table by 10.6 ps. The fifth attempt, on this design, adds a 9-bit
+arrival stamp to every header queue entry and orders the recovery lane
+against the pair lanes by it. It misses by 66.0 ps on the same path from
+`rx_arb_hdr` into `cmp_s2_q`, which passes through none of the new logic,
+and the feed table meets the clock at +54.9 ps and the recovery lane at
++210.4 ps. `jfh_arb` runs took 22 to 48 minutes and 1.4 GB.
 
 The first whole small build took 88 minutes and 7.9 GB. Its worst path ran
 from a line buffer's allocation pointer through the buffer decision (the
@@ -421,13 +427,13 @@ failing.
   for stamps less than 256 cycles apart. A recovery header that waits
   behind its own line's decision in flight or a header fetch can still be
   passed by a later live header of its feed, and the reverse.
-- The clock is missed by `jfh_arb` alone at the small build after four
-  attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
-  from input ports at the 640 ps input delay. The lane path (from
-  `rx_arb_hdr` through the line buffer's admission and the candidate
-  select into `cmp_s2_q`) is met inside the whole small build at +60.1 ps,
-  because `rx_arb_hdr` leaves a flop of `jfh_line_rx`. The feed table path
-  is the second half of the loss declaration loop.
+- The clock is missed by `jfh_arb` alone at the small build after five
+  attempts, by 66.0 ps on a path from an input port at the 640 ps input
+  delay (62.0 ps in the fourth attempt, when its feed table also missed by
+  10.6 ps on the second half of the loss declaration loop). The lane path
+  (from `rx_arb_hdr` through the line buffer's admission and the candidate
+  select into `cmp_s2_q`) was met inside the last whole small build at
+  +60.1 ps, because `rx_arb_hdr` leaves a flop of `jfh_line_rx`.
 - The second whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`)
   missed by 548.6 ps on the loss declaration loop from a feed's state in
   `jfh_arb` through `jfh_recover`'s tag select and back into the feed
