@@ -1172,9 +1172,10 @@ Surviving mutants
 ~~~~~~~~~~~~~~~~~
 
 Eight rows had no catching test: seven survived every candidate test of
-their unit, and the search for M08 had not finished. Six now have a test
-written from the specification, which passes on the design and fails on the
-mutant, and two are waived.
+their unit, and M08 survived the top-level tests once the deferral of a
+frame in a tail holder's hole covered most of what its overlap test did. Six
+now have a test written from the specification, which passes on the design
+and fails on the mutant, and two are waived.
 
 ======  ==============================================  ==============================================
 row     fault                                           disposition
@@ -1184,9 +1185,10 @@ M04     output register loaded only when empty and      ``out_offer_stalled``: w
                                                         next record's first beat must still be offered
 M05     no word advance when the next field lies past   waived
         the word
-M08     a frame counted as overlapping a lock only      ``append_abort_replay``: line B's copies of
-        when it overlaps both locks                     appended line A frames that end bad wait for
-                                                        them and replay the range
+M08     a frame counted as overlapping a lock only      ``arb_response_under_fill``: a recovery
+        when it overlaps both locks                     response for the range of a live head fill
+                                                        in flight waits for the fill's END and fills
+                                                        the gap after END bad
 M18     a feed held for a pending loss only once its    ``loss_behind_backlog``: two pairs of holes
         GAP has been issued                             are lost while the data before them waits
                                                         for a slowed or stopped output

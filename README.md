@@ -114,7 +114,7 @@ they were taken on.
 | random mix, seeds 1 to 200, small build | every record and counter as the model | 170 seeds passed, 30 failed (see the known issues); 74 failed on the first run, before three fixes | `make random-seeds SEEDS=200` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.7 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
-| mutants | 30, each killed by its catching test | 26 killed and 2 waived in the CI run; M14, re-pointed at its changed statement, killed by `skew` alone; M08 survives `append_abort_replay` and 12 other top-level tests on this design and is assigned to the `jfh_arb` unit suite, whose run had not finished (see the known issues) | `make mutants` |
+| mutants | 30, each killed by its catching test | 26 killed and 2 waived in the CI run; M14, re-pointed at its changed statement, killed by `skew` alone; M08 survives `append_abort_replay` and 12 other top-level tests and is killed by the unit test `arb_response_under_fill`, run alone on this design (see the known issues) | `make mutants` |
 
 The random tests of the unit testbenches also ran at seeds 1 to 200 each
 with `make unit-seeds`, outside CI, on 8 cores beside other builds, and
@@ -493,11 +493,10 @@ failing.
   to `random_s3`, `random_s6`, `abort_hole_copy`, `review_sr6`,
   `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `sametime`,
   `hazard_tail` and `cover_retry`, because the deferral of a frame in the
-  tail holder's hole now covers most of what the overlap test did. Its row
-  names the `jfh_arb` unit suite, whose run on the mutant had not finished
-  when this was written. A frame of the other line that overlaps a line
-  fill in flight, where the fill ends bad, is the case that should tell it
-  apart.
+  tail holder's hole covers most of what the overlap test did. The unit
+  test `arb_response_under_fill` kills it (`dv/mutants/run.sh` with that
+  test alone, on this design), and its row now names that test. The whole
+  `make mutants` was not run again.
 - Mutants M05 (`jfh_out_walk`) and M20 (`jfh_gapbuf_link`) are waived with
   their reasons in `dv/mutants/waived.tsv`. eqy proves M20 equivalent only
   at the proof build, where both scan directions give the same grant, and
