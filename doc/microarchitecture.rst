@@ -412,22 +412,25 @@ hold is decoded from flops (the counts, the undecided counts and the
 candidate's entry) and from line A's ingress header valid, which stands in
 for its admission, so it adds no compare to the pick.
 
-Only one lane may fire a decision on a feed in a cycle. Pair lanes never
-share a feed, so they keep a fixed order among themselves, but a pair lane
-and the recovery lane that try the same feed in one cycle are ordered by
-arrival. Every header queue entry holds an arrival stamp of ``ARRIVAL_W``
-(9) bits, taken from a counter in ``jfh_arb`` when the header is accepted,
-and a header decided in its arrival cycle carries the counter itself. The
-recovery candidate goes first when its stamp is earlier and neither or both
-candidates are deferred retries, or when only the pair candidate is a
-deferred retry. On equal stamps the pair lane goes first. Each pair lane compares the recovery
-candidate with both of its lines' candidates from flops and hands the
-answer for its pick to the recovery lane (``lane_tab_try_yield``), so the
-pick only selects a precomputed bit beside the feed compare. Stamps more
-than 255 cycles apart wrap and may be ordered either way. The order applies
-to tries in the same cycle only: a recovery header that waits behind its own
-line's decision in flight or a fetch holds no pair header back, and the
-reverse.
+Only one lane may fire a decision on a feed in a cycle. Pair lanes keep a
+fixed order among themselves, which matters only for a header of a feed that
+has moved to another pair, and a pair lane and the recovery lane that try
+the same feed in one cycle are ordered by arrival. Only the lane of the
+feed's own pair takes part in that order. Another pair lane drops the frame
+without a write, and ordering it as well could close a loop with the fixed
+order in which no lane fires. Every header queue entry holds an arrival
+stamp of ``ARRIVAL_W`` (9) bits, taken from a counter in ``jfh_arb`` when
+the header is accepted, and a header decided in its arrival cycle carries
+the counter itself. The recovery candidate goes first when its stamp is
+earlier and neither or both candidates are deferred retries, or when only
+the pair candidate is a deferred retry. On equal stamps the pair lane goes
+first. Each pair lane compares the recovery candidate with both of its
+lines' candidates from flops and hands the answer for its pick to the
+recovery lane (``lane_tab_try_yield``), so the pick only selects a
+precomputed bit beside the feed compare. Stamps more than 255 cycles apart
+wrap and may be ordered either way. The order applies to tries in the same
+cycle only: a recovery header that waits behind its own line's decision in
+flight or a fetch holds no pair header back, and the reverse.
 
 Feed rules that settle open cases
 ---------------------------------

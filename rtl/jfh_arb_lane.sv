@@ -360,10 +360,15 @@ module jfh_arb_lane
   // order against the recovery lane
   // The recovery candidate goes first when it arrived earlier, and a deferred candidate gives
   // way to one that is not. Each line's answer comes from registers, so the pick only selects it.
+  // Only the lane of the feed's pair is ordered against the recovery lane. Another pair lane
+  // drops the frame without a write, and ordering it too could close a loop with the fixed
+  // order of the pair lanes, in which no lane fires.
+  logic [NL-1:0] owned;
   logic [NL-1:0] recovery_first;
   always_comb begin
     for (int i = 0; i < NL; i++) begin
-      if (RECOVERY) begin
+      owned[i] = !RECOVERY && (read_pair_q[i] == pair_t'(LANE));
+      if (!owned[i]) begin
         recovery_first[i] = 1'b0;
       end else if (lane_lane_try_retry[REC_LANE] == cand_retry[i]) begin
         recovery_first[i] = arrival_before(lane_lane_try_arrival[REC_LANE], cand_arrival[i]);
@@ -372,7 +377,7 @@ module jfh_arb_lane
       end
     end
   end
-  assign lane_tab_try_yield = recovery_first[pick];
+  assign lane_tab_try_yield = !owned[pick] || recovery_first[pick];
 
   // interlock against decisions of the feed still in flight, and the turn of a same-feed try
   always_comb begin
@@ -388,7 +393,7 @@ module jfh_arb_lane
         if (RECOVERY) begin
           conflict = conflict || !lane_lane_try_yield[k];
         end else if (k == REC_LANE) begin
-          conflict = conflict || lane_tab_try_yield;
+          conflict = conflict || recovery_first[pick];
         end else if (k < LANE) begin
           conflict = 1'b1;
         end
