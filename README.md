@@ -231,7 +231,7 @@ files. Each row names the state of the design it was taken on.
 | `jfh_arb`, second attempt (feed view formed from the feed registers) | small | 404,625 | 35,939 | 53,814.3 | -203.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, third attempt (loss close registered) | small | 415,007 | 37,387 | 55,302.4 | -321.7 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, fourth attempt, before the fixes of the random runs | small | 417,994 | 38,199 | 55,844.1 | -62.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
-| `jfh_arb`, fifth attempt, with arrival stamps in the header queues, this design | small | 428,459 | 39,683 | 57,288.7 | -66.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_arb`, fifth attempt, with arrival stamps in the header queues, before the recovery order was limited to the feed's own pair lane | small | 428,459 | 39,683 | 57,288.7 | -66.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_gapbuf`, first attempt (with 32 fakeram7_256x256 and 16 fakeregfile_128x64) | small | 312,770 | 35,133 | 131,720.7 | -2,194.8 ps (missed) | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf`, second attempt, before the two fixes of the unit seed runs | small | 308,775 | 38,264 | 132,026.7 | +455.0 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf_rsv` | small | 7,127 | 456 | 881.9 | +756.5 ps | `make synth UNIT=jfh_gapbuf_rsv BUILD_SIZE=small` |
@@ -261,9 +261,11 @@ design, reads a decision's end state from its queued header only and picks
 headers in arrival order. It misses by 62.0 ps from a header's input
 (`rx_arb_hdr`) through the line buffer's admission into the decision's
 registered serial compares, and the
-feed table by 10.6 ps. The fifth attempt, on this design, adds a 9-bit
-arrival stamp to every header queue entry and orders the recovery lane
-against the pair lanes by it. It misses by 66.0 ps on the same path from
+feed table by 10.6 ps. The fifth attempt adds a 9-bit arrival stamp to
+every header queue entry and orders the recovery lane against the pair
+lanes by it. It ran before that order was limited to the lane of the
+feed's own pair, which adds a 3-bit compare of registers per line beside
+the stamp compare, and was not run again after that change. It misses by 66.0 ps on the same path from
 `rx_arb_hdr` into `cmp_s2_q`, which passes through none of the new logic,
 and the feed table meets the clock at +54.9 ps and the recovery lane at
 +210.4 ps. `jfh_arb` runs took 22 to 48 minutes and 1.4 GB.
