@@ -789,6 +789,10 @@ pick_order           a header queued behind its own line's deferred copy is deci
 fill_two_holes       a recovery frame closes two adjacent holes at once, and a line
                      B fill closes the head hole and ends inside the next, which
                      stays the head gap from the fill's end
+response_under_fill  line B's head fill of the head gap is in flight when the
+                     recovery response for the same range arrives 0, 1, 2, 3 and
+                     8 cycles later; the response waits for the fill's END and is
+                     the fill after END bad and a duplicate after END good
 random               A/B traffic on three feeds of both pairs with aborts, losses
                      on one line and output holds; delivery only
 random_recovery      both lines sometimes lose a frame, which a recovery response
@@ -1261,9 +1265,10 @@ Surviving mutants
 ~~~~~~~~~~~~~~~~~
 
 Eight rows had no catching test: seven survived every candidate test of
-their unit, and the search for M08 had not finished. Six now have a test
-written from the specification, which passes on the design and fails on the
-mutant, and two are waived.
+their unit, and M08 survived the top-level tests once the deferral of a
+frame in a tail holder's hole covered most of what its overlap test did. Six
+now have a test written from the specification, which passes on the design
+and fails on the mutant, and two are waived.
 
 ======  ==============================================  ==============================================
 row     fault                                           disposition
@@ -1273,9 +1278,10 @@ M04     output register loaded only when empty and      ``out_offer_stalled``: w
                                                         next record's first beat must still be offered
 M05     no word advance when the next field lies past   waived
         the word
-M08     a frame counted as overlapping a lock only      ``append_abort_replay``: line B's copies of
-        when it overlaps both locks                     appended line A frames that end bad wait for
-                                                        them and replay the range
+M08     a frame counted as overlapping a lock only      ``arb_response_under_fill``: a recovery
+        when it overlaps both locks                     response for the range of a live head fill
+                                                        in flight waits for the fill's END and fills
+                                                        the gap after END bad
 M18     a feed held for a pending loss only once its    ``loss_behind_backlog``: two pairs of holes
         GAP has been issued                             are lost while the data before them waits
                                                         for a slowed or stopped output

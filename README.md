@@ -110,11 +110,11 @@ they were taken on.
 | throughput, both lines of every pair at full rate, 96-byte frames, large build | nothing lost, output keeps up | 3,840 frames and 10,945 output beats in 6,485 cycles, nothing buffered or lost | `make test`, `throughput` |
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
-| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
+| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-66.0 ps at the small build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
 | random mix, seeds 1 to 200, small build | every record and counter as the model | 177 seeds passed, 23 failed on the design before the drain's stream id fix, and seed 40 passes since that fix (see the known issues); 74 failed on the first run, before three fixes of the design and two of the checkers | `make random-seeds SEEDS=200` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.7 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
-| mutants | 30, each killed by its catching test | 26 killed and 2 waived in the CI run; M14, re-pointed at its changed statement, killed by `skew` alone; M08 survives `append_abort_replay` and 12 other top-level tests on this design and is assigned to the `jfh_arb` unit suite, whose run had not finished (see the known issues) | `make mutants` |
+| mutants | 30, each killed by its catching test | 26 killed and 2 waived in the CI run; M14, re-pointed at its changed statement, killed by `skew` alone; M08 survives `append_abort_replay` and 12 other top-level tests and is killed by the unit test `arb_response_under_fill`, run alone on this design (see the known issues) | `make mutants` |
 
 The random tests of the unit testbenches also ran at seeds 1 to 200 each
 with `make unit-seeds`, outside CI, on 8 cores beside other builds, and
@@ -215,7 +215,7 @@ a loaded machine), and the induction rows from runs by hand.
 | feed rules, heartbeat and session plan | 7,118,177 | passed | `make model` |
 | feed rules, plan of single frames | 9,372,904 | passed | `make model` |
 | feed rules, three sessions (third session refused while the old epoch drains) | 1,109,375 | passed | `make model` |
-| feed table pipeline, holds as built | 72,622 | passed | `make model` |
+| feed table pipeline, holds as built | 74,130 | passed | `make model` |
 
 Synthesis runs one unit at a time (Yosys with the slang front end, ASAP7,
 OpenSTA at the slow corner at 2.56 ns with 25 % input and output delays,
@@ -233,6 +233,7 @@ files. Each row names the state of the design it was taken on.
 | `jfh_arb`, second attempt (feed view formed from the feed registers) | small | 404,625 | 35,939 | 53,814.3 | -203.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, third attempt (loss close registered) | small | 415,007 | 37,387 | 55,302.4 | -321.7 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, fourth attempt, before the fixes of the random runs | small | 417,994 | 38,199 | 55,844.1 | -62.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_arb`, fifth attempt, with arrival stamps in the header queues, before the recovery order was limited to the feed's own pair lane | small | 428,459 | 39,683 | 57,288.7 | -66.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_gapbuf`, first attempt (with 32 fakeram7_256x256 and 16 fakeregfile_128x64) | small | 312,770 | 35,133 | 131,720.7 | -2,194.8 ps (missed) | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf`, second attempt, before the two fixes of the unit seed runs | small | 308,775 | 38,264 | 132,026.7 | +455.0 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf_rsv` | small | 7,127 | 456 | 881.9 | +756.5 ps | `make synth UNIT=jfh_gapbuf_rsv BUILD_SIZE=small` |
@@ -263,7 +264,14 @@ design, reads a decision's end state from its queued header only and picks
 headers in arrival order. It misses by 62.0 ps from a header's input
 (`rx_arb_hdr`) through the line buffer's admission into the decision's
 registered serial compares, and the
-feed table by 10.6 ps. `jfh_arb` runs took 22 to 48 minutes and 1.4 GB.
+feed table by 10.6 ps. The fifth attempt adds a 9-bit arrival stamp to
+every header queue entry and orders the recovery lane against the pair
+lanes by it. It ran before that order was limited to the lane of the
+feed's own pair, which adds a 3-bit compare of registers per line beside
+the stamp compare, and was not run again after that change. It misses by 66.0 ps on the same path from
+`rx_arb_hdr` into `cmp_s2_q`, which passes through none of the new logic,
+and the feed table meets the clock at +54.9 ps and the recovery lane at
++210.4 ps. `jfh_arb` runs took 22 to 48 minutes and 1.4 GB.
 
 The first whole small build took 88 minutes and 7.9 GB. Its worst path ran
 from a line buffer's allocation pointer through the buffer decision (the
@@ -508,13 +516,27 @@ failing.
     are counted lost at the disable: `FEED_RECOVERED` reads 5 and
     `FEED_LOST` 4, where the rules give 7 and 2. The records, with GAP
     records for [1048,1050) and [1054,1056) only, are right.
-- The clock is missed by `jfh_arb` alone at the small build after four
-  attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
-  from input ports at the 640 ps input delay. The lane path (from
-  `rx_arb_hdr` through the line buffer's admission and the candidate
-  select into `cmp_s2_q`) is met inside the whole small build at +60.1 ps,
-  because `rx_arb_hdr` leaves a flop of `jfh_line_rx`. The feed table path
-  is the second half of the loss declaration loop.
+- `FEED_RECOVERED` and `FEED_LOST` are exact at a disable or a session
+  change only when every hole past the hole FIFO has been reported by the
+  drain or passed by fills up to gap_hi. `jfh_arb` keeps the number of
+  such holes and not their ranges, so when a fill passes some of them and
+  stops short of gap_hi (a response split over frames, with the disable
+  between them), the passed holes are counted lost instead of recovered.
+  Counting them exactly needs their ranges in `jfh_arb`, or the number of
+  GAP records of the drain's close reported back from `jfh_gapbuf`, and the
+  architecture gives `jfh_arb` neither. No test covers this case.
+- The arrival order between the recovery lane and a pair lane holds for
+  headers of one feed that are ready to be decided in the same cycle, and
+  for stamps less than 256 cycles apart. A recovery header that waits
+  behind its own line's decision in flight or a header fetch can still be
+  passed by a later live header of its feed, and the reverse.
+- The clock is missed by `jfh_arb` alone at the small build after five
+  attempts, by 66.0 ps on a path from an input port at the 640 ps input
+  delay (62.0 ps in the fourth attempt, when its feed table also missed by
+  10.6 ps on the second half of the loss declaration loop). The lane path
+  (from `rx_arb_hdr` through the line buffer's admission and the candidate
+  select into `cmp_s2_q`) was met inside the last whole small build at
+  +60.1 ps, because `rx_arb_hdr` leaves a flop of `jfh_line_rx`.
 - The second whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`)
   missed by 548.6 ps on the loss declaration loop from a feed's state in
   `jfh_arb` through `jfh_recover`'s tag select and back into the feed
@@ -579,11 +601,10 @@ failing.
   to `random_s3`, `random_s6`, `abort_hole_copy`, `review_sr6`,
   `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `sametime`,
   `hazard_tail` and `cover_retry`, because the deferral of a frame in the
-  tail holder's hole now covers most of what the overlap test did. Its row
-  names the `jfh_arb` unit suite, whose run on the mutant had not finished
-  when this was written. A frame of the other line that overlaps a line
-  fill in flight, where the fill ends bad, is the case that should tell it
-  apart.
+  tail holder's hole covers most of what the overlap test did. The unit
+  test `arb_response_under_fill` kills it (`dv/mutants/run.sh` with that
+  test alone, on this design), and its row now names that test. The whole
+  `make mutants` was not run again.
 - Mutants M05 (`jfh_out_walk`) and M20 (`jfh_gapbuf_link`) are waived with
   their reasons in `dv/mutants/waived.tsv`. eqy proves M20 equivalent only
   at the proof build, where both scan directions give the same grant, and
