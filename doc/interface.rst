@@ -251,8 +251,11 @@ winner, and the deferred copy is decided as the first arrival, so the range
 is delivered from it. A frame of the other line that lies below the
 winner's range and ends after the N that the winner found, that is, reaches
 into the hole that the winner opened, is deferred in the same way, because
-the winner's END bad removes that hole. A winner's END bad therefore never loses a range
-that the other line delivered good.
+the winner's END bad removes that hole. While the first frame after enable
+is arriving, every frame of the other line waits for its END, because that
+frame's END bad returns the feed to not started and a frame below its start
+would otherwise be judged against it. A winner's END bad therefore never
+loses a range that the other line delivered good.
 
 Gaps and recovery
 ~~~~~~~~~~~~~~~~~

@@ -70,6 +70,7 @@ module jfh_arb_decide
     logic head_held;
     logic tail_held;
     logic tail_session;
+    logic tail_first;
     logic overlap;
     logic end_le_tail_saved;
     logic fill_other;
@@ -160,6 +161,7 @@ module jfh_arb_decide
     cmp.head_held = st.head.valid;
     cmp.tail_held = st.tail.valid;
     cmp.tail_session = st.tail.valid && st.tail.session_change;
+    cmp.tail_first = st.tail.valid && st.tail.first_frame;
     cmp.overlap = (st.head.valid &&
                    ranges_overlap({lane_decide_hdr_s1.seq, last_end}, st.head.range)) ||
         (st.tail.valid && ranges_overlap({lane_decide_hdr_s1.seq, last_end}, st.tail.range));
@@ -224,7 +226,9 @@ module jfh_arb_decide
       end else begin
         klass = CLASS_FILL;
       end
-    end else if (cmp_s2_q.overlap || cmp_s2_q.tail_session) begin
+    end else if (cmp_s2_q.overlap || cmp_s2_q.tail_session || cmp_s2_q.tail_first) begin
+      // the first frame after enable set F and N to its start, and its END bad returns the feed to
+      // not started, so a frame of the other line judged against them waits for that END
       klass = CLASS_DEFER;
     end else if (!cmp_s2_q.started) begin
       klass = cmp_s2_q.beat ? CLASS_ADOPT_BEAT : CLASS_IN_ORDER;
