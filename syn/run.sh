@@ -24,7 +24,10 @@ echo "synthesis of $top at the $BUILD_SIZE build took $(($(date +%s) - start)) s
 
 # the flow's database and OpenSTA read no parameters on a black-box instance, so they are dropped
 if [ -n "${SYNTH_BLACKBOXES:-}" ]; then
-  perl -0pe 's/^(\s*\w+) #\(\n(?:\s*\.\w+\([^)]*\),?\n)*\s*\)/$1/mg' "$netlist" >"${netlist%.v}_sta.v"
+  # line by line, because a substitution on the whole file slows down past a few instances
+  perl -ne 'if (/^(\s*\w+) #\($/) { $name = $1; $skip = 1; next }
+    if ($skip) { if (/^\s*\)(.*)$/s) { print "$name$1"; $skip = 0 } next }
+    print' "$netlist" >"${netlist%.v}_sta.v"
   netlist=${netlist%.v}_sta.v
 fi
 
