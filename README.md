@@ -110,7 +110,7 @@ they were taken on.
 | throughput, both lines of every pair at full rate, 96-byte frames, large build | nothing lost, output keeps up | 3,840 frames and 10,945 output beats in 6,485 cycles, nothing buffered or lost | `make test`, `throughput` |
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
-| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
+| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build, and -177.3 ps in a pair lane alone at the large build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
 | random mix, seeds 1 to 200, small build | every record and counter as the model | 170 seeds passed, 30 failed (see the known issues); 74 failed on the first run, before three fixes | `make random-seeds SEEDS=200` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.7 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
@@ -231,6 +231,11 @@ files. Each row names the state of the design it was taken on.
 | `jfh_arb`, second attempt (feed view formed from the feed registers) | small | 404,625 | 35,939 | 53,814.3 | -203.8 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, third attempt (loss close registered) | small | 415,007 | 37,387 | 55,302.4 | -321.7 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, fourth attempt, before the fixes of the random runs | small | 417,994 | 38,199 | 55,844.1 | -62.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_arb_lane`, pair lane 7 with its two line buffers and decision stages, this design | large | 234,440 | 10,219 | 26,516.0 | -177.3 ps (missed) | `make synth UNIT=jfh_arb_lane VERILOG_TOP_PARAMS="LANE 7 RECOVERY 0"` |
+| `jfh_arb_lane`, recovery lane with its line buffer and decision stages, this design | large | 127,650 | 5,292 | 13,836.7 | +365.6 ps | `make synth UNIT=jfh_arb_lane VERILOG_TOP_PARAMS="LANE 8 RECOVERY 1"` |
+| `jfh_arb_feedtab`, the table's own logic with its 32 feed entries as black boxes, this design | large | 304,124 | 6,852 | 32,876.6 | +596.3 ps | `make synth UNIT=jfh_arb_feedtab SYNTH_BLACKBOXES="jfh_arb_feed"` |
+| `jfh_arb_feed`, one feed entry with its feed view, this design | large | 17,054 | 1,379 | 1,962.8 | +404.1 ps | `make synth UNIT=jfh_arb_feed VERILOG_TOP_PARAMS="FEED 0"` |
+| `jfh_arb_linebuf`, one line buffer, this design | large | 21,298 | 2,881 | 4,080.2 | +642.0 ps | `make synth UNIT=jfh_arb_linebuf` |
 | `jfh_gapbuf`, first attempt (with 32 fakeram7_256x256 and 16 fakeregfile_128x64) | small | 312,770 | 35,133 | 131,720.7 | -2,194.8 ps (missed) | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf`, second attempt, before the two fixes of the unit seed runs | small | 308,775 | 38,264 | 132,026.7 | +455.0 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf_rsv` | small | 7,127 | 456 | 881.9 | +756.5 ps | `make synth UNIT=jfh_gapbuf_rsv BUILD_SIZE=small` |
@@ -310,17 +315,62 @@ and OpenSTA treats the black boxes as unconstrained. At the large build the
 drain engine with its issuer and emitter, the issuer and the emitter alone,
 the write port, the link RAM and the reservation unit meet the clock (see
 the table), each within 1.9 GB and 11 minutes. The free list
-(`VERILOG_TOP_PARAMS="NSOURCES 18"`), the store (`"NREAD 16 TAG_W 18"`) and
-the unit's own logic were not run at the large build: the free list passed
-4.4 GB in its first two minutes and was stopped, and the others would not
-fit beside the layout that was running. The drain's worst path leaves
-through its `drain_feed_run` port with +270.3 ps at the 640 ps output
-delay, and its other end is in the unit's own logic, which was not run.
-`jfh_arb` at the large build (`make synth UNIT=jfh_arb`) was started on
-this design, after the tail-lock hole fix, and had not finished when these
-figures were taken. After 61 minutes it was in technology mapping at
-3.9 GB, with its nine decision stages and 32 feed entries mapped and none
-of its lanes, line buffers or the feed table.
+(`VERILOG_TOP_PARAMS="NSOURCES 18"`) and the store (`"NREAD 16 TAG_W 18"`)
+were not run at the large build. The free list passed 4.4 GB in its first
+two minutes and was stopped, and neither could be run later beside the
+whole small build, a layout and the `jfh_arb` module runs, one synthesis
+at a time. The unit's own logic, with the six modules above as black
+boxes, was stopped after 65 minutes, 55 of them in ABC on the flattened
+logic, at 3.6 GB, and has no figures at the large build. The drain's worst
+path leaves through its `drain_feed_run` port with +270.3 ps at the 640 ps
+output delay, and its other end is in the unit's own logic, so the drain's
+choice over the 32 feeds of its pair is timed at the large build only up
+to that port.
+
+`jfh_arb` as a whole (`make synth UNIT=jfh_arb`) did not finish at the
+large build. It was stopped after 75 minutes in technology mapping, with
+its nine decision stages and 32 feed entries mapped and none of its lanes,
+line buffers or the feed table, and it was growing past the memory left
+beside the other runs. Its modules are therefore synthesized one at a
+time, with the parameters that `jfh_arb` gives each instance. The pair lane is lane 7,
+whose interlock compares its candidate's feed with those of the seven lower
+lanes. The feed table runs with its 32 feed entries as black boxes, so its
+interlock, update merge, loss path and drain point queues are timed from
+its own flops and ports, and paths out of a feed entry are not timed there.
+One feed entry runs alone. OpenSTA needed 23 and 22 minutes for the timing
+updates of the two lanes and 2 minutes for the feed table.
+
+The pair lane misses by 177.3 ps (62.0 ps at the small build). The path
+starts at a fresh header (`rx_arb_hdr`, its area length), runs through the
+line buffer's admission of that header against the free space, the lane's
+choice between its two lines' candidates, which also waits on the table's
+write flag of the candidate's feed (`tab_lane_dirty`, a 32-feed select),
+and the buffer tree by which the chosen header reaches about 1,500 compare
+inputs, and ends in the
+chosen header's 64-bit end sum and the serial compares of the lock overlap
+and the frontier (`cmp_s2_q`). The admission takes 650 ps of it, the
+candidate choice and its buffer tree 520 ps and the compares 910 ps. The
+second miss, 51.0 ps, runs from `rx_arb_word_valid` through the
+candidate's END status into the decision stage and on to the read enable
+of the line buffer's RAM. Both paths start at input ports at the 640 ps
+input delay. In the whole small build, where `rx_arb_hdr` leaves a flop of
+`jfh_line_rx`, the lane path met the clock at +60.1 ps, but the whole build
+was not run at the large size. The 32-feed reads of the lanes, a feed's
+state selected by the header's early feed number into the frontier select
+(`read_frontier_q`), meet the clock at +320.3 ps in the pair lane and
++365.6 ps in the recovery lane, and the candidate feed that the pair lane
+sends to the interlock of the higher lanes leaves at +187.0 ps at the
+640 ps output delay.
+
+The feed table's own logic meets the clock. Its worst path is the
+interlock of a declared loss, from a lane's update at its input through the
+compare of the nine lanes' feeds with the loss's feed into
+`arb_rec_loss_ready` (+596.3 ps at the 640 ps input and output delays),
+and its worst path into its own flops is the drain point queue of a lane
+(+898.3 ps). The update merge ends in the feed entries, which are black
+boxes there, so its delay is not timed in either run. A feed entry alone
+meets the clock at +404.1 ps with its update at the 640 ps input delay.
+The table's ABC mapping took 33 of its 42 minutes.
 
 Converting the hold time and the recovery timeout to cycles once at the
 register write took `jfh_recover` from 103,451 to 94,337 cells, and
@@ -431,16 +481,33 @@ failing.
   select into `cmp_s2_q`) is met inside the whole small build at +60.1 ps,
   because `rx_arb_hdr` leaves a flop of `jfh_line_rx`. The feed table path
   is the second half of the loss declaration loop.
+- At the large build the same lane path misses by 177.3 ps in pair lane 7
+  alone, and a path from `rx_arb_word_valid` through the candidate's END
+  status into the line buffer's read enable by 51.0 ps. The whole large
+  build has not been run, so neither is known to be met with
+  `jfh_line_rx`'s flops in front. Forming each line's serial compares from
+  its own candidate and table read, and selecting the registered compare
+  record by the pick, would take the candidate choice and its buffer tree
+  off the first path. Taking the decision's END status from a register
+  would take the ingress off the second.
 - The second whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`)
   missed by 548.6 ps on the loss declaration loop from a feed's state in
   `jfh_arb` through `jfh_recover`'s tag select and back into the feed
   table, and by 61.0 ps from the cut-through start into `jfh_out`'s
   segment queue. Both were fixed in the RTL (the tag is taken at the pick,
   the trim is added behind the queue), but the whole build was not run
-  again, so the fixes are not yet confirmed by it. `jfh_arb`
-  has no finished synthesis at the large build, and the free list, the
-  store and the unit's own logic of `jfh_gapbuf` were not synthesized at
-  the large build (see the synthesis table).
+  again, so the fixes are not yet confirmed by it. `jfh_arb` has no
+  finished synthesis as a whole at the large build, only of its modules,
+  and its feed table was timed with the feed entries as black boxes. The
+  free list, the store and the unit's own logic of `jfh_gapbuf` have no
+  synthesis at the large build (see the synthesis table).
+- The round-robin scans of `jfh_gapbuf_free`, `jfh_gapbuf_link` and
+  `jfh_gapbuf_store` form their rotated index with `%` on a signal
+  (`(int'(rr_q) + k) % N`), which the RTL rules do not allow. Each is a
+  32-bit `$mod` cell in Yosys, 27 in the free list at the large build and
+  25 in the link RAM, and by its loops 400 in the store (16 banks of 25).
+  Adding k to the pointer and subtracting N once when the sum reaches N
+  gives the same index without a divider.
 - Layout (`make pnr`) was not run for `jfh_arb` and `jfh_gapbuf`, so
   these two units have no layout, routed netlist or sign-off figures. At
   the small build they have about 418,000 and 309,000 cells, past what a
