@@ -345,8 +345,8 @@ starts at a fresh header (`rx_arb_hdr`, its area length), runs through the
 line buffer's admission of that header against the free space, the lane's
 choice between its two lines' candidates, which also waits on the table's
 write flag of the candidate's feed (`tab_lane_dirty`, a 32-feed select),
-and the buffer tree by which the chosen header reaches about 1,500 compare
-inputs, and ends in the
+and the buffer tree by which the chosen header reaches the compares, and
+ends in the
 chosen header's 64-bit end sum and the serial compares of the lock overlap
 and the frontier (`cmp_s2_q`). The admission takes 650 ps of it, the
 candidate choice and its buffer tree 520 ps and the compares 910 ps. The
