@@ -247,6 +247,7 @@ files. Each row names the state of the design it was taken on.
 | `jfh_gapbuf_emit`, this design | large | 20,188 | 3,702 | 2,801.6 | +1,165.7 ps | `make synth UNIT=jfh_gapbuf_emit` |
 | `jfh_gapbuf_write` (one write port), this design | large | 10,656 | 1,995 | 1,490.5 | +1,000.5 ps | `make synth UNIT=jfh_gapbuf_write` |
 | `jfh_gapbuf_link` (16 readers as in the unit), this design | large | 5,932 | 61 | 9,422.9 | +243.7 ps | `make synth UNIT=jfh_gapbuf_link VERILOG_TOP_PARAMS="NREAD 16"` |
+| `jfh_gapbuf_free` (18 release sources as in the unit), this design | large | 3,110 | 151 | 9,156.8 | +599.9 ps | `make synth UNIT=jfh_gapbuf_free VERILOG_TOP_PARAMS="NSOURCES 18"` |
 | `jfh_out` (one pair), trim added behind the segment queue, this design | large | 13,635 | 1,469 | 1,711.4 | +334.7 ps | `make synth UNIT=jfh_out` |
 | `jfh_top`, whole build, before the `jfh_gapbuf` timing changes | small | 816,495 | 85,353 | 199,145.3 | -2,610.2 ps (missed) | `make synth UNIT=jfh_top BUILD_SIZE=small` |
 | `jfh_top`, whole build, after the `jfh_gapbuf` timing changes and before the loss tag and trim changes | small | 835,271 | 89,425 | 202,016.9 | -548.6 ps (missed) | `make synth UNIT=jfh_top BUILD_SIZE=small` |
@@ -314,12 +315,13 @@ jfh_gapbuf_link jfh_gapbuf_free jfh_gapbuf_rsv"`. Such a run is flattened,
 and OpenSTA treats the black boxes as unconstrained. At the large build the
 drain engine with its issuer and emitter, the issuer and the emitter alone,
 the write port, the link RAM and the reservation unit meet the clock (see
-the table), each within 1.9 GB and 11 minutes. The free list
-(`VERILOG_TOP_PARAMS="NSOURCES 18"`) and the store (`"NREAD 16 TAG_W 18"`)
-were not run at the large build. The free list passed 4.4 GB in its first
-two minutes and was stopped, and neither could be run later beside the
-whole small build, a layout and the `jfh_arb` module runs, one synthesis
-at a time. The unit's own logic, with the six modules above as black
+the table), each within 1.9 GB and 11 minutes. So does the free list, whose
+worst path is its release arbitration between ports (+599.9 ps), but its
+synthesis took 5.1 GB for 3,110 cells (see the `%` in the known issues).
+The store (`VERILOG_TOP_PARAMS="NREAD 16 TAG_W 18"`) was not run at the
+large build, because it could not run beside the whole small build, a
+layout and the `jfh_arb` module runs, one synthesis at a time. The unit's
+own logic, with the six modules above as black
 boxes, was stopped after 65 minutes, 55 of them in ABC on the flattened
 logic, at 3.6 GB, and has no figures at the large build. The drain's worst
 path leaves through its `drain_feed_run` port with +270.3 ps at the 640 ps
@@ -499,13 +501,15 @@ failing.
   again, so the fixes are not yet confirmed by it. `jfh_arb` has no
   finished synthesis as a whole at the large build, only of its modules,
   and its feed table was timed with the feed entries as black boxes. The
-  free list, the store and the unit's own logic of `jfh_gapbuf` have no
-  synthesis at the large build (see the synthesis table).
+  store and the unit's own logic of `jfh_gapbuf` have no synthesis at the
+  large build (see the synthesis table).
 - The round-robin scans of `jfh_gapbuf_free`, `jfh_gapbuf_link` and
   `jfh_gapbuf_store` form their rotated index with `%` on a signal
   (`(int'(rr_q) + k) % N`), which the RTL rules do not allow. Each is a
   32-bit `$mod` cell in Yosys, 27 in the free list at the large build and
   25 in the link RAM, and by its loops 400 in the store (16 banks of 25).
+  The free list's synthesis at the large build peaked at 5.1 GB for its
+  3,110 cells.
   Adding k to the pointer and subtracting N once when the sum reaches N
   gives the same index without a divider.
 - Layout (`make pnr`) was not run for `jfh_arb` and `jfh_gapbuf`, so
