@@ -53,7 +53,7 @@ module jfh_gapbuf_free
     free_write_grant = '0;
     for (int k = 0; k < NLANES; k++) begin
       logic [LANE_IDX_W-1:0] l;
-      l = LANE_IDX_W'((int'(alloc_rr_q) + k) % NLANES);
+      l = LANE_IDX_W'((int'(alloc_rr_q) + k >= NLANES) ? int'(alloc_rr_q) + k - NLANES : int'(alloc_rr_q) + k);
       if (!done && out_valid && write_free_alloc[l]) begin
         free_write_grant[l] = 1'b1;
         done = 1'b1;
@@ -69,7 +69,7 @@ module jfh_gapbuf_free
     free_release_ready = '0;
     for (int k = 0; k < NSOURCES; k++) begin
       logic [SOURCE_W-1:0] s;
-      s = SOURCE_W'((int'(release_rr_q) + k) % NSOURCES);
+      s = SOURCE_W'((int'(release_rr_q) + k >= NSOURCES) ? int'(release_rr_q) + k - NSOURCES : int'(release_rr_q) + k);
       if (!done && release_free_valid[s]) begin
         free_release_ready[s] = 1'b1;
         done = 1'b1;

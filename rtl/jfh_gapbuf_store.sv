@@ -84,14 +84,14 @@ module jfh_gapbuf_store
       done = 1'b0;
       write_first = (starve_q[b] >= STARVE_W'(NREAD)) && (bank_write_req[b] != '0);
       for (int k = 0; k < NREAD; k++) begin
-        p = DRAIN_W'((int'(read_rr_q[b]) + k) % NREAD);
+        p = DRAIN_W'((int'(read_rr_q[b]) + k >= NREAD) ? int'(read_rr_q[b]) + k - NREAD : int'(read_rr_q[b]) + k);
         if (!write_first && !done && bank_read_req[b][p]) begin
           bank_read_grant[b][p] = 1'b1;
           done = 1'b1;
         end
       end
       for (int k = 0; k < NLANES; k++) begin
-        l = LANE_IDX_W'((int'(write_rr_q[b]) + k) % NLANES);
+        l = LANE_IDX_W'((int'(write_rr_q[b]) + k >= NLANES) ? int'(write_rr_q[b]) + k - NLANES : int'(write_rr_q[b]) + k);
         if (!done && bank_write_req[b][l]) begin
           bank_write_grant[b][l] = 1'b1;
           done = 1'b1;
