@@ -378,6 +378,8 @@ function must_defer(who: line_t; s: seq_t; c: cnt_t; fses: ses_t; grant: boolean
 var a: act_t;
 begin
   if overlaps(s, s + c, head) | overlaps(s, s + c, tail) then return true; endif;
+  -- the first frame's END bad returns the feed to not started, so nothing of a live line is judged against it
+  if who != LR & tail.held & !tail.saved.started then return true; endif;
   a := classify(who, s, c, fses, grant);
   if refused(a) then return false; endif;
   switch a
