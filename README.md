@@ -255,6 +255,7 @@ files. Each row names the state of the design it was taken on.
 | `jfh_out` (one pair), trim added behind the segment queue, this design | large | 13,635 | 1,469 | 1,711.4 | +334.7 ps | `make synth UNIT=jfh_out` |
 | `jfh_top`, whole build, before the `jfh_gapbuf` timing changes | small | 816,495 | 85,353 | 199,145.3 | -2,610.2 ps (missed) | `make synth UNIT=jfh_top BUILD_SIZE=small` |
 | `jfh_top`, whole build, after the `jfh_gapbuf` timing changes and before the loss tag and trim changes | small | 835,271 | 89,425 | 202,016.9 | -548.6 ps (missed) | `make synth UNIT=jfh_top BUILD_SIZE=small` |
+| `jfh_top`, whole build, after the loss tag and trim changes, before the recovery order, first-frame, stream id and round-robin changes | small | 833,013 | 89,605 | 202,003.8 | -9.2 ps (missed) | `make synth UNIT=jfh_top BUILD_SIZE=small` |
 
 The second `jfh_gapbuf` attempt meets the clock in every module. Its
 reservation unit decides the requests of one cycle together from registered
@@ -314,7 +315,35 @@ pick, one cycle ahead of the offer, so the declaration leaves flops. The
 segment queue's miss ran from the decision's cut-through start in
 `jfh_arb` through `jfh_out`'s header select and the 64-bit add of the trim.
 `jfh_out` now carries the trim through the segment queue and adds it in
-the beat stage. The whole build was not run again after these two changes.
+the beat stage.
+
+The third whole small build ran after these two changes, on the design
+before the fixes of the recovery lane's order, the response under a lock,
+the first frame after enable, the drain's stream ids and the round-robin
+indices. It took 61 minutes and 8.0 GB. Both cross-unit misses of the
+second run are gone, and one path of a pair lane misses by 9.2 ps (30.3 ps
+of negative slack in all):
+
+| unit | cells | flops | worst setup slack in the whole build |
+|---|---|---|---|
+| `jfh_gapbuf` | 307,167 | 38,264 | +461.1 ps |
+| `jfh_arb` pair lanes | 216,380 | 20,102 | -9.2 ps (missed) |
+| `jfh_arb` feed table | 150,969 | 12,926 | +348.9 ps |
+| `jfh_arb` recovery lane | 52,892 | 5,206 | +428.9 ps |
+| `jfh_line_rx` | 33,218 | 3,930 | +573.6 ps |
+| `jfh_csr` | 25,854 | 4,259 | +912.5 ps |
+| `jfh_recover` | 16,591 | 1,561 | +708.8 ps |
+| `jfh_out` walker and beat stage | 13,665 and 8,778 | 1,322 and 638 | +489.5 ps and +1,488.7 ps |
+| `jfh_req_tx` | 3,203 | 493 | +1,616.0 ps |
+| top level | 4,296 | 904 | +522.0 ps |
+
+The missing path starts at line B's receive entry pointer in its line
+buffer (`recv_entry_q`), which drives the entry select of every per-entry
+field and reaches the compare with the decision's entry through about
+580 ps of buffer chain. The compare gives the candidate's END in the same
+cycle, which goes through the decision's fire and the lane into the read
+enable of line A's line buffer RAM. A copy of the pointer kept for the
+compares alone, or the END taken from a register, would take it off.
 
 `jfh_gapbuf` as a whole does not fit in the machine's 23 GB at the large
 build (6.9 GB at the small build, and about four times the cells), so its
@@ -403,7 +432,7 @@ the fast corner (BC), with minimum and maximum delays on every port.
 | `jfh_req_tx` | 3,714 | 474.4 | 43.7 % | +1,364.9 ps | +45.3 ps | 0 | `make pnr UNIT=jfh_req_tx` |
 | `jfh_line_rx` | 7,615 | 944.2 | 44.0 % | +488.3 ps | +35.9 ps | 0 | `make pnr UNIT=jfh_line_rx` |
 | `jfh_out` | 14,135 | 1,694.6 | 42.6 % | +185.9 ps | +37.7 ps | 0 | `make pnr UNIT=jfh_out` |
-| `jfh_recover` | 22,051 | 2,397.0 | 29.7 % | +467.5 ps | +39.5 ps | 0 | `make pnr UNIT=jfh_recover` |
+| `jfh_recover` | 22,224 | 2,443.5 | 30.3 % | +489.4 ps | +38.4 ps | 0 | `make pnr UNIT=jfh_recover` |
 | `jfh_csr` | 31,754 | 4,123.2 | 41.4 % | +709.8 ps | +37.6 ps | 0 | `make pnr UNIT=jfh_csr` |
 
 Every layout routes every net, and every synthesized netlist leaves reset
@@ -413,15 +442,21 @@ were run with the flow's own make on earlier states of the design and their
 reports read with `pnr/report.py`; `jfh_out`, `jfh_recover` and `jfh_csr`
 ran through `make pnr`. The routed `jfh_out` netlist, in all four pair instances of the
 small build, passes the top-level tests `basic`, `pairs`, `abort`, `drain`
-and `recover` (`make gate UNIT=jfh_out`), and so does the routed `jfh_csr`
-netlist of this design (`make gate UNIT=jfh_csr`).
+and `recover` (`make gate UNIT=jfh_out`), and so do the routed `jfh_csr`
+netlist (`make gate UNIT=jfh_csr`) and the routed `jfh_recover` netlist
+(`make gate UNIT=jfh_recover`, 5 of 5). The `jfh_recover` layout and its
+gate run were taken on the design before the fixes of the recovery lane's
+order, the response under a lock, the first frame after enable, the
+drain's stream ids and the round-robin indices, none of which is in
+`jfh_recover`.
 
 `jfh_recover` has about 5,000 ports, so its die is sized for its pins, at
 100 by 100 um with the pins on two metal layers each way. Its input ports
 end at flops, and the hold repair after clock tree synthesis needed 4,492
 buffers, more than the flow's cap of 20 % of the cells, so
-`pnr/cts_repair.tcl` runs that repair with a cap of 50 %. The detailed
-router peaked at 7.3 GB, and the flow took 124 minutes.
+`pnr/cts_repair.tcl` runs that repair with a cap of 50 %. In its last
+run the detailed router peaked at 8.8 GB, and the flow took 101 minutes
+(104 in all with the report and the reset check).
 
 `jfh_csr` also has about 5,000 ports and is laid out the same way, on a die
 of 110 by 110 um with the pins on two metal layers each way and the same
@@ -585,42 +620,36 @@ failing.
   for stamps less than 256 cycles apart. A recovery header that waits
   behind its own line's decision in flight or a header fetch can still be
   passed by a later live header of its feed, and the reverse.
-- The clock is missed by `jfh_arb` alone at the small build after four
-  attempts, by 62.0 ps, and by its feed table by 10.6 ps, both on paths
-  from input ports at the 640 ps input delay. The lane path (from
-  `rx_arb_hdr` through the line buffer's admission and the candidate
-  select into `cmp_s2_q`) is met inside the whole small build at +60.1 ps,
-  because `rx_arb_hdr` leaves a flop of `jfh_line_rx`. The feed table path
-  is the second half of the loss declaration loop.
-- At the large build the same lane path misses by 177.3 ps in pair lane 7
-  alone, and a path from `rx_arb_word_valid` through the candidate's END
-  status into the line buffer's read enable by 51.0 ps. The whole large
-  build has not been run, so neither is known to be met with
-  `jfh_line_rx`'s flops in front. Forming each line's serial compares from
-  its own candidate and table read, and selecting the registered compare
-  record by the pick, would take the candidate choice and its buffer tree
-  off the first path. Taking the decision's END status from a register
-  would take the ingress off the second.
-- The second whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`)
-  missed by 548.6 ps on the loss declaration loop from a feed's state in
-  `jfh_arb` through `jfh_recover`'s tag select and back into the feed
-  table, and by 61.0 ps from the cut-through start into `jfh_out`'s
-  segment queue. Both were fixed in the RTL (the tag is taken at the pick,
-  the trim is added behind the queue), but the whole build was not run
-  again, so the fixes are not yet confirmed by it. `jfh_arb` has no
-  finished synthesis as a whole at the large build, only of its modules,
-  and its feed table was timed with the feed entries as black boxes. The
-  store and the unit's own logic of `jfh_gapbuf` have no synthesis at the
-  large build (see the synthesis table).
+- The clock is missed in three places, each after two attempts at its
+  build. The whole small build (`make synth UNIT=jfh_top BUILD_SIZE=small`)
+  misses by 9.2 ps from line B's receive entry pointer in a pair lane's
+  line buffer through the candidate's END compare and the decision into
+  line A's line buffer read enable (see the synthesis section for the
+  cause and the fix proposed). Its earlier misses, 548.6 ps on the loss
+  declaration loop and 61.0 ps into `jfh_out`'s segment queue, are fixed
+  and met in that run. `jfh_arb` alone at the small build misses by 66.0 ps
+  from `rx_arb_hdr` into `cmp_s2_q`, a path that starts at a flop of
+  `jfh_line_rx` and is met inside the whole build. At the large build, pair
+  lane 7 of `jfh_arb` alone misses by 177.3 ps on the same lane path and
+  by 51.0 ps from `rx_arb_word_valid` through the candidate's END status
+  into the line buffer's read enable. Forming each line's serial compares
+  from its own candidate and table read and selecting the registered
+  compare record by the pick would take the candidate choice and its
+  buffer tree off the first path, and taking the decision's END status
+  from a register would take the ingress off the second. Neither was
+  made. The whole large build was not synthesized: `jfh_arb` as a whole
+  stopped unfinished at 75 minutes and `jfh_gapbuf` does not fit in
+  memory, so both ran module by module. The store and the unit's own logic
+  of `jfh_gapbuf` have no figures at the large build, the feed table of
+  `jfh_arb` was timed with its feed entries as black boxes, and the
+  drain's choice over 32 feeds is timed only up to the drain's port.
 - The round-robin scans of `jfh_gapbuf_free`, `jfh_gapbuf_link` and
-  `jfh_gapbuf_store` form their rotated index with `%` on a signal
-  (`(int'(rr_q) + k) % N`), which the RTL rules do not allow. Each is a
-  32-bit `$mod` cell in Yosys, 27 in the free list at the large build and
-  25 in the link RAM, and by its loops 400 in the store (16 banks of 25).
-  The free list's synthesis at the large build peaked at 5.1 GB for its
-  3,110 cells.
-  Adding k to the pointer and subtracting N once when the sum reaches N
-  gives the same index without a divider.
+  `jfh_gapbuf_store` formed their rotated index with `%` on a signal,
+  which the RTL rules do not allow (32-bit `$mod` cells in Yosys, and
+  5.1 GB for the 3,110 cells of the free list at the large build). They
+  now add the offset and subtract the count once when the sum reaches it.
+  The synthesis figures of these three modules, the unit and the whole
+  build were taken before that change and were not run again.
 - Layout (`make pnr`) was not run for `jfh_arb` and `jfh_gapbuf`, so
   these two units have no layout, routed netlist or sign-off figures. At
   the small build they have about 418,000 and 309,000 cells, past what a
@@ -629,9 +658,7 @@ failing.
   cell counts of the synthesis runs (about 105,000 per pair lane of
   `jfh_arb` and 82,000 per drain engine of `jfh_gapbuf`), a build reduced
   to one pair would still be past 100,000 cells. Their clock figures are
-  those of the synthesis table and the whole small build. The routed
-  `jfh_recover` netlist has not been run in a top-level test, because its
-  layout (about two hours) was not run again and layouts are not kept.
+  those of the synthesis table and the whole small build.
   `jfh_line_rx` has no gate-level top test, because each of its instances
   has its own parameters and a netlist is laid out at one setting. Release
   1.0 is not named, because the requirements ask for a passing layout of
