@@ -19,19 +19,16 @@ Results
 ========================================  ==========  ============  ==========  ========
 run                                       states      rules fired   check time  result
 ========================================  ==========  ============  ==========  ========
-feed model, heartbeat and session plan    7,118,177   46,441,536    332 s       passed
-feed model, plan of single frames         9,372,904   59,256,271    426 s       passed
-feed model, plan of three sessions        1,109,375   6,946,305     24 s        passed
-feed table pipeline model                 74,130      1,531,592     199 s       passed
+feed model, heartbeat and session plan    7,118,177   46,439,184    116 s       passed
+feed model, plan of single frames         9,372,904   59,256,271    231 s       passed
+feed model, plan of three sessions        1,107,663   6,939,273     27 s        passed
+feed table pipeline model                 74,130      1,531,592     85 s        passed
 ========================================  ==========  ============  ==========  ========
 
-The runs used two checker threads on a machine shared with other builds, so
-the wall-clock times above are long. The plans took 225 s, 286 s and 35 s of
-CPU time. The pipeline model was run again with one checker thread after the
-recovery lane was ordered by arrival, and took 133 s of CPU time. The first two plans reach nearly the
-state counts of the earlier model (7,123,363 and 9,393,763), whose runs took
-249 s and 281 s on an idle 8-core machine of the project, so they stay close
-to the five-minute limit. The times exclude compiling the generated C, which
+These runs are of the model in which every frame of the other line waits
+while the first frame after enable is arriving. They used two checker
+threads on a machine shared with other builds. The plans took 208 s, 316 s
+and 40 s of CPU time, and the pipeline model 124 s. The times exclude compiling the generated C, which
 takes about a minute for each feed run. A cover point that is never
 reached counts as an error.
 

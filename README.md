@@ -214,7 +214,7 @@ a loaded machine), and the induction rows from runs by hand.
 |---|---|---|---|
 | feed rules, heartbeat and session plan | 7,118,177 | passed | `make model` |
 | feed rules, plan of single frames | 9,372,904 | passed | `make model` |
-| feed rules, three sessions (third session refused while the old epoch drains) | 1,109,375 | passed | `make model` |
+| feed rules, three sessions (third session refused while the old epoch drains) | 1,107,663 | passed | `make model` |
 | feed table pipeline, holds as built | 74,130 | passed | `make model` |
 
 Synthesis runs one unit at a time (Yosys with the slang front end, ASAP7,
@@ -726,7 +726,3 @@ failing.
   and LOST counts of each feed are therefore checked within the difference
   that the interface specification allows for that lead, not exactly. The
   record streams and every other counter are compared exactly.
-- The Murphi plans of heartbeats and sessions and of single frames ran
-  332 s and 426 s on a loaded machine, past the five-minute limit. The
-  earlier model's runs of the same plans took 249 s and 281 s on an idle
-  machine.
