@@ -630,10 +630,16 @@ late:
   decided in either order (interface specification, Events that meet), which
   moves a duplicate from one line to the other. The model finds such pairs
   (a frame whose word 7 came while another line's frame that changed the
-  feed was arriving, and a frame of a third line whose word 7 came before
-  that frame's end or at most 8 cycles after it), decides them in the other
-  order on a copy of the feed's state, and allows the duplicates and the
-  trimmed messages of each line to differ by that order's outcome.
+  feed was arriving, and the earliest later frame of the feed on a third
+  line, the recovery line included), decides them in the other order on a
+  copy of the feed's state, and allows the duplicates and the trimmed
+  messages of each line to differ by that order's outcome. The
+  specification gives no time within which a deferred frame is decided
+  after its lock is released, and a deferred header gives up its place to
+  later headers. Its bound comes only from the deferred frame's own line:
+  the next header of the feed on that line keeps its place, so a frame of
+  the third line whose word 7 comes after that header, or in its cycle
+  when the third line is decided later in a tie, cannot go first.
 * The duplicates, trimmed messages and overflows of each line, and the
   recovered and lost counts of each feed, are compared within the bound of
   the interface specification (Drain point and the port), measured as for

@@ -408,10 +408,10 @@ class jfh_env;
   // cycles from a frame's word 7 to its end at most, for a frame of 1,514 bytes
   localparam longint LOSS_SETTLE = 200;
   // With order_free, a frame deferred behind another line's frame and a fresh frame of a third
-  // line whose word 7 comes by that frame's end, or ORDER_WINDOW cycles after, may be decided in
-  // either order, and the counters may differ by the other order's outcome.
+  // line may be decided in either order, and the counters may differ by the other order's
+  // outcome. The specification bounds the wait only through the deferred frame's own line, whose
+  // next header of the feed keeps its place and is decided before any later header.
   bit                      order_free;
-  localparam longint ORDER_WINDOW = 8;
   longint                  order_trimmed           [NRX];
   longint                  order_duplicates        [NRX];
   jfh_frame                recent                  [int][$];
@@ -669,6 +669,7 @@ class jfh_env;
   function void other_order(jfh_frame frame);
     jfh_frame holder;
     jfh_frame fresh;
+    jfh_frame successor;
     jfh_frame candidates[$];
     if (frame.alt_valid || frame.kind != FRAME_COUNTED || frame.detached || model.page_check) return;
     foreach (recent[frame.feed][i]) begin
@@ -685,12 +686,24 @@ class jfh_env;
     foreach (in_progress[i]) candidates.push_back(in_progress[i]);
     foreach (delayed[i]) candidates.push_back(delayed[i]);
     foreach (deferred[i]) candidates.push_back(deferred[i]);
+
+    // next header of the feed on the deferred frame's own line
+    foreach (candidates[i]) begin
+      jfh_frame other = candidates[i];
+      if (other == frame || other.feed != frame.feed || other.line != frame.line ||
+          other.word7_cycle <= frame.word7_cycle)
+        continue;
+      if (successor == null || other.word7_cycle < successor.word7_cycle) successor = other;
+    end
+
     foreach (candidates[i]) begin
       jfh_frame other = candidates[i];
       if (other == frame || other.feed != frame.feed || other.line == frame.line ||
           other == holder || other.detached || other.alt_valid ||
-          other.word7_cycle <= frame.word7_cycle ||
-          other.word7_cycle > holder.last_cycle + ORDER_WINDOW)
+          other.word7_cycle <= frame.word7_cycle)
+        continue;
+      if (successor != null && (other.word7_cycle > successor.word7_cycle ||
+          other.word7_cycle == successor.word7_cycle && other.line > successor.line))
         continue;
       if (fresh == null || other.word7_cycle < fresh.word7_cycle) fresh = other;
     end
