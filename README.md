@@ -234,6 +234,7 @@ files. Each row names the state of the design it was taken on.
 | `jfh_arb`, third attempt (loss close registered) | small | 415,007 | 37,387 | 55,302.4 | -321.7 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, fourth attempt, before the fixes of the random runs | small | 417,994 | 38,199 | 55,844.1 | -62.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb`, fifth attempt, with arrival stamps in the header queues, before the recovery order was limited to the feed's own pair lane | small | 428,459 | 39,683 | 57,288.7 | -66.0 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_arb`, sixth attempt, with the recovery order limited to the feed's own pair lane and the first frame's deferral | small | 428,516 | 39,685 | 57,267.9 | -72.4 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb_lane`, pair lane 7 with its two line buffers and decision stages, this design | large | 234,440 | 10,219 | 26,516.0 | -177.3 ps (missed) | `make synth UNIT=jfh_arb_lane VERILOG_TOP_PARAMS="LANE 7 RECOVERY 0"` |
 | `jfh_arb_lane`, recovery lane with its line buffer and decision stages, this design | large | 127,650 | 5,292 | 13,836.7 | +365.6 ps | `make synth UNIT=jfh_arb_lane VERILOG_TOP_PARAMS="LANE 8 RECOVERY 1"` |
 | `jfh_arb_feedtab`, the table's own logic with its 32 feed entries as black boxes, this design | large | 304,124 | 6,852 | 32,876.6 | +596.3 ps | `make synth UNIT=jfh_arb_feedtab SYNTH_BLACKBOXES="jfh_arb_feed"` |
@@ -278,7 +279,15 @@ feed's own pair, which adds a 3-bit compare of registers per line beside
 the stamp compare, and was not run again after that change. It misses by 66.0 ps on the same path from
 `rx_arb_hdr` into `cmp_s2_q`, which passes through none of the new logic,
 and the feed table meets the clock at +54.9 ps and the recovery lane at
-+210.4 ps. `jfh_arb` runs took 22 to 48 minutes and 1.4 GB.
++210.4 ps. The sixth attempt, on this design's `jfh_arb`, misses by
+72.4 ps from `rx_arb_word_valid` at its 640 ps input delay through a line
+buffer's END of the frame that holds a feed's tail lock, the lock's end in
+the feed entry and the cut-through END's drain point set into the feed
+table's drain point queue, and the pair lanes miss by 40.0 ps. Its total
+negative slack is 12,181.5 ps, over the many bits of that queue. Both ends
+of the worst path are met only if the END leaves a flop of `jfh_line_rx`
+early enough, which the whole build did not check on this design.
+`jfh_arb` runs took 22 to 48 minutes and 1.4 GB.
 
 The first whole small build took 88 minutes and 7.9 GB. Its worst path ran
 from a line buffer's allocation pointer through the buffer decision (the
