@@ -652,9 +652,11 @@ failing.
   line A's line buffer read enable (see the synthesis section for the
   cause and the fix proposed). Its earlier misses, 548.6 ps on the loss
   declaration loop and 61.0 ps into `jfh_out`'s segment queue, are fixed
-  and met in that run. `jfh_arb` alone at the small build misses by 66.0 ps
-  from `rx_arb_hdr` into `cmp_s2_q`, a path that starts at a flop of
-  `jfh_line_rx` and is met inside the whole build. At the large build, pair
+  and met in that run. `jfh_arb` alone at the small build misses by 72.4 ps
+  from `rx_arb_word_valid` into the feed table's drain point queue, and
+  its lanes by 40.0 ps, on paths from input ports that leave flops of
+  `jfh_line_rx` in the whole build (the whole build's earlier lane path
+  from `rx_arb_hdr` was met there at +60.1 ps). At the large build, pair
   lane 7 of `jfh_arb` alone misses by 177.3 ps on the same lane path and
   by 51.0 ps from `rx_arb_word_valid` through the candidate's END status
   into the line buffer's read enable. Forming each line's serial compares
