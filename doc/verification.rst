@@ -115,9 +115,15 @@ count to the design, each from the observation point named.
   falls due, and is dropped when a fill has closed the gap it was made for
   or the session has changed. A refusal within 8 cycles of a declaration
   that the model has applied declares nothing more, because the block makes
-  it for the gap just declared. The GAP record must then carry the declared
-  range, which starts at the hole, or at F when a partial fill left F
-  inside it, and ends at the hole's end. A loss that the model does not time
+  it for the gap just declared. A refusal while the oldest hole lies past the
+  FIFO and D, as the record stream shows it by the refusal's cycle, has not
+  reached its start declares nothing either, because that hole is not yet
+  the head gap. The block's D leads the port, so a GAP record that it sends
+  for such a hole is applied when it is seen. Several declarations can fall
+  due at once when the model catches up, and the model's head gap after each
+  of them is kept as a view that a request may match. The GAP record must
+  then carry the declared range, which starts at the hole, or at F when a
+  partial fill left F inside it, and ends at the hole's end. A loss that the model does not time
   (the holes of a disabled feed) is applied when its GAP record is seen. The
   other tests apply every loss when its GAP record is seen, because in
   ``edge_storm`` a timed declaration left a GAP record that the model did

@@ -128,6 +128,11 @@ package jfh_model_pkg;
     int          retries;
   endclass
 
+  // told of every loss the model applies, so that a caller can see each head gap in turn
+  virtual class jfh_loss_listener;
+    pure virtual function void applied(int f);
+  endclass
+
   // per-feed state of the reference model
   class jfh_feed_state;
     bit started;
@@ -172,6 +177,7 @@ package jfh_model_pkg;
     // with time_losses a loss is declared when it falls due, otherwise when its GAP record is seen
     bit                   time_losses;
     localparam longint DECLARE_LAG = 8;
+    jfh_loss_listener     loss_listener;
 
     jfh_feed_state        state           [];
     longint               line_frames     [];
@@ -850,6 +856,11 @@ package jfh_model_pkg;
         int hole = st.loss_hole.pop_front();
         if (!has_hole(f) || (hole >= 0 && st.hole_id[0] != hole)) continue;
         if (hole < 0 && st.loss_applied > 0 && due - st.loss_applied < DECLARE_LAG) continue;
+        // A hole past the FIFO's depth is no head gap until D reaches it, so a refusal before
+        // then declares nothing. The port shows D late, and a GAP record that the block sent on
+        // its earlier D is applied when it is seen.
+        if (hole < 0 && (!st.hole_in_fifo[0] || earlier(frontier_at(f, due), st.hole_start[0])))
+          continue;
         st.loss_applied = due;
         start = st.hole_start[0];
         declare_loss(f, first, last_end, due);
@@ -858,6 +869,7 @@ package jfh_model_pkg;
         if (earlier(first, start)) first = start;
         st.lost_first.push_back(first);
         st.lost_end.push_back(last_end);
+        if (loss_listener != null) loss_listener.applied(f);
       end
     endfunction
   endclass

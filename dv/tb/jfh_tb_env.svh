@@ -352,6 +352,22 @@ class jfh_scoreboard;
   endfunction
 endclass
 
+typedef class jfh_env;
+
+// Several losses can fall due in one call of the model, and each head gap between them stands
+// for a request to match, so the views are taken after every one.
+class jfh_request_tracker extends jfh_loss_listener;
+  jfh_env env;
+
+  function new(jfh_env env);
+    this.env = env;
+  endfunction
+
+  virtual function void applied(int f);
+    env.track_requests(env.scoring_records);
+  endfunction
+endclass
+
 // the request that the model's head gap calls for, from cycle since on
 class jfh_request_view;
   longint since;
@@ -407,6 +423,9 @@ class jfh_env;
   jfh_record               record_queue            [$];
   // cycles from a frame's word 7 to its end at most, for a frame of 1,514 bytes
   localparam longint LOSS_SETTLE = 200;
+  // set while the records at the port are scored
+  bit                      scoring_records;
+  jfh_request_tracker      request_tracker;
   // With order_free, a frame deferred behind another line's frame and a fresh frame of a third
   // line whose word 7 comes by that frame's end, or ORDER_WINDOW cycles after, may be decided in
   // either order, and the counters may differ by the other order's outcome.
@@ -426,8 +445,12 @@ class jfh_env;
     req = new(vif);
     model = new(NLINES, NFEEDS, SEQ_W);
     board = new(model, NPAIRS, NFEEDS);
+    request_tracker = new(this);
+    model.loss_listener = request_tracker;
     server = new(macs[REC_LINE], NFEEDS);
     if (!$value$plusargs("trace_feed=%d", trace_feed)) trace_feed = -1;
+    // +time_losses times the model's loss declarations in every test, as the random mix does
+    model.time_losses = $test$plusargs("time_losses");
     vif.rst_n = 1'b1;
     vif.ptp_fh_time = PTP_START;
     vif.apb_fh_psel = 1'b0;
@@ -514,12 +537,14 @@ class jfh_env;
     model.now = cycle - record_delay;
     board.delay = record_delay;
     foreach (outs[p]) while (outs[p].inbox.size() > 0) record_queue.push_back(outs[p].inbox.pop_front());
+    scoring_records = 1'b1;
     while (record_queue.size() > 0 && record_queue[0].last_cycle + record_delay <= cycle) begin
       jfh_record record = record_queue.pop_front();
       if (int'(record.user.feed) == trace_feed && record.user.kind != REC_MSG)
         note($sformatf("record %s", record.describe()));
       board.record_in(record);
     end
+    scoring_records = 1'b0;
     track_requests(1'b1);
     while (req.frames.size() > 0) begin
       bytes_t frame = req.frames.pop_front();
