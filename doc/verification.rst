@@ -104,9 +104,9 @@ count to the design, each from the observation point named.
   scores records 300 cycles after they end, so that a frame deferred behind
   the other line's copy is also known in time. Elsewhere a pair whose lines
   can overflow has its duplicates and overflows checked as one sum.
-* In the random mix a loss is declared in the model when it falls due, and
-  moves F at once. A refusal for lack of pages declares the head gap lost at
-  the refused frame's word 7. The request that brings the head gap's requests to
+* A loss is declared in the model when it falls due, and moves F at once. A
+  refusal for lack of pages declares the head gap lost at the refused
+  frame's word 7. The request that brings the head gap's requests to
   ``retries + 1`` declares it lost ``RECOV_TIMEOUT`` after its first beat,
   rounded up to whole cycles, and a request counts for the head gap it
   starts in. The model times the retries from the first beat, at most 6
@@ -115,19 +115,17 @@ count to the design, each from the observation point named.
   falls due, and is dropped when a fill has closed the gap it was made for
   or the session has changed. A refusal within 8 cycles of a declaration
   that the model has applied declares nothing more, because the block makes
-  it for the gap just declared. A refusal while the oldest hole lies past the
-  FIFO and D, as the record stream shows it by the refusal's cycle, has not
-  reached its start declares nothing either, because that hole is not yet
-  the head gap. The block's D leads the port, so a GAP record that it sends
-  for such a hole is applied when it is seen. Several declarations can fall
-  due at once when the model catches up, and the model's head gap after each
-  of them is kept as a view that a request may match. The GAP record must
-  then carry the declared range, which starts at the hole, or at F when a
-  partial fill left F inside it, and ends at the hole's end. A loss that the model does not time
-  (the holes of a disabled feed) is applied when its GAP record is seen. The
-  other tests apply every loss when its GAP record is seen, because in
-  ``edge_storm`` a timed declaration left a GAP record that the model did
-  not expect, which is not yet traced.
+  it for the gap just declared. A refusal while the oldest hole lies past
+  the FIFO and D, as the record stream shows it by the refusal's cycle, has
+  not reached its start declares nothing either, because that hole is not
+  yet the head gap. The block's D leads the port, so a GAP record that it
+  sends for such a hole is applied when it is seen. Several declarations can
+  fall due at once when the model catches up, and the model's head gap after
+  each of them is kept as a view that a request may match. The GAP record
+  must then carry the declared range, which starts at the hole, or at F when
+  a partial fill left F inside it, and ends at the hole's end. A loss that
+  the model does not time (the holes of a disabled feed) is applied when its
+  GAP record is seen.
 * In the pool tests the model also keeps the pages of the gap buffer. At
   each frame's word 7 it takes the decision the frame would get, and a frame
   that is buffered reserves the pages given by its area length. The

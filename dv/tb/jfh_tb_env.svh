@@ -449,8 +449,7 @@ class jfh_env;
     model.loss_listener = request_tracker;
     server = new(macs[REC_LINE], NFEEDS);
     if (!$value$plusargs("trace_feed=%d", trace_feed)) trace_feed = -1;
-    // +time_losses times the model's loss declarations in every test, as the random mix does
-    model.time_losses = $test$plusargs("time_losses");
+    model.time_losses = 1'b1;
     vif.rst_n = 1'b1;
     vif.ptp_fh_time = PTP_START;
     vif.apb_fh_psel = 1'b0;

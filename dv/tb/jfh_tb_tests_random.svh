@@ -600,7 +600,6 @@
     pair_duplicates = 1'b1;
     lead_bound = 1'b1;
     env.order_free = 1'b1;
-    env.model.time_losses = 1'b1;
     env.request_upto = 1'b1;
     env.commit_delay = RANDOM_DELAY;
     env.record_delay = RANDOM_DELAY;
