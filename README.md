@@ -39,7 +39,7 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
 | APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable` |
 | reset in mid-traffic, and the first frame after reset | `reset`, `reset_first`, `edge_reset` |
-| all of the above at once on both pairs: skew, losses, aborts after cut-through, straddles, heartbeats, early, late and lost responses, a session change with a gap open, output stalls, quota refusals and a feed disabled and enabled again, drawn from the seed | `random_s1` to `random_s5` |
+| all of the above at once on both pairs: skew, losses, aborts after cut-through, straddles, heartbeats, early, late and lost responses, a session change with a gap open, output stalls, quota refusals and a feed disabled and enabled again, drawn from the seed | `random_s1` to `random_s6` and the 18 further seeds of `RANDOM_SEEDS` in `dv/Makefile` |
 
 Builds: large (16 lines, 32 feeds, 1 MiB), small (4 lines, 8 feeds,
 256 KiB) and proof (2 lines, 2 feeds, 8 pages, 8-bit sequence), selected by
@@ -93,15 +93,11 @@ summary.
 
 All figures come from the runs named. The simulation, coverage, proof and
 mutant figures were measured in one `.ci/run` (`make ci`) on a clean clone
-of this design, on 8 cores beside other runs: lint, elaboration and the
-proofs passed, 196 tests passed, 0 failed, and 3 known failures
-(`gapbuf_dr12`, `random_s4` and `random_s5`). In that run two rows of the
-mutant table no longer applied, because their lines had changed (M14) or
-their test had been renamed (M08), so `make mutants` failed and `make ci`
-stopped before its coverage report. The two rows were then brought up to
-date and run alone, and the coverage report was made from the same run's
-databases. The synthesis and layout figures say which state of the design
-they were taken on.
+of this design, on 8 cores beside other runs, in 51 minutes: lint,
+elaboration and the proofs passed, 218 tests passed, 0 failed, and 2 known
+failures (`gapbuf_dr12` and `disable_past_fifo`), the mutants gave 28
+killed and 2 waived, and the coverage report below. The synthesis and
+layout figures say which state of the design they were taken on.
 
 | target | requirement | measured | make target, test |
 |---|---|---|---|
@@ -110,17 +106,15 @@ they were taken on.
 | throughput, both lines of every pair at full rate, 96-byte frames, large build | nothing lost, output keeps up | 3,840 frames and 10,945 output beats in 6,485 cycles, nothing buffered or lost | `make test`, `throughput` |
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
-| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build); missed by `jfh_arb` (-62.0 ps at the small build, and -177.3 ps in a pair lane alone at the large build) and by the whole small build (-548.6 ps, on a loop through `jfh_arb` and `jfh_recover` that was then fixed and not run again) | `make synth`, `make pnr` |
-| random mix, seeds 1 to 200, small build | every record and counter as the model | 177 seeds passed, 23 failed on the design before the drain's stream id fix, and seed 40 passes since that fix (see the known issues); 74 failed on the first run, before three fixes of the design and two of the checkers | `make random-seeds SEEDS=200` |
+| clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build) in their unit runs; missed by the whole small build (-9.2 ps), by `jfh_arb` alone at the small build (-72.4 ps from an input port) and by its pair lane alone at the large build (-177.3 ps); see the known issues | `make synth`, `make pnr` |
+| random mix, seeds 1 to 200, small build | every record and counter as the model | 200 seeds passed, 0 failed; 74 failed on the first run, before the fixes of the design and the testbench listed with the known issues | `make random-seeds SEEDS=200` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.7 % (both met); 98 of 99 cover bins hit | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI | `make coverage-toggle` |
-| mutants | 30, each killed by its catching test | 26 killed and 2 waived in the CI run; M14, re-pointed at its changed statement, killed by `skew` alone; M08 survives `append_abort_replay` and 12 other top-level tests and is killed by the unit test `arb_response_under_fill`, run alone on this design (see the known issues) | `make mutants` |
+| mutants | 30, each killed by its catching test | 28 killed, 2 waived (M05 and M20, see the known issues) | `make mutants` |
 
 The random tests of the unit testbenches also ran at seeds 1 to 200 each
-with `make unit-seeds`, outside CI, on 8 cores beside other builds, and
-every row was measured on this design. The two `jfh_gapbuf` rows were run
-again after the drain's stream id change, with the seeds script of that
-unit alone (`make -C dv/units/gapbuf seeds`, `SEED_JOBS=2`). CI runs seeds 1 to 3 of each, seeds 10, 131, 154
+with `make unit-seeds`, outside CI, on 8 cores beside other builds. The
+every row was measured on this design. CI runs seeds 1 to 3 of each, seeds 10, 131, 154
 and 169 of `arb_random_recovery`, and seeds 12 and 24 of
 `gapbuf_proof_random`. In an earlier run the 400 runs of each unit took
 4.8 minutes for `jfh_gapbuf` and 1.1 minutes for `jfh_arb`, three at a
@@ -174,7 +168,7 @@ when any of them took it.
 |---|---|---|
 | `jfh_line_rx` | 100 % | 99.3 % |
 | `jfh_arb` | 99.8 % | 99.5 % |
-| `jfh_gapbuf` | 98.9 % | 97.7 % |
+| `jfh_gapbuf` | 98.9 % | 97.8 % |
 | `jfh_recover` | 97.6 % | 97.0 % |
 | `jfh_req_tx` | 100 % | 100 % |
 | `jfh_out` | 100 % | 100 % |
@@ -497,140 +491,44 @@ failing.
   or a stream switch to the drain channel, which has not been tried. Every
   top-level drain test meets the target.
 - The random mix (`make random-seeds SEEDS=200`) failed 74 of 200 seeds
-  on its first run. Three faults it found are fixed (a fill that closes two
-  holes, `FEED_LOST` at a session change, and the gap bound of the checker
-  behind a cut-through frame), and so are two faults of the checkers (the
-  gap bound after a loss and the request check behind a delayed GAP
-  record). On this design it fails 22 of 200 seeds (seed 40 passes since the drain's stream id fix): 4, 5, 11, 20, 22, 29,
-  33, 42, 46, 50, 63, 80, 92, 102, 130, 142, 146, 148, 150, 160, 161
-  and 170. Seeds 4, 5, 22, 42, 46 and 63 run in `make test` as known
-  failures, with seeds 1 to 3, 6, 24, 30, 40, 67, 76 and 150, which pass. Seeds 3
-  and 150 pass since the check of a deferred frame's order was widened, as
-  described for `random_s3` below, and the 200 seeds have not been run again
-  with that check. By first error:
-  - `random_s4`: the recovery fill [146,147) of feed 1 has its word 7 four
-    cycles before line 2's copy [164,170), but its header waits behind line
-    3's decision of the same feed in the same cycle, and `jfh_arb` decides
-    line 2's copy first. The copy is then a duplicate and the later response
-    [164,166) a fill, where the model, in word 7 order, makes the copy a
-    head fill. This breaks the ordering rule of the interface specification
-    (the earlier header is decided first), so the fault is in `jfh_arb`.
-    The directed test `recovery_order` places this case.
-  - `random_s3` and `random_s150` failed on a fault of the checker. In
-    `random_s3` the recovery fill [17309,17315) of feed 2 finds F 17309,
-    N 17333 and the one hole [17309,17316), and leaves F at 17315. Line 1's
-    copy [17313,17316), with its word 7 7 cycles later, overlaps the fill
-    and is deferred. It ends bad 3 cycles before the fill ends. The next
-    response [17315,17316) has its word 7 10 cycles after the fill's END.
-    Decided first, the copy is a head fill trimmed by 2 and the response
-    closes the hole. Decided after the response, the copy is a duplicate,
-    which is what the block counts. `random_s150` has the same shape on
-    feed 3 (fill [28213,28217), line 3's copy [28213,28218) trimmed by 4 or
-    a duplicate, response [28217,28218) 10 cycles after the fill's END).
-    The interface specification leaves the order of a deferred frame and a
-    fresh frame free and gives no time within which the deferred frame is
-    decided, but the checker accepted the other order only for a fresh frame
-    within 8 cycles of the lock's END. It now accepts any later frame of
-    another line up to the deferred frame's own line's next header of the
-    feed (see `doc/verification.rst`), and both seeds pass. The wider
-    check finds many more such pairs, so in seeds 1 to 6 and 150 the allowed
-    difference of a line's trimmed messages rose from 0 to between 0 and 11
-    (lines whose lead already allowed more are unchanged), and that of the
-    pairs' duplicates by at most 1.
-  - `random_s5`: line 1's copy [912,919) of feed 0 holds sequences between
-    the port's D and D. `jfh_arb` counts it a duplicate against D, and the
-    model, which takes D from the records at the port, makes it a head fill.
-    The interface specification allows one such difference per frame that
-    meets the lead, but the test compares the pair's duplicates exactly, so
-    the testbench is to be changed. Seeds 11, 20, 29, 33, 80, 130, 142 and
-    146 also end with duplicates 1 or 2 from the model and were not traced
-    to one of these two causes.
-  - `random_s46` (feed 2) fails in `jfh_arb`. Line A's cut-through copy of
-    [1953,1959) ends bad, line A's next frame opens the hole [1953,1959),
-    and line B's copy takes the head lock as a head fill, under which F has
-    moved ahead to 1979. The recovery frame for [1953,1959) arrives while
-    that lock is held, and the decision tests it as a duplicate before it
-    tests its overlap with the locked range, so it is dropped. Line B's copy
-    then ends bad too, F returns to 1953, and the hole is requested again.
-    The interface specification asks a frame that overlaps a frame still
-    arriving to wait for that frame's END. Deferring a recovery frame that
-    overlaps a locked range ahead of every other test makes the seed pass,
-    but that change has not been through the whole suite and is not in
-    this design.
-  - `random_s40` failed on `a_row_alias` in a drain, a fault of `jfh_gapbuf`
-    fixed by the drain's stream ids (see the proofs below), and passes.
-  - `random_s30` (and 43, 51, 86, 91 and 151) failed on `a_gap_progress`, a
-    fault of the checker. After each loss (by quota pressure, or by retries
-    in seed 91) the pair's drain sent a frame of another feed first, and its
-    first record left 10 or 11 idle cycles after the loss. The checker
-    restarted the age at the loss and allowed 10 idle cycles, a design
-    figure, while the interface specification bounds the whole life of a
-    gap. The checker now carries the age through the loss (see
-    `doc/formal.rst`), and these seeds pass.
-  - `random_s67` failed on the request check, a fault of the testbench. The
-    loss of [23591,23594) of feed 1 moved its head gap to [23677,23678) at
-    once and the block requested that, but the model learns of a loss from
-    its GAP record, which left the port about 880 cycles later behind the
-    feed's buffered data under a held output, past the check's window of 400
-    cycles. A request that the model's head gap reaches later through
-    records at the port is now accepted (see `doc/verification.rst`), and
-    the seed passes.
-  - `random_s22` fails in `jfh_arb`, with the cause of `random_s46`. The
-    recovery response [4889,4893) of feed 0 has its word 7 while line 1's
-    copy [4889,4895) holds the head lock, and it is dropped as a duplicate
-    instead of deferred. The copy ends bad, F stays 4889, and the range is
-    requested again after the timeout.
-  - `random_s63` fails in `jfh_arb`. Line 0's first two frames of feed 0
-    after enable end bad. While the second, [33571,33577), is arriving as
-    the feed's first frame, line 1's good copy [33563,33571) is decided
-    against that frame's start and dropped instead of deferred. When the
-    frame ends bad the feed returns to not started, the range is lost
-    without a GAP record, and the feed starts at 33577. The model delivers
-    the copy, and its hole [33571,33577) then never closes.
-  - Seed 92 is the model fault of seed 148. `jfh_arb` declares [93490,93492)
-    of feed 0 lost and moves F to 93573 at once, and line 0's copy
-    [93573,93577) then fills the new head gap. The model applies the loss
-    at its GAP record, which leaves the port 26 cycles after `jfh_arb`
-    decided the copy, and drops the copy as a duplicate.
-  - Seed 160: line 1's copy [65607,65613) of feed 2 and the recovery
-    response [65594,65597) have their word 7 in the same cycle. `jfh_arb`
-    decides the live copy first, against F = 65594, and drops it. The model
-    decides a recovery frame at its end, takes the response first and makes
-    the copy a head fill. The interface specification gives no order for a
-    recovery header and a live header of one feed in the same cycle, so it
-    needs a row for that meeting, and the model the same order.
-  - `random_s42`: at the disable of feed 2 a hole past the hole FIFO had
-    already been passed by a fill. `jfh_arb` keeps only the number of such
-    holes, not their ranges, and counts it lost, so `FEED_RECOVERED` reads
-    one below the model. Only the drain's GAP records of the close could
-    tell the two apart. The directed test `disable_past_fifo` places this
-    case.
-  - Seed 148 is a fault of the model. `jfh_arb` moves F to the next kept
-    hole when a loss is declared, and the model applies a loss when its GAP
-    record leaves the port, so a line A frame that reached the model in the
-    cycle of that GAP record was judged against the old F.
-  - Seed 161 sends a GAP record for feed 3 after its session change that
-    the model does not expect, and seed 102 differs in trimmed messages.
-    Neither is traced.
-- The directed recovery tests fail on faults of `jfh_arb`, which they
-  place one round at a time:
-  - `recovery_under_fill`: in every round where line B's head fill ends
-    bad, at word 7 offsets 0, 1, 2, 3 and 8 and for the whole and the
-    partial response, the response is dropped as a recovery-line duplicate
-    while B's fill is still arriving. The hole then stays open, is
-    requested, and is filled only by the response that closes the round.
-    The rules defer the response to B's END and take it as the fill. The
-    rounds where B's fill ends good pass.
-  - `recovery_order`: with line B's new frame in the cycle of the recovery
-    fill's word 7, line A's copy of the next hole 1 to 4 cycles later is
-    decided before the fill and dropped inside the hole, so the hole is
-    filled by the later response. With B's duplicate in that cycle, only
-    offset 1 fails. Offsets 0, 5 and 6 pass.
-  - `disable_past_fifo`: the two holes past the hole FIFO that a fill
-    passed, [1018,1020) by line B's frame and [1036,1038) by a response,
-    are counted lost at the disable: `FEED_RECOVERED` reads 5 and
-    `FEED_LOST` 4, where the rules give 7 and 2. The records, with GAP
-    records for [1048,1050) and [1054,1056) only, are right.
+  on its first run. Every failing seed since has been traced, and the
+  faults of the design that it found are fixed, each at its cause:
+  - `jfh_arb` decided a fill that closed two holes as closing one, counted
+    `FEED_LOST` wrongly at a session change, judged a recovery response against the head gap before its overlap
+    with a live fill still arriving (`random_s22`, `random_s46`, directed
+    test `recovery_under_fill`), let a pair lane's later header of a feed
+    pass the recovery lane's earlier one (`random_s4`,
+    `recovery_order`), counted holes past the hole FIFO that a fill had
+    passed as lost at a disable (`random_s42`), and judged the other line's
+    frame below the first frame after enable against that frame while it
+    was still arriving, so its END bad lost the range (`random_s63`,
+    `random_s80`).
+  - `jfh_gapbuf`'s drain could take a queued row of an abandoned stream as
+    its own when the two-bit stream id came round (`random_s40`, unit test
+    `gapbuf_stream_tags`).
+  The other failures were faults of the testbench: the gap bound after a
+  loss (`random_s30` and five more), the request check behind a delayed
+  GAP record (`random_s67`), exact counter checks where the interface
+  specification allows the lead of D (`random_s5`, `random_s11`,
+  `random_s20`), the model's order of recovery frames (`random_s50`,
+  `random_s160`), its loss timing (`random_s92`, `random_s148`,
+  `random_s171`, `random_s175`, `random_s189`, and `edge_storm`), its first
+  lost range at a session change (`random_s161`), and the order of a
+  deferred frame against a fresh one (`random_s3`, `random_s102`,
+  `random_s150`). The seeds named, with seeds 1 to 6, 24 and 76, run in `make test`. On this
+  design all 200 seeds pass.
+- The check of a deferred frame's order accepts any later frame of
+  another line up to the deferred frame's own line's next header of the
+  feed, because the interface specification leaves that order free without
+  a time bound. It sums the difference of each such pair per line, which
+  is an upper bound and not an exact check: in seeds 1 to 6 and 150 the
+  allowed difference of a line's trimmed messages is up to 11 on lines that
+  had none, and that of a pair's duplicates rose by at most 1.
+- `disable_past_fifo` fails: two holes past the hole FIFO that fills passed
+  short of the highest hole ([1018,1020) by line B's frame and [1036,1038)
+  by a response) are counted lost at the disable, so `FEED_RECOVERED` reads
+  5 and `FEED_LOST` 4 where the rules give 7 and 2. The records, with GAP
+  records for [1048,1050) and [1054,1056) only, are right.
 - `FEED_RECOVERED` and `FEED_LOST` are exact at a disable or a session
   change only when every hole past the hole FIFO has been reported by the
   drain or passed by fills up to gap_hi. `jfh_arb` keeps the number of
@@ -688,8 +586,11 @@ failing.
   those of the synthesis table and the whole small build.
   `jfh_line_rx` has no gate-level top test, because each of its instances
   has its own parameters and a netlist is laid out at one setting. Release
-  1.0 is not named, because the requirements ask for a passing layout of
-  every unit and because faults of the random mix are still open.
+  1.0 is not named: the requirements' release sign-off asks for a passing
+  layout of every unit, no negative slack and a synthesis of the full-size
+  design, and none of these holds (see the clock above). No fault of the
+  design is open in the random mix or the directed tests other than the
+  counters of `disable_past_fifo`.
 - The proofs of properties 1 to 3 are bounded (15 steps with free traffic,
   70 steps through a full gap life, 16 steps in `jfh_gapbuf`). No
   k-induction closes. In `jfh_gapbuf`, with a ghost owner per page and the
@@ -721,18 +622,17 @@ failing.
   the zero request burst of `jfh_recover` (taken as one, without a test),
   and points in `jfh_gapbuf`, `jfh_gapbuf_rsv` and `jfh_line_rx` that were
   not analysed. `doc/verification.rst` names each point by module and
-  block, as of the coverage work, and has not been checked against the
-  latest `make coverage` list. Toggle coverage is measured outside CI
+  block, as of the coverage work. Of the 25 points of the last CI run,
+  three (the drain report's `gap_hi` update in `jfh_arb_feed`, the retried
+  candidates' turn in `jfh_arb_lane` and the unwritten word in
+  `jfh_arb_linebuf`) were compared with those names, and the others were
+  not. Toggle coverage is measured outside CI
   only, because it halves the simulation speed.
 - Mutant M08 (`||` to `&&` in the lock-overlap test of `jfh_arb_decide`)
-  survives `append_abort_replay`, which killed it before, and `random_s1`
-  to `random_s3`, `random_s6`, `abort_hole_copy`, `review_sr6`,
-  `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `sametime`,
-  `hazard_tail` and `cover_retry`, because the deferral of a frame in the
-  tail holder's hole covers most of what the overlap test did. The unit
-  test `arb_response_under_fill` kills it (`dv/mutants/run.sh` with that
-  test alone, on this design), and its row now names that test. The whole
-  `make mutants` was not run again.
+  survives every top-level test that was tried, because the deferral of a
+  frame in the tail holder's hole covers most of what the overlap test
+  did. Only the unit test `arb_response_under_fill` kills it, which is its
+  catching test.
 - Mutants M05 (`jfh_out_walk`) and M20 (`jfh_gapbuf_link`) are waived with
   their reasons in `dv/mutants/waived.tsv`. eqy proves M20 equivalent only
   at the proof build, where both scan directions give the same grant, and
