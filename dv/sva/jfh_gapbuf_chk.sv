@@ -33,12 +33,20 @@ module jfh_gapbuf_chk
 
     input logic [NLANES-1:0]                 write_store_valid,
     input logic [NLANES-1:0][ROW_ADDR_W-1:0] write_store_row,
+    input logic [NLANES-1:0][     ROW_W-1:0] write_store_data,
     input logic [NLANES-1:0]                 store_write_grant,
+    input logic [NLANES-1:0]                 write_list_commit,
+    input pos_t [NLANES-1:0]                 write_list_start,
+    input logic [NLANES-1:0]                 write_link_valid,
+    input logic [NLANES-1:0][    PAGE_W-1:0] write_link_page,
+    input logic [NLANES-1:0][    PAGE_W-1:0] write_link_next,
+    input logic [NLANES-1:0]                 link_write_grant,
     input logic [ NREAD-1:0]                 read_valid,
     input logic [ NREAD-1:0][ROW_ADDR_W-1:0] read_row,
     input logic [ NREAD-1:0]                 read_grant,
 
     input list_t [NFEEDS-1:0][1:0] list_q,
+    input logic  [NFEEDS-1:0]      serving,
     input seq_t  [NFEEDS-1:0]      drain_point_q,
     input logic  [NFEEDS-1:0]      drain_epoch_q
 );
@@ -47,6 +55,9 @@ module jfh_gapbuf_chk
 
   logic [NPAGES-1:0] owned_q;
   logic [ROWS_TOTAL-1:0] written_q;
+  logic [ROWS_TOTAL-1:0] frame_start_q;
+  head_t row_head_q[ROWS_TOTAL];
+  logic [PAGE_W-1:0] link_next_q[NPAGES];
   logic [NFEEDS-1:0][1:0] stable_q;
   logic push;
   logic [PAGE_W-1:0] push_page;
@@ -98,6 +109,24 @@ module jfh_gapbuf_chk
     for (int l = 0; l < NLANES; l++) begin
       if (rst_n && write_store_valid[l] && store_write_grant[l]) begin
         written_q[write_store_row[l]] <= 1'b1;
+      end
+    end
+  end
+
+  // Stored headers, frame starts and page links. A row leaves the set of frame starts when it is
+  // written and joins it when a frame that begins there commits, which is a cycle after its
+  // header row is written.
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NLANES; l++) begin
+      if (rst_n && write_store_valid[l] && store_write_grant[l]) begin
+        frame_start_q[write_store_row[l]] <= 1'b0;
+        row_head_q[write_store_row[l]] <= row_head(write_store_data[l]);
+      end
+      if (rst_n && write_list_commit[l]) begin
+        frame_start_q[row_addr(write_list_start[l])] <= 1'b1;
+      end
+      if (rst_n && write_link_valid[l] && link_write_grant[l]) begin
+        link_next_q[write_link_page[l]] <= write_link_next[l];
       end
     end
   end
@@ -173,6 +202,42 @@ module jfh_gapbuf_chk
           list_q[f][l].has_page && (list_q[f][l].head != list_q[f][l].tail) &&
           (list_q[f][l].head.row != POS_ROW_W'(PAGE_ROWS)) |->
           owned_q[list_q[f][l].head.page]);
+
+      // a head at the end of a page stands for the first row of the linked page
+      logic [ROW_ADDR_W-1:0] head_row;
+      assign head_row = (list_q[f][l].head.row == POS_ROW_W'(PAGE_ROWS)) ?
+          {link_next_q[list_q[f][l].head.page], ROW_IDX_W'(0)} : row_addr(
+          list_q[f][l].head
+      );
+
+      // A list head that no drain serves, or whose header is cached, is the first row of a
+      // frame, and the cached header is that row's as stored.
+      a_head_is_frame_start :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          list_q[f][l].has_page && (list_q[f][l].head != list_q[f][l].tail) &&
+          (list_q[f][l].known || !serving[f]) |-> frame_start_q[head_row])
+      else
+        $error(
+            "feed %0d list %0d head page %0d row %0d (known %0d) is not the first row of a frame",
+            f,
+            l,
+            list_q[f][l].head.page,
+            list_q[f][l].head.row,
+            list_q[f][l].known
+        );
+
+      a_known_head_header :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          list_q[f][l].has_page && (list_q[f][l].head != list_q[f][l].tail) &&
+          list_q[f][l].known |-> row_head_q[head_row] == list_q[f][l].cache)
+      else
+        $error(
+            "feed %0d list %0d head cached seq %h, stored seq %h",
+            f,
+            l,
+            list_q[f][l].cache.seq,
+            row_head_q[head_row].seq
+        );
     end
 
     // arb_feed_view is registered, so its frontier is max(F_fill, D) of the previous cycle. The

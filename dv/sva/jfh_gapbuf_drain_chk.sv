@@ -16,8 +16,24 @@ module jfh_gapbuf_drain_chk
 
     input logic  [NFEEDS-1:0] drain_feed_busy,
     input logic  [       1:0] drain_list_update_valid,
-    input feed_t              drain_list_update_feed
+    input feed_t              drain_list_update_feed,
+
+    input logic [1:0] start_move,
+    input logic [1:0] consume,
+    input logic [1:0] covered,
+    input logic [1:0] page_cross,
+    input logic       walk_q,
+    input logic       walk_list_q,
+    input logic       walk_drop,
+    input logic       outq_ready
 );
+
+  // a covered frame at the buffered list's head meets a row that the fill list's walk drops into
+  // a new page while the output rows are full, which tests look for
+  logic skip_meets_walk;
+
+  assign skip_meets_walk = covered[1] && walk_q && !walk_list_q && walk_drop && page_cross[0] &&
+      !outq_ready;
 
   for (genvar l = 0; l < 2; l++) begin : g_list
     // row queue
@@ -39,6 +55,11 @@ module jfh_gapbuf_drain_chk
     a_update_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         drain_list_update_valid[l] |-> drain_feed_busy[drain_list_update_feed]);
+
+    // the header row of a frame that starts to move leaves its queue in the cycle of the
+    // decision, or the rows counted for the frame end one row into the next
+    a_header_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) start_move[l] |-> consume[l]);
   end
 
 endmodule
