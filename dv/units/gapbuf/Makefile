@@ -7,7 +7,7 @@ SEEDS ?= 1 2 3
 # proof-build seeds 12 and 24 found a page released twice and a trim across the 8-bit wrap
 PROOF_SEEDS ?= $(SEEDS) 12 24
 TESTS := basic ports dr1 dr2 dr4 dr8 dr12 dr13 trim quota floor all_pages close_loss close_epoch \
-  close_disable hole_report reset rsv_cycle stream_tags
+  close_disable hole_report reset rsv_cycle stream_tags skip_head reload_head
 PROOF_TESTS := basic dr1 dr2 dr4 trim close_loss close_epoch reset
 TB := $(CURDIR)/jfh_gapbuf_tb_pkg.sv $(CURDIR)/jfh_gapbuf_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)

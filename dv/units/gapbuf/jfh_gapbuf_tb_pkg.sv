@@ -49,7 +49,6 @@ package jfh_gapbuf_tb_pkg;
     // length-prefixed messages of at least one byte that fill the area exactly
     function void fill_random();
       int spare;
-      logic [7:0] area[$];
       msg_len.delete();
       spare = area_len - 3 * count;
       for (int m = 0; m < count; m++) begin
@@ -58,6 +57,15 @@ package jfh_gapbuf_tb_pkg;
         spare -= extra;
         msg_len.push_back(1 + extra);
       end
+      fill_messages();
+    endfunction
+
+    // area of the messages in msg_len, with random payload
+    function void fill_messages();
+      logic [7:0] area[$];
+      count = msg_len.size();
+      area_len = 0;
+      foreach (msg_len[m]) area_len += 2 + msg_len[m];
       foreach (msg_len[m]) begin
         area.push_back(8'(msg_len[m] >> 8));
         area.push_back(8'(msg_len[m]));

@@ -435,6 +435,112 @@ task automatic test_stream_tags();
   if (rounds_seen == 0) fail("no round reached a stream id due while its old rows were queued");
 endtask
 
+// frame of the given message lengths
+function automatic jfh_gb_frame messages_frame(int f, jfh_list_e list, seq_t seq, int first_len,
+                                               int more = 0, int more_len = 1);
+  jfh_gb_frame frame;
+  frame = make_frame(f, list, seq, 1, 3);
+  frame.msg_len.delete();
+  frame.msg_len.push_back(first_len);
+  for (int m = 0; m < more; m++) frame.msg_len.push_back(more_len);
+  frame.fill_messages();
+  return frame;
+endfunction
+
+// one-message frame of the given number of stored rows
+function automatic jfh_gb_frame rows_frame(int f, jfh_list_e list, seq_t seq, int rows);
+  return messages_frame(f, list, seq, (rows == 1) ? 1 : 32 * rows - 24);
+endfunction
+
+// A fill that D trims walks over its long first message while the buffered list skips the frames
+// that the fill covers, and the output rows are full. The walk drops the first row of a new page
+// of the fill list in the cycle in which a two-row covered frame that opens a page of the
+// buffered list is at its head. The covered frame at the fill list's head moves the fill's start
+// in its page, and so the cycle of that page change, over the skips of the buffered list.
+task automatic test_skip_head();
+  seq_t base;
+  int rounds_seen;
+  csr_cfg.floor_pages <= 4;
+  enable_feed(0, 0, big_quota_kib());
+  dset(0, seq_base());
+  write_gap_percent = 0;
+  rounds_seen = 0;
+  for (int round = 0; round < 2 * PAGE_ROWS; round++) begin
+    int lead_rows;
+    int between_rows;
+    bit seen;
+    lead_rows = 1 + round % PAGE_ROWS;
+    between_rows = (round < PAGE_ROWS) ? 4 : 4 + PAGE_ROWS;
+    base = seq_base() + seq_t'(100 * (round + 1));
+    hold_sinks(1);
+
+    // fill list: a covered frame, then [base+3, base+30) with a first message of ten rows
+    send(rows_frame(0, LIST_FILL, base, lead_rows), REC_LANE);
+    send(messages_frame(0, LIST_FILL, base + 3, 300, 26, 3), REC_LANE);
+
+    // buffered list: a four-row frame that fills the output rows, one-row frames up to the page
+    // end, and a two-row frame at the start of the next page, all but the first covered by the
+    // fill; then frames that must drain after them
+    send(messages_frame(0, LIST_BUF, base + 2, 51, 1, 51));
+    for (int i = 0; i < between_rows; i++) send(rows_frame(0, LIST_BUF, base + 5 + seq_t'(i), 1));
+    send(messages_frame(0, LIST_BUF, base + 20, 10, 1, 10));
+    send(make_frame(0, LIST_BUF, base + 30, 2, 20));
+    send(make_frame(0, LIST_BUF, base + 32, 2, 20));
+    wait_written();
+
+    // a cut-through END brings D to the four-row frame
+    dset(0, base + 2);
+    seen = 1'b0;
+    for (int i = 0; i < 80; i++) begin
+      tick();
+      if (dut.g_drain[0].u_drain.u_jfh_gapbuf_drain_chk.skip_meets_walk) seen = 1'b1;
+    end
+    if (seen) rounds_seen++;
+    hold_sinks(0);
+    wait_drained();
+    checkpoint($sformatf("skip head round %0d", round));
+  end
+  $display("measure %s: %0d of %0d rounds met a covered head with the walk's page change",
+           test_name, rounds_seen, 2 * PAGE_ROWS);
+  if (rounds_seen == 0) fail("no round met a covered head with the walk's page change");
+endtask
+
+// A cut-through END sets D while a stream is skipping a covered frame across a page. The
+// stream keeps the row after the last one it took as the list head, not the row of its last page
+// change. The END comes at each cycle offset from the skip, so one lands as the skip ends.
+task automatic test_reload_head();
+  seq_t base;
+  csr_cfg.floor_pages <= 4;
+  enable_feed(0, 0, big_quota_kib());
+  dset(0, seq_base());
+  hold_sinks(0);
+  write_gap_percent = 0;
+  for (int offset = 0; offset < 2 * PAGE_ROWS; offset++) begin
+    int waited;
+    base = seq_base() + seq_t'(100 * (offset + 1));
+    dset(0, base);
+
+    // a twelve-row buffered frame behind a hole, then the fill that covers it
+    send(rows_frame(0, LIST_BUF, base + 1, 12 * PAGE_ROWS / 8));
+    wait_written();
+    send(messages_frame(0, LIST_FILL, base, 1, 1, 1), REC_LANE);
+    waited = 0;
+    while (!(dut.g_drain[0].u_drain.do_skip && dut.g_drain[0].u_drain.sel) && waited < 2000) begin
+      tick();
+      waited++;
+    end
+    if (waited == 2000) fail("the covered frame was not skipped");
+
+    // [base+2, base+4) cut through, then a frame that must drain
+    tick(offset);
+    dset(0, base + 4);
+    wait_written();
+    send(make_frame(0, LIST_BUF, base + 4, 2, 20));
+    wait_drained();
+    checkpoint($sformatf("reload head offset %0d", offset));
+  end
+endtask
+
 // buffered frames that a fill covers in part, trimmed over long messages
 task automatic test_trim();
   seq_t base;
@@ -925,6 +1031,8 @@ task automatic run_test(string name);
     "dr12": test_dr12();
     "dr13": test_dr13();
     "stream_tags": test_stream_tags();
+    "skip_head": test_skip_head();
+    "reload_head": test_reload_head();
     "trim": test_trim();
     "quota": test_quota();
     "floor": test_floor();
