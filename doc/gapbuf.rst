@@ -203,7 +203,10 @@ a record's header is handed to ``jfh_out``. It is the D that
 ``gb_arb_drain_seq`` reports and that the hole report uses, so every rule of
 the microarchitecture manual about D, markers, loss ranges and epochs is
 seen at the handover exactly as before. ``arb_gb_dset`` sets both, and a
-stream of that feed reloads its running D before its next decision.
+stream of that feed reloads its running D before its next decision. The
+stream keeps its position in every list it has taken rows from, because the
+list head then still names the row where the stream began or last changed
+page.
 
 Issuer
 ~~~~~~
@@ -272,6 +275,16 @@ frame's header when it holds it, and drops the stream's remaining rows as
 they arrive. Pages are given back when the merger takes the first row of the
 next page, so a stream that ends early never frees a page its list still
 needs, and a list head never names a page that has been given back.
+
+The rows still to move are counted from a frame's header, less the header
+row when the frame starts to move in the cycle of its decision, as a
+skipped frame does. That row must then leave its queue in the same cycle,
+or the count would end one row into the next frame and a data row would be
+taken for its header. One page is given back per cycle, the fill list's
+first. A decision on the buffered list that gives back a page therefore
+waits while the fill list's moving frame could reach a new page in the same
+cycle. A skipped frame can in any cycle, a frame that goes out only when the
+output queue has room, and a walked frame in any cycle of its walk.
 
 A list head update reaches the list state one cycle after the merger's
 decision, which keeps the decision out of the list write logic. A commit to
@@ -389,12 +402,19 @@ drain channel holds a header or word stable until it is taken. The view is
 registered, so its frontier follows D one cycle later, and the frontier
 check skips the cycle in which D or its epoch has just moved.
 
+The same checker keeps the header stored in every row, the rows at which a
+committed frame begins, and the page links. It asserts that a list head
+that no drain serves, or whose header is held in flops, is the first row of
+a committed frame, and that the held header equals the stored one. A head
+at the end of a page stands for the first row of the linked page.
+
 A second checker, ``jfh_gapbuf_drain_chk``, is bound to each drain engine.
 It asserts that a list queue never holds more than ``DR_LIST_ROWS`` rows with
 its head register, that rows wait behind the head only while the head
 register is full, that the merger takes a row only from a full head
-register, and that the feed of a list head update is still held out of the
-pick and the page return when the update lands.
+register, that the feed of a list head update is still held out of the
+pick and the page return when the update lands, and that the header row of a
+frame that starts to move at its decision leaves its queue in that cycle.
 
 The checker ``jfh_gapbuf_stream_chk``, also bound to each drain engine,
 numbers the streams in full and follows every row from its read grant to its

@@ -375,9 +375,10 @@ module jfh_gapbuf_drain
     end
   end
 
-  // a decision on list 1 must not meet a page release of list 0's moving frame
+  // A decision on list 1 must not meet a page release of list 0's moving frame, or its header
+  // row would stay queued. A walk drops rows whether or not the output rows have room.
   assign hold_release = cur_valid_q && (rows_left_q[0] != '0) && head_id_is_cur[0] &&
-      (!emit_q[0] || outq_ready) && page_cross[0];
+      (!emit_q[0] || outq_ready || (walk_q && !walk_list_q)) && page_cross[0];
   assign release_ok[0] = !page_cross[0] || release_ready;
   assign release_ok[1] = !page_cross[1] || (release_ready && !hold_release);
 
@@ -634,12 +635,16 @@ module jfh_gapbuf_drain
       point_q   <= feed_drain_point[cur_q.feed];
       epoch_q   <= feed_drain_epoch[cur_q.feed];
       session_q <= feed_drain_session[cur_q.feed];
+      // A reload in mid-stream keeps the position of a list the stream has taken rows from,
+      // because the list head it would load is where the stream began or last changed page.
       for (int l = 0; l < 2; l++) begin
-        next_pos_q[l] <= cur_list[l].head;
-        held_page_q[l] <= cur_list[l].head.page;
-        hint_valid_q[l] <= cur_list[l].has_page && (cur_list[l].head != cur_list[l].tail) &&
-            cur_list[l].known;
-        hint_seq_q[l] <= cur_list[l].cache.seq;
+        if (!touched_q[l]) begin
+          next_pos_q[l] <= cur_list[l].head;
+          held_page_q[l] <= cur_list[l].head.page;
+          hint_valid_q[l] <= cur_list[l].has_page && (cur_list[l].head != cur_list[l].tail) &&
+              cur_list[l].known;
+          hint_seq_q[l] <= cur_list[l].cache.seq;
+        end
       end
     end
     if (cur_valid_q) begin
