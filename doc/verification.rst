@@ -962,11 +962,19 @@ small top-level testbench and both unit testbenches are then built with
 Verilator line and user coverage. Every test writes its own database.
 ``dv/coverage.sh`` merges them with ``verilator_coverage``, reports each
 unit's figures, lists every line and branch point that no test reached in
-``build/coverage/uncovered.txt`` and lists every cover bin with its count. It
-fails when a suite left no database or a figure cannot be read, and it
-reports a line or branch figure of ``rtl/`` below the target of 90 % as
-missed. The top-level coverage build is compiled at ``-O0`` to keep its
-compile time down.
+``build/coverage/uncovered.txt`` and lists every cover bin with its count.
+The report fails, and with it ``make coverage`` and ``make ci``, when:
+
+* the line or the branch figure of ``rtl/`` as a whole is below 90 %,
+* a cover bin is not hit and not excluded,
+* an exclusion gives no reason, or names a bin that is hit or not in the
+  databases,
+* a suite left no database, a tool is missing, or a figure or the bins
+  cannot be read.
+
+Exclusions are listed in ``dv/coverage_exclusions.tsv``, one bin a line,
+each with its reason after a tab. The top-level coverage build is compiled
+at ``-O0`` to keep its compile time down.
 
 These parts are left out of the figures. No pragma inside ``rtl/`` turns
 coverage off.
@@ -1235,6 +1243,8 @@ bin                                                        reason
                                                            feed's floor takes floor pages, so the pool cannot
                                                            refuse it
 =========================================================  ==================================================
+
+The unreachable bin is the one entry of ``dv/coverage_exclusions.tsv``.
 
 Mutants
 -------

@@ -5,12 +5,24 @@
 # reached, and the cover bins
 set -uo pipefail
 cd "$(dirname "$0")/.."
-out=$(mkdir -p "$1" && cd "$1" && pwd)
+out=$(mkdir -p "$1" && cd "$1" && pwd) || exit 1
 shift
 build=${BUILD:-build}
 units="line_rx arb gapbuf recover req_tx out csr"
 target=90
+exclusions=dv/coverage_exclusions.tsv
 status=0
+
+for tool in verilator_coverage lcov python3; do
+  if ! command -v $tool >/dev/null 2>&1; then
+    echo "FAIL coverage: $tool not found"
+    exit 1
+  fi
+done
+if [ ! -f "$exclusions" ]; then
+  echo "FAIL coverage: $exclusions not found"
+  exit 1
+fi
 
 # the databases come from make test run with COVERAGE=1, or from the folders given
 dirs="$*"
@@ -119,7 +131,8 @@ report=$out/report.txt
 # the line and branch target applies to rtl/ as a whole
 read -r line_pct _ < <(summary "$out/all_line.info" lines)
 read -r branch_pct _ < <(summary "$out/all_branch.info" branches)
-if [ -z "${line_pct:-}" ] || [ -z "${branch_pct:-}" ]; then
+number='^[0-9]+(\.[0-9]+)?$'
+if ! [[ "${line_pct:-}" =~ $number && "${branch_pct:-}" =~ $number ]]; then
   echo "FAIL coverage: no line or branch figure for rtl/"
   exit 1
 fi
@@ -128,7 +141,8 @@ for pair in "lines $line_pct" "branches $branch_pct"; do
   if awk -v value="$2" -v target=$target 'BEGIN { exit !(value >= target) }'; then
     echo "coverage $1: $2 % (target $target %) met"
   else
-    echo "coverage $1: $2 % (target $target %) missed, listed in the known issues"
+    echo "FAIL coverage $1: $2 % (target $target %) missed"
+    status=1
   fi
 done
 
@@ -140,14 +154,42 @@ awk -F'[:,]' -v branch_info="$out/rtl_branch.info" '
 ' "$out/rtl_line.info" "$out/rtl_branch.info" | sort -t: -k1,1 -k2,2n -u >"$out/uncovered.txt"
 echo "not reached: $(wc -l <"$out/uncovered.txt") lines and branch points, listed in $out/uncovered.txt"
 
-# cover points of the covergroups, each bin hit or listed
+# every cover bin is hit or excluded with its reason, and every exclusion names a bin not hit
 bins=$out/bins.txt
-total=$(wc -l <"$bins")
-missed=$(awk '$2 == 0' "$bins" | wc -l)
-echo "cover bins: $((total - missed)) of $total hit"
-awk '$2 == 0 { print "  not hit: " $1 }' "$bins"
-if [ "$total" -eq 0 ]; then
+if [ ! -s "$bins" ]; then
   echo "FAIL coverage: no cover bins found"
   exit 1
 fi
+python3 - "$bins" "$exclusions" <<'PY' || status=1
+import sys
+counts = {}
+for line in open(sys.argv[1]):
+    name, count = line.rsplit(None, 1)
+    counts[name] = int(count)
+excluded = {}
+failed = False
+for number, line in enumerate(open(sys.argv[2]), 1):
+    if not line.strip() or line.startswith("#"):
+        continue
+    name, _, reason = line.rstrip("\n").partition("\t")
+    if not reason.strip():
+        print("FAIL coverage: exclusion of %s on line %d gives no reason" % (name, number))
+        failed = True
+    excluded[name] = reason
+hit = sum(1 for name in counts if counts[name] > 0)
+print("cover bins: %d of %d hit, %d excluded" % (hit, len(counts), len(excluded)))
+for name in sorted(counts):
+    if counts[name] > 0 and name in excluded:
+        print("FAIL coverage: excluded bin %s was hit %d times" % (name, counts[name]))
+        failed = True
+    elif counts[name] == 0 and name in excluded:
+        print("  excluded: %s (%s)" % (name, excluded[name]))
+    elif counts[name] == 0:
+        print("FAIL coverage: bin %s not hit" % name)
+        failed = True
+for name in sorted(set(excluded) - set(counts)):
+    print("FAIL coverage: excluded bin %s is not in the databases" % name)
+    failed = True
+sys.exit(1 if failed else 0)
+PY
 exit $status

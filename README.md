@@ -78,7 +78,7 @@ summary.
 | `make lint` | Verible format check, Verilator `-Wall` and slang on the large and small builds |
 | `make elab` | Yosys on the large, small and proof builds: no latch, loop, undriven or multiply driven net |
 | `make test` | register header check, unit testbenches of `jfh_gapbuf` and `jfh_arb`, top-level suite at the small, large and proof builds; ends with `N passed, N failed`; `COVERAGE=1` builds the small testbenches with coverage |
-| `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and the cover bins |
+| `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and the cover bins; fails below 90 % lines or branches of `rtl/`, or on a cover bin neither hit nor excluded in `dv/coverage_exclusions.tsv` |
 | `make coverage-toggle` | the small top-level tests built with line, user and toggle coverage, and the report with a toggle column (outside CI) |
 | `make formal` | SymbiYosys and abc proofs at the proof build |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv` against their catching tests |
@@ -614,7 +614,8 @@ failing.
   frontier and drain point of each feed, and the part within a frame fails
   on `a_walk_count` of the output walker.
 - Coverage: one cover bin is not hit, because a pool refusal from the
-  floor cannot happen. `make coverage` lists 25 lines and branch points not
+  floor cannot happen, and it is excluded with that reason in
+  `dv/coverage_exclusions.tsv`. `make coverage` lists 25 lines and branch points not
   reached. Among them is the turn between the two lines' deferred
   candidates in `jfh_arb_lane` when both are ready in the same cycle, which
   may be unreachable (both are of one feed, whose decision in flight holds
