@@ -25,12 +25,15 @@ gap buffer                  1 MiB      256 KiB    8 pages
 pages of 256 bytes          4,096      1,024      8
 sequence width ``SEQ_W``    64         64         8
 session width               64         64         8
+largest IP total length     1,500      1,500      298
 ==========================  =========  =========  =========
 
 Line ``2p`` is line A of pair ``p`` and line ``2p+1`` is line B. The
 recovery line has index ``NLINES`` in every per-line array and register
 group. The proof build uses pages of 2 rows (64 bytes) and is meant for
-formal proofs and small directed tests.
+formal proofs and small directed tests. Its line buffers hold 32 words, and
+a frame above the largest IP total length of the table is dropped there and
+counted as an overflow.
 
 Sequence numbers are compared in serial-number order over ``SEQ_W`` bits:
 ``a`` is before ``b`` when ``b - a``, taken modulo ``2**SEQ_W``, is nonzero
@@ -59,6 +62,10 @@ each ingress discards beats up to and including the first ``tlast`` after
 reset, without counting them. A line that is idle when reset ends therefore
 drops its first frame. Every frame whose first beat comes after that
 ``tlast`` is handled normally.
+
+A reset cuts a record or request frame in progress without ``tlast``. The
+application's receiver and the recovery MAC must therefore be reset with the
+block, or discard a frame that is open when the block's reset is asserted.
 
 Ports
 -----
@@ -149,7 +156,8 @@ port less ``RECOV_PORT_BASE``. That feed must be enabled. A line whose
 ``LINE_CTRL`` enable is clear ignores all traffic.
 
 Traffic that matches no feed, including frames of another EtherType, is
-ignored silently and not counted. A frame that matches a feed and fails an
+ignored silently and not counted. A frame that ends before its UDP
+destination port matches no feed. A frame that matches a feed and fails an
 IPv4 or UDP check, or ends before its sequence and count are complete, is
 dropped and counted as malformed. A frame that passed these checks is
 counted in the line's frames counter.
@@ -200,7 +208,8 @@ step  condition                                         outcome
       drop a frame that ends after the N which that
       frame found
 3     first frame after enable                          the feed adopts the frame's session, and
-                                                        N and F become s; then step 7 applies
+                                                        N and F become s; then step 6 applies to
+                                                        a heartbeat and step 7 to any other frame
 4     session older than the current one                stale: dropped, counted as duplicate
 5     session newer than the current one                session change, below
 6     count zero (heartbeat)                            if s is after N, hole [N, s) opens and N
@@ -208,7 +217,9 @@ step  condition                                         outcome
 7     e at or before F                                  duplicate: dropped and counted
 8     s at or before F, F equal to N                    in order, or straddling with the first
                                                         F - s messages trimmed
-9     s at or before F, F before N                      head fill, first F - s messages trimmed
+9     s at or before F, F before N                      head fill, first F - s messages trimmed.
+                                                        When e is after N, N becomes e and the
+                                                        messages from N on are new data
 10    s at or after N                                   new data; hole [N, s) opens when s is
                                                         after N
 11    s between F and N                                 new data with the first N - s messages
@@ -254,8 +265,10 @@ into the hole that the winner opened, is deferred in the same way, because
 the winner's END bad removes that hole. While the first frame after enable
 is arriving, every frame of the other line waits for its END, because that
 frame's END bad returns the feed to not started and a frame below its start
-would otherwise be judged against it. A winner's END bad therefore never
-loses a range that the other line delivered good.
+would otherwise be judged against it. While a frame of a newer session is
+arriving, every frame of the feed from another line waits for its END. A
+winner's END bad therefore never loses a range that the other line delivered
+good.
 
 Gaps and recovery
 ~~~~~~~~~~~~~~~~~
@@ -266,17 +279,21 @@ many other holes are open and whether a later response fills it alone or
 together with other holes. The block requests the head gap after a hold,
 which ends when every enabled line of the pair has delivered a frame of the
 feed starting after F, or when ``hold_ns`` has passed since the head gap
-appeared, whichever is first. The request covers first = F and
-count = min(G - F, 65535), where G is the end of the highest open hole, so
-one request covers every known hole of the feed.
+appeared, whichever is first. A frame counts as delivered at its END good,
+whatever its decision. The hold may also end at a frame that starts at F,
+and, after a session change, at frames of the old session. The request
+covers first = F and count = min(G - F, 65535), where G is the end of the
+highest open hole, so one request covers every known hole of the feed.
 
 The block keeps the two oldest open holes of a feed in order. A fill closes
 every kept hole whose end it reaches, so one response can close both. F then
 moves to the later of the fill's end and the start of the next kept hole, or
 to N when no hole is left. A fill that ends inside the next kept hole leaves
-the rest of that hole as the head gap. A hole revealed while two are
-already kept is not kept, and from then on F moves only as far as the data
-before it has been handed to the output. That is, F is the larger of the end of the last kept hole to
+the rest of that hole as the head gap. A hole is kept when fewer than two
+kept holes are open at the decision of the frame that reveals it, a hole
+whose fill has not yet ended counting as open. Otherwise it is not kept, and
+from then on F moves only as far as the data before it has been handed to
+the output. That is, F is the larger of the end of the last kept hole to
 close and D, where D is one past the last sequence of the last frame or GAP
 record of the feed handed to the pair's output unit. A record is handed over
 before it appears at the output port, by at most the records given under
@@ -288,9 +305,10 @@ below F trimmed. Once no hole is open and the feed has nothing buffered, F
 and N agree again.
 
 A request is issued when the round robin picks its feed, and its range is
-taken from the feed's state at that moment. No request is issued while the
-previous request frame has a beat left to transfer, so the first beat of an
-issued request is valid on ``fh_req_tdata`` at most 6 cycles later. A frame
+taken from the feed's state at that moment, in which a fill still arriving
+has not moved F. No request is issued while the previous request frame has a
+beat left to transfer, so the first beat of an issued request is valid on
+``fh_req_tdata`` at most 6 cycles later. A frame
 held back by ``req_fh_tready`` goes out unchanged, also when fills have
 closed part or all of its range meanwhile, and the responses to a range that
 is already filled are dropped as recovery-line duplicates.
@@ -320,9 +338,9 @@ exactly 25/64 cycles per ns, and no timer expires early.
 Session change
 ~~~~~~~~~~~~~~
 
-A frame or heartbeat whose session is newer than the current one changes the
-session when it ends good. It is always buffered, and it waits for every
-frame of the feed still arriving to end. The epoch toggles and the new
+A frame or heartbeat whose session is newer than the current one is always
+buffered. Its decision waits until no other frame of the feed is arriving,
+and it changes the session at its own END good. The epoch toggles and the new
 epoch's first expected sequence is 1, so a first frame with s after 1 opens
 hole [1, s), and a heartbeat sets N to s. Every open hole of the old epoch is
 declared lost and counted once in ``LOST``, kept or not. The old epoch's buffered data drains with a GAP record for
@@ -467,17 +485,26 @@ field               width         MSG / END / GAP / SES
 ``fcs_error``       1             END: the frame had an FCS error
 ``framing_error``   1             END: the frame had a framing error
 ``end_of_session``  1             END: flags bit 1 of the frame
-``buffered``        1             the record came from the gap buffer
+``buffered``        1             MSG, END: the record came from the gap
+                                  buffer. GAP, SES: always set
 ==================  ============  ==============================================
 
 Fields not listed for a kind are zero. A frame's records are its MSG records,
-in sequence order after trimming, followed by its END. Records of different
-feeds on one pair never interleave inside a frame, and their relative order
-across frames is free. MSG records become committed only with their END
-good. After an END bad, the same sequences appear again in a later frame or
-in a GAP record. A frame with a framing error may end early: a started MSG
-record is completed to its length with zero bytes, no further MSG record
-starts, and the END is bad. Frames drained from the buffer always end good.
+in sequence order after trimming, followed by its END. Where buffered frames
+of a feed overlap, each sequence is delivered from the frame that starts
+lowest, and a frame left with nothing to deliver is skipped without a record.
+Records of different feeds on one pair never interleave inside a frame, and
+their relative order across frames is free. MSG records become committed
+only with their END good. After an END bad, the same sequences appear again
+in a later frame or in a GAP record. Frames drained from the buffer always
+end good.
+
+A MSG record starts once its 2-byte length has arrived and only if the
+message fits in the IP total length. A frame with a framing error may end
+early: a started MSG record is completed to its length with zero bytes, no
+further MSG record starts, and the END is bad. A frame that is known to be
+bad when it is decided, because its ``tlast`` came no later than the beat
+after word 7, may leave no record.
 
 For every feed, over the records of its pair, the committed MSG records and
 the GAP ranges together cover every sequence from the feed's first frame
@@ -506,6 +533,10 @@ UDP                    source port ``RECOV_PORT_BASE + feed``, destination
 payload                session (8 bytes), first sequence (8 bytes), count
                        (2 bytes)
 =====================  ======================================================
+
+A request frame carries the request-field registers as they stood when it
+was issued. In the proof build the 8-bit session and first sequence are
+zero-extended to their 8-byte fields.
 
 The block holds every beat under backpressure. Requests of different feeds
 are sent round robin under a token bucket: one token every ``REQ_RATE``
@@ -550,7 +581,8 @@ recovery fill and a live append, one feed   a fill that ends at or before the N 
                                             itself opened, waits for the append's END
 a duplicate of one line and a new frame of  the duplicate delays neither the decision nor the
 the other, any skew                         cut-through of the new frame
-two fills of one feed from two lines        the later waits until the earlier is written
+two fills of one feed from two lines        the later is decided after the earlier has ended,
+                                            against the F that it left
 loss declaration and a fill in flight       the declaration waits until the fill has ended. If
                                             the fill ended good and closed the gap, nothing is
                                             declared lost and the next hole keeps its own hold
@@ -567,7 +599,9 @@ APB write to a feed or line enable and a    the frame sees the new enable when t
 frame of that feed or line                  access cycle comes before the cycle of the frame's
                                             word 7, and the old one otherwise
 disable during a frame of the feed          the frame in flight completes or aborts normally,
-                                            and no later frame is decided
+                                            and no later frame is decided. A frame still
+                                            deferred when the disable's access phase ends is
+                                            dropped
 two requests due in one cycle               round robin between feeds
 request frame held by ``req_fh_tready``     the frame goes out unchanged, and the response to
 and a fill of its range                     the filled part is dropped as a duplicate
@@ -595,6 +629,9 @@ output held by the application                 live frames are buffered; a stall
                                                the buffer can absorb drops frames at ingress,
                                                which are then recovered or reported by GAP
 =============================================  ==============================================
+
+A bad frame that is known to be bad when it is decided may leave no record at
+all, as given under Records.
 
 Targets
 -------

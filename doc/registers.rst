@@ -22,8 +22,10 @@ it. The two low address bits are ignored, and ``apb_fh_pprot`` is ignored.
 
 A write changes only the bytes whose ``apb_fh_pstrb`` bit is set. The other
 bytes keep their value, and every refusal rule below is applied to the
-merged word. A write with no strobe set is accepted and changes nothing.
-Bits that a register does not implement read as zero and ignore writes.
+merged word. A write with no strobe set is accepted and changes nothing,
+except in the ``fh_apb_pslverr`` cases below, which apply whatever the
+strobes. Bits that a register does not implement read as zero and ignore
+writes.
 
 ``fh_apb_pslverr`` is raised in the access phase, and the access then has no
 effect, in these cases:
@@ -66,7 +68,7 @@ offset   name                 access  reset        content
 0x020    ``SERVER_PORT``      RW      0            [15:0] server UDP port
 0x024    ``RECOV_PORT_BASE``  RW      0            [15:0] UDP port of feed 0
 0x028    ``REQ_VLAN``         RW      0            request VLAN tag
-0x02C    ``RECOV_TIMEOUT``    RW      20000        recovery timeout in ns
+0x02C    ``RECOV_TIMEOUT``    RW      20000        [31:0] recovery timeout in ns
 0x030    ``REQ_RATE``         RW      0            [15:0] cycles per request token
 0x034    ``REQ_BURST``        RW      4            [7:0] token bucket depth
 0x038    ``FLOOR``            RW      see below    pages reserved per feed
@@ -160,10 +162,12 @@ bit      field       content
 0        ENABLED     ``FEED_CTRL.ENABLE``
 1        BUSY        the feed still holds state, below
 2        GAP         a head gap is open
-3        HEAD_LOCK   a fill of the feed is in flight
-4        TAIL_LOCK   a frame that moved N is in flight
+3        HEAD_LOCK   a fill of the feed, an in-order frame or the first frame after
+                     enable is arriving
+4        TAIL_LOCK   a frame that moved N, an in-order frame or the first frame after
+                     enable is arriving
 5        EPOCH       toggles at every session change
-6        STARTED     the first frame since the enable has been taken
+6        STARTED     the first frame since the enable has ended good
 =======  ==========  ===============================================================
 
 Two-word registers and counters
@@ -190,10 +194,12 @@ Feed enable and refusal rules
 A feed is busy while ``FEED_STATUS.BUSY`` is set. It is set while the feed
 holds a lock, has frames or markers in the buffer or on their way to it, has
 a loss or disable drain pending, or has a record on its way to its pair's
-output or waiting there for ``app_fh_tready``. It is also set for the 7 cycles after
-enable is cleared, which covers the time the units take to pick up the
-disable. A busy feed keeps its floor reserved. Configuration writes are
-refused while a feed is enabled or busy.
+output or waiting there for ``app_fh_tready``. It also stays set while the
+units pick up a cleared enable. When the feed has nothing to deliver and its
+pair's drain has no other work, an access whose setup phase falls 17 or more
+cycles after the access phase of the write that cleared enable sees the feed
+idle. A busy feed keeps its floor reserved. Configuration writes are refused
+while a feed is enabled or busy.
 
 ====================================  ========================  ==========================
 write                                 feed state                outcome
@@ -218,7 +224,8 @@ The floor fits when ``BUF_STATUS.POOL`` is at least ``FLOOR``. Because
 counted once more for every enable accepted in the 4 cycles before the
 setup phase. Two enables written back to back therefore need a pool of at
 least twice the floor for the second, and three need three floors for the
-third.
+third. An exact fit may be refused for an enable whose setup phase falls
+within 4 cycles after the access phase of an accepted one.
 
 An accepted enable clears all of the feed's state in every unit, and the
 feed starts at its next frame. Clearing ENABLE stops new decisions for the
