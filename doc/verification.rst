@@ -334,12 +334,23 @@ buffer_counters   FCS errors, malformed frames, duplicates, trims, gaps,        
                   counter against the model, and the shared HI latch
 ================  ==============================================================  =================
 
-The drain limit is checked between two drained records, with ``tready``
-held high, when the second record's frame had ended at the ingress at least
-64 cycles before the first record ended. A drained record that waits for its
-own frame to be written therefore does not count as idle. The request latency
-is measured from the ``tlast`` of the frame that opened the feed's first hole
-to the first request beat, with ``hold_ns`` zero and ``req_fh_tready`` high.
+The drain limit is checked before every drained MSG and END record that
+follows a drained record on its pair, when ``tready`` was high in every cycle
+between the two. The idle cycles are counted from the cycle after the earlier
+record's last beat, or from 20 cycles after the ``tlast`` of the later
+record's own frame at the ingress when that is later. The 20 cycles are the
+fewest measured from a drained frame's ``tlast`` to its first record at the
+port (in ``drain``, ``buffer_alldrain`` and ``drain_backlog``), and a drained
+record that reaches the port sooner fails the test. The tests that check the
+limit are ``drain``, ``buffer_alldrain``, the drain tests below, ``edge_dr1``,
+``edge_dr2``, ``loss_behind_backlog`` and ``proof_switch``. The random
+mix does not check it, because there a frame decided only after another
+frame's END (decision step 2) can reach the drain later than its own
+``tlast`` shows, and the testbench does not time that decision.
+
+The request latency is measured from the ``tlast`` of the frame that opened
+the feed's first hole to the first request beat, with ``hold_ns`` zero and
+``req_fh_tready`` high.
 
 In the stall test the lines of the stalled pair may drop frames at the line
 buffer, at a time the specification does not fix, so there the duplicates and
@@ -471,6 +482,10 @@ proof_wrap      proof build: the 8-bit sequence across its wrap and across      
 proof_dr2       proof build: a cut-through frame held by a stall, frames        DR-2
                 buffered behind it, a loss across the 8-bit wrap; GAP
                 first=0 count=4, the next frame cut through
+proof_switch    proof build, line B disabled: in each of 16 rounds a hole of    drain target
+                two messages on each feed with a frame behind it, and the two
+                fills back to back on the recovery line; at least 16 drain
+                switches between the feeds, idle at most 2
 ==============  ==============================================================  =================
 
 The edge tests whose pair is stalled or held behind a lock (``edge_dr2``,
@@ -697,7 +712,8 @@ test. ``make -C dv gen`` rebuilds the case files with scapy.
 Not yet covered
 ---------------
 
-Only ``proof_wrap`` and ``proof_dr2`` run the proof build at the top level.
+Only ``proof_wrap``, ``proof_dr2`` and ``proof_switch`` run the proof
+build at the top level.
 Every top-level test except the random mix runs with one seed. The random
 tests of the ``jfh_gapbuf`` and ``jfh_arb`` unit testbenches run at a few
 fixed seeds in CI, and ``make unit-seeds`` runs them at seeds 1 to 200 outside

@@ -36,7 +36,7 @@ RANDOM_SEEDS := 1 2 3 4 5 6 22 24 30 40 42 46 50 63 67 76 80 102 148 150 161 171
 RANDOM_TESTS := $(addprefix random_s,$(RANDOM_SEEDS))
 COVER_TESTS += cover_report cover_retry cover_losstail
 # the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
-PROOF_TESTS := proof_dr2 proof_wrap
+PROOF_TESTS := proof_dr2 proof_wrap proof_switch
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
                $(COVER_TESTS) $(EDGE_TESTS) $(SURVIVOR_TESTS)
 SMALL_TESTS += $(SESSION_TESTS)

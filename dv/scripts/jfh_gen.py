@@ -2536,8 +2536,33 @@ def case_proof_dr2():
     return case
 
 
+def case_proof_switch():
+    case = Case("proof_switch", 113, "proof build, line A only, in each round a hole of two "
+                "messages on each feed with a frame behind it, and the two fills back to back on "
+                "the recovery line")
+    case.globals["FLOOR"] = 2
+    case.globals["RECOV_TIMEOUT"] = 3000
+    feeds = [case.feed(0, 0, first=10, quota=1, hold=0, retries=3),
+             case.feed(1, 0, first=10, quota=1, hold=0, retries=3)]
+    lines = Lines(case)
+    time = 0
+    for round_index in range(16):
+        fills = []
+        for feed in feeds:
+            data = frame(feed, *numbered(case, feed, case.rng.randint(1, 3), 1, 16))
+            time = lines.put(0, time, data) + beats(data) + 10
+            fills.append((feed, *numbered(case, feed, 2, 1, 16)))
+            data = frame(feed, *numbered(case, feed, case.rng.randint(1, 3), 1, 16))
+            time = lines.put(0, time, data) + beats(data) + 10
+        for index, (feed, seq, messages) in enumerate(fills):
+            lines.put(PROOF_REC_LINE, time + 100, recovery(case, feed, seq, messages,
+                                                           2 * round_index + index + 1))
+        time += 400
+    return case
+
+
 def proof_cases():
-    return [case_proof_wrap(), case_proof_dr2()]
+    return [case_proof_wrap(), case_proof_dr2(), case_proof_switch()]
 
 
 # survivor cases: behaviour that mutants of dv/mutants changed while every other test passed

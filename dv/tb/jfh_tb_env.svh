@@ -21,8 +21,11 @@ class jfh_scoreboard;
   // records reach the scoreboard this many cycles after they leave the port
   longint        delay;
 
-  // idle cycles between drained records whose frames had ended at least 64 cycles before
+  // idle cycles between drained records with tready high, counted once the later record's
+  // frame has had drain_reach cycles from its ingress tlast to reach the port
   bit            measure_drain;
+  longint        drain_reach;
+  longint        drain_reach_min;
   longint        drain_idle_max;
   longint        drain_count;
   jfh_record     last_record      [];
@@ -40,6 +43,8 @@ class jfh_scoreboard;
     pending = new[npairs];
     last_record = new[npairs];
     latency_limit = 6;
+    drain_reach = DRAIN_REACH;
+    drain_reach_min = -1;
     check_model_gaps = 1'b1;
     clear();
   endfunction
@@ -96,6 +101,58 @@ class jfh_scoreboard;
     return first;
   endfunction
 
+  // copies of A and B that start in one cycle share a timestamp, so the earlier end is taken
+  function longint frame_ended(jfh_record record);
+    longint ended = -1;
+    u64_t timestamp = record.user.timestamp;
+    if (!by_timestamp.exists(timestamp)) return -1;
+    foreach (by_timestamp[timestamp].frames[i]) begin
+      jfh_frame frame = by_timestamp[timestamp].frames[i];
+      if (frame.feed != int'(record.user.feed)) continue;
+      if (ended < 0 || frame.last_cycle < ended) ended = frame.last_cycle;
+    end
+    return ended;
+  endfunction
+
+  function void measure_drained(jfh_record record);
+    int p = record.pair;
+    jfh_record previous = last_record[p];
+    longint ended = frame_ended(record);
+    longint reach;
+    longint ready;
+    longint idle;
+    if (ended < 0) return;
+
+    // no drained record may reach the port sooner than the depth that the window assumes
+    reach = record.first_cycle - ended;
+    if (drain_reach_min < 0 || reach < drain_reach_min) drain_reach_min = reach;
+    if (reach < drain_reach)
+      fail($sformatf(
+           "%s: drained %0d cycles after its frame's tlast, sooner than the %0d cycles assumed",
+           record.describe(),
+           reach,
+           drain_reach
+           ));
+
+    if (previous == null || !previous.user.buffered) return;
+    if (record.ready_low_first != previous.ready_low_last) return;
+    ready = previous.last_cycle + 1;
+    if (ended + drain_reach > ready) ready = ended + drain_reach;
+    idle = record.first_cycle - ready;
+    drain_count++;
+    if (idle > 2)
+      note($sformatf(
+           "drain: %0d idle cycles from cycle %0d to %s at cycle %0d (frame tlast at %0d), after %s",
+           idle,
+           ready,
+           record.describe(),
+           record.first_cycle,
+           ended,
+           previous.describe()
+           ));
+    if (idle > drain_idle_max) drain_idle_max = idle;
+  endfunction
+
   function void check_message(jfh_record record, jfh_frame frame);
     int index = int'(model.wrap(record.user.seq - frame.seq));
     int offset;
@@ -147,21 +204,7 @@ class jfh_scoreboard;
       jfh_frame source = find(record.user.timestamp, f, record.user.seq, 1'b1);
       if (source != null && fresh_after[f] > 0 && source.first_cycle < fresh_after[f])
         fail($sformatf("%s: a frame from before the feed was enabled again", record.describe()));
-      if (measure_drain && record.user.buffered && source != null && last_record[p] != null &&
-          source.last_cycle + 64 < last_record[p].last_cycle) begin
-        longint idle = record.first_cycle - last_record[p].last_cycle - 1;
-        drain_count++;
-        if (idle > drain_idle_max) begin
-          drain_idle_max = idle;
-          if (idle > 2)
-            note($sformatf(
-                 "drain: %0d idle cycles before %s, after %s",
-                 idle,
-                 record.describe(),
-                 last_record[p].describe()
-                 ));
-        end
-      end
+      if (measure_drain && record.user.buffered) measure_drained(record);
     end
     last_record[p] = record;
 

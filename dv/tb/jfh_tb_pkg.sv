@@ -8,6 +8,9 @@ package jfh_tb_pkg;
   // ptp_fh_time counts picoseconds, 2,560 per cycle
   localparam longint PTP_STEP = 2560;
   localparam longint PTP_START = 64'h0000_0100_0000_0000;
+  // The fewest cycles from a drained frame's ingress tlast to its first record at the port in
+  // the drain tests. Idle cycles before a record are counted from then at the latest.
+  localparam longint DRAIN_REACH = 20;
 
   longint cycle;
   int errors;
@@ -54,6 +57,9 @@ package jfh_tb_pkg;
     longint        first_cycle;
     longint        last_cycle;
     int            beats;
+    // cycles with tready low on the pair before the first beat and up to the last beat
+    longint        ready_low_first;
+    longint        ready_low_last;
 
     function string describe();
       string kind_name;
@@ -300,6 +306,7 @@ package jfh_tb_pkg;
     jfh_record        inbox           [$];
     longint           beats;
     longint           last_beat_cycle;
+    longint           ready_low;
 
     function new(virtual jfh_tb_if vif, int pair);
       this.vif = vif;
@@ -330,6 +337,7 @@ package jfh_tb_pkg;
              ));
         current = null;
       end
+      if (!vif.app_fh_tready[pair]) ready_low++;
       if (!(vif.fh_app_tvalid[pair] === 1'b1 && vif.app_fh_tready[pair])) return;
       beats++;
       last_beat_cycle = cycle;
@@ -339,12 +347,14 @@ package jfh_tb_pkg;
         current.user = vif.fh_app_tuser[pair];
         current.first_cycle = cycle;
         current.word = vif.fh_app_tdata[pair];
+        current.ready_low_first = ready_low;
       end
       for (int i = 0; i < KEEP_W; i++)
       if (vif.fh_app_tkeep[pair][i]) current.data.push_back(vif.fh_app_tdata[pair][8*i+:8]);
       current.beats++;
       if (vif.fh_app_tlast[pair]) begin
         current.last_cycle = cycle;
+        current.ready_low_last = ready_low;
         records.push_back(current);
         inbox.push_back(current);
         current = null;

@@ -557,15 +557,7 @@ class jfh_tests;
   task automatic test_drain();
     env.board.measure_drain = 1'b1;
     test_recovery("drain", 1'b1, 300, 100, 100);
-    note($sformatf(
-         "drain: %0d drained records measured, maximum idle %0d cycles",
-         env.board.drain_count,
-         env.board.drain_idle_max
-         ));
-    if (env.board.drain_count == 0) fail("drain: no drained record was measured");
-    if (env.board.drain_idle_max > 2)
-      fail($sformatf(
-           "drain: %0d idle cycles between drained records, limit 2", env.board.drain_idle_max));
+    drain_report("drain");
   endtask
 
   // test 9: request latency with no hold

@@ -436,21 +436,13 @@ task automatic test_buffer_alldrain();
   start_traffic();
   env.drain(20000, 2000000);
   finish_checks(1'b1);
-  note($sformatf(
-       "alldrain: %0d drained records measured, maximum idle %0d cycles",
-       env.board.drain_count,
-       env.board.drain_idle_max
-       ));
+  drain_report("alldrain");
   foreach (env.outs[p]) begin
     longint buffered = 0;
     foreach (env.outs[p].records[i]) if (env.outs[p].records[i].user.buffered) buffered++;
     note($sformatf("alldrain: pair %0d carried %0d drained records", p, buffered));
     if (buffered == 0) fail($sformatf("alldrain: pair %0d drained nothing", p));
   end
-  if (env.board.drain_count == 0) fail("alldrain: no drained record was measured");
-  if (env.board.drain_idle_max > 2)
-    fail($sformatf(
-         "alldrain: %0d idle cycles between drained records, limit 2", env.board.drain_idle_max));
 endtask
 
 // disable with open gaps and buffered data, then disable in mid-frame and enable again

@@ -9,11 +9,12 @@
       end
     end
     note($sformatf(
-         "%s: %0d drained records measured, maximum idle %0d cycles, idle within records %0d",
+         "%s: %0d drained records measured, maximum idle %0d cycles, idle within records %0d, fastest drained record %0d cycles after its frame's tlast",
          name,
          env.board.drain_count,
          env.board.drain_idle_max,
-         record_idle_max
+         record_idle_max,
+         env.board.drain_reach_min
          ));
     if (env.board.drain_count == 0) fail($sformatf("%s: no drained record was measured", name));
     if (env.board.drain_idle_max > 2)

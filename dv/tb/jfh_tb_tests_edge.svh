@@ -221,6 +221,7 @@
   // the buffered frame before a hole goes out ahead of the fill
   task automatic test_edge_dr1();
     setup("edge_dr1");
+    env.board.measure_drain = 1'b1;
     env.outs[0].stall_left = 1500;
     env.outs[1].stall_left = 1500;
     start_traffic();
@@ -238,6 +239,7 @@
     if (edge_source_line(0, 1010) != 1) fail("dr1: [1010,1020) of feed 0 was not line B's fill");
     if (edge_source_line(1, 1010) != REC_LINE) fail("dr1: [1010,1020) of feed 1 was not recovered");
     review_expect_register(env.feed_reg(0, FEED_REQUESTS), 0, "feed 0 requests");
+    drain_report("dr1");
   endtask
 
   // a loss that falls due while the frames before it drain, then a cut-through frame
@@ -248,6 +250,7 @@
     int last_frame_buffered = 0;
     longint timeout;
     review_start("edge_dr2", 1'b0);
+    env.board.measure_drain = 1'b1;
     // the stalled pair's lines drop frames at the line buffer in an order the rules leave free
     loose_pair[0] = 1'b1;
     timeout = ns_cycles(env.global_cfg.recov_timeout_ns);
@@ -285,6 +288,7 @@
     end
     if (last_frame_buffered > 0)
       fail($sformatf("dr2: %0d messages of [110,120) drained, expected cut through", last_frame_buffered));
+    drain_report("dr2");
   endtask
 
   // reset with buffered data, held requests and an APB access in flight
@@ -603,6 +607,33 @@
     if (cut_late != 3) fail($sformatf("proof_dr2: %0d of [7,10) cut through, expected 3", cut_late));
   endtask
 
+  // line A alone, and in each round the fills of both feeds' holes back to back on the
+  // recovery line
+  task automatic test_proof_switch();
+    int switches = 0;
+    jfh_record previous;
+    setup("proof_switch");
+    env.board.measure_drain = 1'b1;
+    env.server.answer = 1'b0;
+    env.enable_line(1, 1'b0);
+    start_traffic();
+    env.drain(5000, 200000);
+    finish_checks();
+    for (int f = 0; f < 2; f++) review_expect_stream(f, review_range(10, f == 0 ? 108 : 101));
+    foreach (env.outs[0].records[i]) begin
+      jfh_record record = env.outs[0].records[i];
+      if (record.user.buffered && record.user.kind == REC_MSG && previous != null &&
+          previous.user.buffered && previous.user.kind == REC_END &&
+          previous.user.feed != record.user.feed)
+        switches++;
+      previous = record;
+    end
+    note($sformatf("proof_switch: the drain went from one feed to the other %0d times", switches));
+    if (switches < 16)
+      fail($sformatf("proof_switch: %0d drain switches between the feeds, expected 16", switches));
+    drain_report("proof_switch");
+  endtask
+
   // disable while a response fills the gap and data waits behind it, then enable again
   task automatic test_edge_disable();
     longint disable_cycle;
@@ -818,6 +849,7 @@
       "edge_inflight": test_edge_inflight();
       "proof_wrap": test_proof_wrap();
       "proof_dr2": test_proof_dr2();
+      "proof_switch": test_proof_switch();
       default: handled = 1'b0;
     endcase
   endtask

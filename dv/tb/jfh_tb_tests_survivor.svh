@@ -117,6 +117,7 @@
   // next request.
   task automatic test_loss_behind_backlog();
     setup("loss_behind_backlog");
+    env.board.measure_drain = 1'b1;
     env.server.answer = 1'b0;
     start_traffic();
 
@@ -138,6 +139,7 @@
     finish_checks(1'b0);
     if (env.board.gap_records[0] != 4)
       fail($sformatf("loss_behind_backlog: %0d GAP records, expected 4", env.board.gap_records[0]));
+    drain_report("loss_behind_backlog");
   endtask
 
   // line B's copy of an appended frame waits for line A's frame and replays it when it ends bad

@@ -31,7 +31,7 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | message-level trimming of overlapping and straddling frames | `straddle`, `opposite`, `edge_sizes`, `edge_wrap`, `trim_straddle_inflight`, `trim_straddle_serial` |
 | serial sequence order across the 64-bit wrap, and across the 8-bit wrap of the proof build | `edge_wrap`, `proof_wrap`, `proof_dr2` |
 | paged gap buffer on fakeram7_256x256 macros with per-feed quotas, a reserved floor and a shared pool, with the requests of one cycle decided together | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill`, `cover_pressure`, `pool_pressure`, `pool_samecycle`, `pool_race` |
-| drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists`, `edge_dr1`, `edge_dr2` |
+| drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists`, `edge_dr1`, `edge_dr2`, `proof_switch` |
 | gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `request_burst` |
 | loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog`, `disable_past_fifo` |
 | heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
@@ -105,7 +105,7 @@ layout figures say which state of the design they were taken on.
 | cut-through latency with both lines of the pair active, B 0 to 15 cycles behind A, 65- to 1,514-byte frames | within 6 cycles | 6 cycles at every skew, 448 frames | `make test`, `hazard_latency` |
 | throughput, both lines of every pair at full rate, 96-byte frames, large build | nothing lost, output keeps up | 3,840 frames and 10,945 output beats in 6,485 cycles, nothing buffered or lost | `make test`, `throughput` |
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
-| drain | at most 2 idle cycles between drained records | 1 cycle in `drain` (163 records), `buffer_alldrain` (568), `drain_alternate` (1,003), `drain_trim` (63), `drain_backlog` (3,154) and `drain_lists` (119); 5 cycles in the unit stress test `gapbuf_dr12` (missed) | `make test` |
+| drain | at most 2 idle cycles between drained records | missed: 4 cycles in `drain` (651 records measured), 3 in `drain_trim` (73) and `drain_backlog` (3,804), and 5 in the unit stress test `gapbuf_dr12`; met: 2 cycles in `loss_behind_backlog` (212) and `proof_switch` (180), 1 in `buffer_alldrain` (574), `drain_alternate` (1,021) and `drain_lists` (119), 0 in `edge_dr1` (86) and `edge_dr2` (34); the cycles before a record are counted from 20 cycles after its frame's tlast at the latest | `make -C dv run-<test>`, each test alone |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | met by `jfh_line_rx`, `jfh_out`, `jfh_req_tx`, `jfh_recover`, `jfh_csr` and `jfh_gapbuf` (+455.0 ps at the small build) in their unit runs; missed by the whole small build (-9.2 ps), by `jfh_arb` alone at the small build (-72.4 ps from an input port) and by its pair lane alone at the large build (-177.3 ps); see the known issues | `make synth`, `make pnr` |
 | random mix, seeds 1 to 200, small build | every record and counter as the model | 200 seeds passed, 0 failed; 74 failed on the first run, before the fixes of the design and the testbench listed with the known issues | `make random-seeds SEEDS=200` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.7 % (both met); 98 of 99 cover bins hit | `make coverage` |
@@ -488,8 +488,16 @@ failing.
   Without a backlog the merger cannot run ahead of the emitter, so the end
   of one feed's stream, the load of the next and its first decision show at
   the output. Meeting the target there needs a shorter path from a commit
-  or a stream switch to the drain channel, which has not been tried. Every
-  top-level drain test meets the target.
+  or a stream switch to the drain channel, which has not been tried.
+- `drain`, `drain_trim` and `drain_backlog`: the drain target is missed at
+  the top level, at 4, 3 and 3 idle cycles against 2. The idle cycles before
+  a drained record are counted from 20 cycles after its frame's `tlast` at
+  the latest, 20 being the fewest seen from a `tlast` to a drained record at
+  the port. A frame that commits while the drain waits for it reaches the
+  port 23 or 24 cycles after its `tlast`, so a drain that catches up with
+  the ingress shows the same latency as `gapbuf_dr12`. The worst case is in
+  `drain` on pair 0: feed 0's MSG 1082 leaves in cycle 798, after feed 0's
+  END 1080 ended in cycle 788, and its frame's `tlast` came in cycle 774.
 - The random mix (`make random-seeds SEEDS=200`) failed 74 of 200 seeds
   on its first run. Every failing seed since has been traced, and the
   faults of the design that it found are fixed, each at its cause:
