@@ -1346,8 +1346,8 @@ M20     The scan direction of the link-read round robin is reversed. In the proo
         build both directions give the same grant, and eqy proves
         ``jfh_gapbuf_link`` equivalent. In the small and large builds only the
         order of link reads waiting in the same cycle changes, which changes no
-        record's content or order, and every drain test passes on it within
-        the drain target.
+        record's content or order, and the drain tests that meet the drain
+        target on the design pass on it with the same idle figures.
 ======  ==========================================================================
 
 ``trim_straddle_inflight`` and ``trim_straddle_serial`` trim short messages
