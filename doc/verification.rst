@@ -334,12 +334,23 @@ buffer_counters   FCS errors, malformed frames, duplicates, trims, gaps,        
                   counter against the model, and the shared HI latch
 ================  ==============================================================  =================
 
-The drain limit is checked between two drained records, with ``tready``
-held high, when the second record's frame had ended at the ingress at least
-64 cycles before the first record ended. A drained record that waits for its
-own frame to be written therefore does not count as idle. The request latency
-is measured from the ``tlast`` of the frame that opened the feed's first hole
-to the first request beat, with ``hold_ns`` zero and ``req_fh_tready`` high.
+The drain limit is checked before every drained MSG and END record that
+follows a drained record on its pair, when ``tready`` was high in every cycle
+between the two. The idle cycles are counted from the cycle after the earlier
+record's last beat, or from 20 cycles after the ``tlast`` of the later
+record's own frame at the ingress when that is later. The 20 cycles are the
+fewest measured from a drained frame's ``tlast`` to its first record at the
+port (in ``drain``, ``buffer_alldrain`` and ``drain_backlog``), and a drained
+record that reaches the port sooner fails the test. The tests that check the
+limit are ``drain``, ``buffer_alldrain``, the drain tests below, ``edge_dr1``,
+``edge_dr2``, ``loss_behind_backlog`` and ``proof_switch``. The random
+mix does not check it, because there a frame decided only after another
+frame's END (decision step 2) can reach the drain later than its own
+``tlast`` shows, and the testbench does not time that decision.
+
+The request latency is measured from the ``tlast`` of the frame that opened
+the feed's first hole to the first request beat, with ``hold_ns`` zero and
+``req_fh_tready`` high.
 
 In the stall test the lines of the stalled pair may drop frames at the line
 buffer, at a time the specification does not fix, so there the duplicates and
@@ -471,6 +482,10 @@ proof_wrap      proof build: the 8-bit sequence across its wrap and across      
 proof_dr2       proof build: a cut-through frame held by a stall, frames        DR-2
                 buffered behind it, a loss across the 8-bit wrap; GAP
                 first=0 count=4, the next frame cut through
+proof_switch    proof build, line B disabled: in each of 16 rounds a hole of    drain target
+                two messages on each feed with a frame behind it, and the two
+                fills back to back on the recovery line; at least 16 drain
+                switches between the feeds, idle at most 2
 ==============  ==============================================================  =================
 
 The edge tests whose pair is stalled or held behind a lock (``edge_dr2``,
@@ -697,7 +712,8 @@ test. ``make -C dv gen`` rebuilds the case files with scapy.
 Not yet covered
 ---------------
 
-Only ``proof_wrap`` and ``proof_dr2`` run the proof build at the top level.
+Only ``proof_wrap``, ``proof_dr2`` and ``proof_switch`` run the proof
+build at the top level.
 Every top-level test except the random mix runs with one seed. The random
 tests of the ``jfh_gapbuf`` and ``jfh_arb`` unit testbenches run at a few
 fixed seeds in CI, and ``make unit-seeds`` runs them at seeds 1 to 200 outside
@@ -962,11 +978,19 @@ small top-level testbench and both unit testbenches are then built with
 Verilator line and user coverage. Every test writes its own database.
 ``dv/coverage.sh`` merges them with ``verilator_coverage``, reports each
 unit's figures, lists every line and branch point that no test reached in
-``build/coverage/uncovered.txt`` and lists every cover bin with its count. It
-fails when a suite left no database or a figure cannot be read, and it
-reports a line or branch figure of ``rtl/`` below the target of 90 % as
-missed. The top-level coverage build is compiled at ``-O0`` to keep its
-compile time down.
+``build/coverage/uncovered.txt`` and lists every cover bin with its count.
+The report fails, and with it ``make coverage`` and ``make ci``, when:
+
+* the line or the branch figure of ``rtl/`` as a whole is below 90 %,
+* a cover bin is not hit and not excluded,
+* an exclusion gives no reason, or names a bin that is hit or not in the
+  databases,
+* a suite left no database, a tool is missing, or a figure or the bins
+  cannot be read.
+
+Exclusions are listed in ``dv/coverage_exclusions.tsv``, one bin a line,
+each with its reason after a tab. The top-level coverage build is compiled
+at ``-O0`` to keep its compile time down.
 
 These parts are left out of the figures. No pragma inside ``rtl/`` turns
 coverage off.
@@ -1236,6 +1260,8 @@ bin                                                        reason
                                                            refuse it
 =========================================================  ==================================================
 
+The unreachable bin is the one entry of ``dv/coverage_exclusions.tsv``.
+
 Mutants
 -------
 
@@ -1320,8 +1346,8 @@ M20     The scan direction of the link-read round robin is reversed. In the proo
         build both directions give the same grant, and eqy proves
         ``jfh_gapbuf_link`` equivalent. In the small and large builds only the
         order of link reads waiting in the same cycle changes, which changes no
-        record's content or order, and every drain test passes on it within
-        the drain target.
+        record's content or order, and the drain tests that meet the drain
+        target on the design pass on it with the same idle figures.
 ======  ==========================================================================
 
 ``trim_straddle_inflight`` and ``trim_straddle_serial`` trim short messages
