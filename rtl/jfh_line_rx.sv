@@ -101,6 +101,7 @@ module jfh_line_rx
   logic at_decision;
   logic checks_pass;
   logic pass;
+  logic count_whole;
   logic short_malformed;
   logic check_malformed;
   logic [111:0] sequence_pair;
@@ -374,9 +375,13 @@ module jfh_line_rx
   // decision at word 7
   assign at_decision = accept && at_beat(beat_q, 7);
   assign checks_pass = !ip_bad_q && csum_good_q;
-  // the line and feed enables count as they stand in the cycle of word 7
-  assign pass = at_decision && csr_line_enable && candidate_q && matched && checks_pass;
-  assign check_malformed = at_decision && csr_line_enable && candidate_q && matched && !checks_pass;
+  // a frame that ends in word 7 must still carry both count bytes
+  assign count_whole = !mac_rx_tlast || (tagged_q ? mac_rx_tkeep[7] : mac_rx_tkeep[3]);
+  // line enable, feed enable and pair count as they stand in the cycle of word 7
+  assign pass = at_decision && csr_line_enable && candidate_q && matched && checks_pass &&
+      count_whole;
+  assign check_malformed = at_decision && csr_line_enable && candidate_q && matched &&
+      !(checks_pass && count_whole);
 
   always_comb begin
     short_malformed = 1'b0;

@@ -22,11 +22,11 @@ module jfh_line_rx_match
     output feed_t match_parse_feed
 );
 
-  // addresses are compared when they arrive, enables are applied in the cycle of use
+  // addresses are compared when they arrive, enable and pair in the cycle of use
 
   localparam pair_t LinePair = pair_t'(LINE / 2);
 
-  logic [NFEEDS-1:0] enabled;
+  logic [NFEEDS-1:0] eligible;
   logic [NFEEDS-1:0] address_s0;
   logic [NFEEDS-1:0] address_s1_q;
   logic [NFEEDS-1:0] hit_s1;
@@ -39,18 +39,18 @@ module jfh_line_rx_match
   always_comb begin
     address_s0 = '0;
     for (int f = 0; f < NFEEDS; f++) begin
-      enabled[f] = csr_feed_cfg[f].enable;
+      eligible[f] = csr_feed_cfg[f].enable && (RECOVERY || (csr_feed_cfg[f].pair == LinePair));
       if (RECOVERY) begin
         address_s0[f] = (parse_match_ip == csr_cfg.local_ip) && (port_offset == 16'(f));
       end else begin
-        address_s0[f] = (csr_feed_cfg[f].pair == LinePair) &&
-            (parse_match_ip == csr_feed_cfg[f].group) && (parse_match_port == csr_feed_cfg[f].port);
+        address_s0[f] = (parse_match_ip == csr_feed_cfg[f].group) &&
+            (parse_match_port == csr_feed_cfg[f].port);
       end
     end
   end
 
-  assign match_parse_hit = |(address_s0 & enabled);
-  assign hit_s1 = address_s1_q & enabled;
+  assign match_parse_hit = |(address_s0 & eligible);
+  assign hit_s1 = address_s1_q & eligible;
 
   // lowest feed index wins
   always_comb begin

@@ -5,6 +5,12 @@ module jfh_line_rx_chk
     input logic rst_n,
 
     input logic rx_mac_tready,
+    input logic mac_rx_tlast,
+    // only the lanes of the count's last byte are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [KEEP_W-1:0] mac_rx_tkeep,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic vlan_tagged,
 
     input logic           rx_arb_early_valid,
     input feed_t          rx_arb_early_feed,
@@ -79,6 +85,11 @@ module jfh_line_rx_chk
       rx_arb_early_valid
   ));
 
+  // a frame that ends before both count bytes is never presented
+  count_before_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_arb_early_valid && mac_rx_tlast |-> (vlan_tagged ? mac_rx_tkeep[7] : mac_rx_tkeep[3]));
+
   header_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_arb_hdr_valid |=> !rx_arb_hdr_valid [* 7]);
@@ -136,6 +147,9 @@ bind jfh_line_rx jfh_line_rx_chk u_line_rx_chk (
     .clk(clk),
     .rst_n(rst_n),
     .rx_mac_tready(rx_mac_tready),
+    .mac_rx_tlast(mac_rx_tlast),
+    .mac_rx_tkeep(mac_rx_tkeep),
+    .vlan_tagged(tagged_q),
     .rx_arb_early_valid(rx_arb_early_valid),
     .rx_arb_early_feed(rx_arb_early_feed),
     .rx_arb_hdr_valid(rx_arb_hdr_valid),
