@@ -76,6 +76,10 @@ module jfh_arb
   jfh_arb_feed_t [NFEEDS-1:0] state;
   logic [NFEEDS-1:0] dirty;
   logic [NFEEDS-1:0] close_pending;
+  logic [NRX-1:0] undecided;
+  logic [NRX-1:0] barrier_pending;
+  jfh_feed_cfg_t [NFEEDS-1:0] tab_cfg;
+  jfh_feed_view_t [NFEEDS-1:0] tab_view;
 
   // header arrival stamps
   arrival_t arrival_q;
@@ -87,6 +91,51 @@ module jfh_arb
     end
   end
 
+  // disables and the frames that saw the old enable
+  // A frame whose word 7 came before a disable is still decided with the old enable, so the
+  // feed table sees the disable only once every header taken before it has been decided.
+  logic [NFEEDS-1:0] enable_prev_q;
+  logic [NFEEDS-1:0] disable_now;
+  logic [NFEEDS-1:0] disable_wait;
+  logic [NFEEDS-1:0] disable_wait_q;
+  logic [NFEEDS-1:0] end_disabled;
+  logic barrier_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_prev_q  <= '0;
+      disable_wait_q <= '0;
+    end else begin
+      for (int f = 0; f < NFEEDS; f++) begin
+        enable_prev_q[f] <= csr_feed_cfg[f].enable;
+      end
+      disable_wait_q <= disable_wait;
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NFEEDS; f++) begin
+      disable_now[f] = enable_prev_q[f] && !csr_feed_cfg[f].enable;
+      disable_wait[f] = (disable_now[f] && (undecided != '0)) ||
+          (disable_wait_q[f] && (barrier_pending != '0));
+      tab_cfg[f] = csr_feed_cfg[f];
+      tab_cfg[f].enable = csr_feed_cfg[f].enable || disable_wait[f];
+      arb_feed_view[f] = tab_view[f];
+      arb_feed_view[f].busy = tab_view[f].busy || disable_wait[f];
+    end
+  end
+  assign barrier_set = disable_now != '0;
+
+  // lock holder ends, with the enable as it stood in the cycle of the end at the ingress
+  always_comb begin
+    end_disabled = '0;
+    for (int l = 0; l < NRX; l++) begin
+      if (end_valid[l] && !enable_prev_q[end_info[l].feed]) begin
+        end_disabled[end_info[l].feed] = 1'b1;
+      end
+    end
+  end
+
   // pair lanes
   for (genvar p = 0; p < NPAIRS; p++) begin : g_pair
     jfh_arb_lane #(
@@ -95,12 +144,13 @@ module jfh_arb
     ) u_lane (
         .clk(clk),
         .rst_n(rst_n),
-        .csr_feed_cfg(csr_feed_cfg),
         .tab_lane_state(state),
         .gb_arb_drain_seq(gb_arb_drain_seq),
         .gb_arb_drain_epoch(gb_arb_drain_epoch),
         .tab_lane_close_pending(close_pending),
         .tab_lane_dirty(dirty),
+        .arb_lane_end_disabled(end_disabled),
+        .arb_lane_barrier_set(barrier_set),
         .arb_lane_arrival(arrival_q),
         .lane_lane_try_valid(try_valid),
         .lane_lane_try_feed(try_feed),
@@ -144,6 +194,8 @@ module jfh_arb
         .lane_tab_update_valid_s3(update_valid_s3[p]),
         .lane_tab_update_feed_s3(update_feed_s3[p]),
         .lane_tab_update_s3(update_s3[p]),
+        .lane_arb_undecided(undecided[2*p+:2]),
+        .lane_arb_barrier_pending(barrier_pending[2*p+:2]),
         .lane_tab_read_valid(read_valid[2*p+:2]),
         .lane_tab_read_feed(read_feed[2*p+:2]),
         .lane_tab_end_valid(end_valid[2*p+:2]),
@@ -168,12 +220,13 @@ module jfh_arb
   ) u_rec_lane (
       .clk(clk),
       .rst_n(rst_n),
-      .csr_feed_cfg(csr_feed_cfg),
       .tab_lane_state(state),
       .gb_arb_drain_seq(gb_arb_drain_seq),
       .gb_arb_drain_epoch(gb_arb_drain_epoch),
       .tab_lane_close_pending(close_pending),
       .tab_lane_dirty(dirty),
+      .arb_lane_end_disabled(end_disabled),
+      .arb_lane_barrier_set(barrier_set),
       .arb_lane_arrival(arrival_q),
       .lane_lane_try_valid(try_valid),
       .lane_lane_try_feed(try_feed),
@@ -217,6 +270,8 @@ module jfh_arb
       .lane_tab_update_valid_s3(update_valid_s3[REC_LANE]),
       .lane_tab_update_feed_s3(update_feed_s3[REC_LANE]),
       .lane_tab_update_s3(update_s3[REC_LANE]),
+      .lane_arb_undecided(undecided[REC_LINE]),
+      .lane_arb_barrier_pending(barrier_pending[REC_LINE]),
       .lane_tab_read_valid(read_valid[REC_LINE]),
       .lane_tab_read_feed(read_feed[REC_LINE]),
       .lane_tab_end_valid(end_valid[REC_LINE]),
@@ -230,7 +285,7 @@ module jfh_arb
   jfh_arb_feedtab u_feedtab (
       .clk(clk),
       .rst_n(rst_n),
-      .csr_feed_cfg(csr_feed_cfg),
+      .csr_feed_cfg(tab_cfg),
       .csr_feed_clear(csr_feed_clear),
       .lane_tab_update_valid_s3(update_valid_s3),
       .lane_tab_update_feed_s3(update_feed_s3),
@@ -261,7 +316,7 @@ module jfh_arb
       .gb_arb_loss_pending(gb_arb_loss_pending),
       .gb_arb_hole_valid(gb_arb_hole_valid),
       .gb_arb_hole(gb_arb_hole),
-      .arb_feed_view(arb_feed_view),
+      .arb_feed_view(tab_view),
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
       .rec_arb_loss(rec_arb_loss),

@@ -9,12 +9,13 @@ module jfh_arb_lane
     input logic clk,
     input logic rst_n,
 
-    input jfh_feed_cfg_t [NFEEDS-1:0] csr_feed_cfg,
     input jfh_arb_feed_t [NFEEDS-1:0] tab_lane_state,
     input seq_t          [NFEEDS-1:0] gb_arb_drain_seq,
     input logic          [NFEEDS-1:0] gb_arb_drain_epoch,
     input logic          [NFEEDS-1:0] tab_lane_close_pending,
     input logic          [NFEEDS-1:0] tab_lane_dirty,
+    input logic          [NFEEDS-1:0] arb_lane_end_disabled,
+    input logic                       arb_lane_barrier_set,
 
     input  arrival_t              arb_lane_arrival,
     input  logic     [NLANES-1:0] lane_lane_try_valid,
@@ -70,6 +71,8 @@ module jfh_arb_lane
     output feed_t           lane_tab_update_feed_s3,
     output jfh_arb_update_t lane_tab_update_s3,
 
+    output logic         [NL-1:0] lane_arb_undecided,
+    output logic         [NL-1:0] lane_arb_barrier_pending,
     output logic         [NL-1:0] lane_tab_read_valid,
     output feed_t        [NL-1:0] lane_tab_read_feed,
     output logic         [NL-1:0] lane_tab_end_valid,
@@ -100,6 +103,7 @@ module jfh_arb_lane
   /* verilator lint_on UNUSEDSIGNAL */
   feed_t [NL-1:0] early_feed;
   logic [NL-1:0] early_read;
+  logic [NL-1:0] undecided;
   logic [NL-1:0] lb_done;
   logic [NL-1:0] lb_defer;
   logic [NL-1:0] head_valid;
@@ -167,6 +171,9 @@ module jfh_arb_lane
         .cand_arrival(cand_arrival[i]),
         .early_read(early_read[i]),
         .early_feed(early_feed[i]),
+        .undecided(undecided[i]),
+        .barrier_set(arb_lane_barrier_set),
+        .barrier_pending(lane_arb_barrier_pending[i]),
         .decide_done(lb_done[i]),
         .decide_defer(lb_defer[i]),
         .decide_kind(kind_s3),
@@ -205,8 +212,6 @@ module jfh_arb_lane
 
   // table read one cycle ahead of the decision
   jfh_arb_feed_t [NL-1:0] read_state_q;
-  logic [NL-1:0] read_enable_q;
-  pair_t [NL-1:0] read_pair_q;
   seq_t [NL-1:0] read_frontier_q;
   logic [NL-1:0] read_drain_epoch_q;
   logic [NL-1:0] read_close_q;
@@ -232,8 +237,6 @@ module jfh_arb_lane
     for (int i = 0; i < NL; i++) begin
       if (early_read[i]) begin
         read_state_q[i] <= tab_lane_state[early_feed[i]];
-        read_enable_q[i] <= csr_feed_cfg[early_feed[i]].enable;
-        read_pair_q[i] <= csr_feed_cfg[early_feed[i]].pair;
         read_frontier_q[i] <= frontier_ahead[i];
         read_drain_epoch_q[i] <= gb_arb_drain_epoch[early_feed[i]];
         read_close_q[i] <= tab_lane_close_pending[early_feed[i]];
@@ -251,6 +254,34 @@ module jfh_arb_lane
   logic try_valid;
   logic conflict;
   logic fire;
+
+  assign lane_arb_undecided = undecided;
+
+  // The line only passes a frame whose feed was enabled and on this pair at its word 7, so a
+  // first decision takes the feed as enabled. A deferred frame is decided again with the enable
+  // as it stood at the ends of the lock holders of its feed since it became the candidate.
+  logic [NL-1:0] cand_enabled_q;
+  logic [NL-1:0] enable_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_enabled_q <= '1;
+    end else begin
+      for (int i = 0; i < NL; i++) begin
+        if (lb_done[i] || !undecided[i]) begin
+          cand_enabled_q[i] <= 1'b1;
+        end else if (arb_lane_end_disabled[cand_hdr[i].feed]) begin
+          cand_enabled_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NL; i++) begin
+      enable_s1[i] = !cand_retry[i] || cand_enabled_q[i];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,15 +391,10 @@ module jfh_arb_lane
   // order against the recovery lane
   // The recovery candidate goes first when it arrived earlier, and a deferred candidate gives
   // way to one that is not. Each line's answer comes from registers, so the pick only selects it.
-  // Only the lane of the feed's pair is ordered against the recovery lane. Another pair lane
-  // drops the frame without a write, and ordering it too could close a loop with the fixed
-  // order of the pair lanes, in which no lane fires.
-  logic [NL-1:0] owned;
   logic [NL-1:0] recovery_first;
   always_comb begin
     for (int i = 0; i < NL; i++) begin
-      owned[i] = !RECOVERY && (read_pair_q[i] == pair_t'(LANE));
-      if (!owned[i]) begin
+      if (RECOVERY) begin
         recovery_first[i] = 1'b0;
       end else if (lane_lane_try_retry[REC_LANE] == cand_retry[i]) begin
         recovery_first[i] = arrival_before(lane_lane_try_arrival[REC_LANE], cand_arrival[i]);
@@ -377,7 +403,7 @@ module jfh_arb_lane
       end
     end
   end
-  assign lane_tab_try_yield = !owned[pick] || recovery_first[pick];
+  assign lane_tab_try_yield = RECOVERY || recovery_first[pick];
 
   // interlock against decisions of the feed still in flight, and the turn of a same-feed try
   always_comb begin
@@ -413,8 +439,8 @@ module jfh_arb_lane
       .lane_decide_line_s1(pick),
       .lane_decide_hdr_s1(cand_hdr[pick]),
       .lane_decide_state_s1(read_state_q[pick]),
-      .lane_decide_enable_s1(read_enable_q[pick]),
-      .lane_decide_pair_s1(read_pair_q[pick]),
+      .lane_decide_enable_s1(enable_s1[pick]),
+      .lane_decide_pair_s1(pair_t'(LANE)),
       .lane_decide_frontier_s1(read_frontier_q[pick]),
       .lane_decide_drain_epoch_s1(read_drain_epoch_q[pick]),
       .lane_decide_close_s1(read_close_q[pick]),

@@ -25,6 +25,10 @@ module jfh_arb_linebuf
     output arrival_t                    cand_arrival,
     output logic                        early_read,
     output feed_t                       early_feed,
+    output logic                        undecided,
+
+    input  logic barrier_set,
+    output logic barrier_pending,
 
     input logic                      decide_done,
     input logic                      decide_defer,
@@ -253,6 +257,27 @@ module jfh_arb_linebuf
       early_feed = rx_arb_early_feed;
     end
   end
+
+  // headers taken before the latest disable and not yet decided
+  logic barrier_valid_q;
+  logic [PTR_W-1:0] barrier_q;
+  logic [PTR_W-1:0] tail_next;
+  assign tail_next = tail_q + PTR_W'(accept);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      barrier_valid_q <= 1'b0;
+      barrier_q <= '0;
+    end else if (barrier_set) begin
+      barrier_valid_q <= tail_next != decide_next;
+      barrier_q <= tail_next;
+    end else if (decide_next == barrier_q) begin
+      barrier_valid_q <= 1'b0;
+    end
+  end
+
+  assign barrier_pending = barrier_valid_q;
+  assign undecided = (decide_q != tail_q) || rx_arb_hdr_valid;
 
   // consumer side
   assign cand_entry = decide_index;

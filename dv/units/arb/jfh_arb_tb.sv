@@ -211,6 +211,8 @@ module jfh_arb_tb;
     rec_arb_loss.epoch = loss_tag_fixed ? loss_tag_epoch : arb_feed_view[loss_offer_feed].epoch;
     rec_arb_loss.first = loss_tag_fixed ? loss_tag_first : arb_feed_view[loss_offer_feed].frontier;
   end
+  // feed enables as the block saw them one cycle back
+  bit   enable_before     [NFEEDS];
   int   expect_close_feed [$];
   seq_t expect_close_first[$];
   seq_t expect_close_end  [$];
@@ -291,11 +293,9 @@ module jfh_arb_tb;
     frame.expect_epoch = m.epoch;
     trim = 0;
 
-    if (!m.enabled || (frame.line != REC_LINE && pair_of_line(
-            frame.line
-        ) != pair_of_feed(
-            frame.feed
-        ))) begin
+    // the line passes only frames of feeds enabled on its pair at word 7, and a deferred frame
+    // sees the enable as it stood at the end of each lock holder it waited for
+    if (frame.end_disabled) begin
       frame.outcome = OUT_DROP;
       return;
     end
@@ -542,6 +542,9 @@ module jfh_arb_tb;
     end
     if (m.head_holder == frame) m.head_holder = null;
     if (m.tail_holder == frame) m.tail_holder = null;
+    if (!enable_before[frame.feed]) begin
+      foreach (deferred[i]) if (deferred[i].feed == frame.feed) deferred[i].end_disabled = 1'b1;
+    end
     redecide(frame.feed);
   endfunction
 
@@ -1095,6 +1098,7 @@ module jfh_arb_tb;
         gb_arb_drain_seq[f] <= gb_drain[f];
         gb_arb_drain_epoch[f] <= gb_drain_epoch[f];
         gb_arb_loss_pending[f] <= gb_loss[f];
+        enable_before[f] = csr_feed_cfg[f].enable;
       end
 
       if (!loss_active && loss_queue.size() != 0) begin
@@ -1129,6 +1133,18 @@ module jfh_arb_tb;
           end
           1: begin
             jfh_frame_hdr_t hdr;
+            // the line matches with the enable and pair of the word 7 cycle, which has just ended
+            if (!csr_feed_cfg[rx_frame[l].feed].enable || (l != REC_LINE &&
+                pair_of_feed(rx_frame[l].feed) != pair_of_line(l))) begin
+              rx_frame[l].ignored = 1'b1;
+              rx_frame[l].decided = 1'b1;
+              rx_frame[l].ended = 1'b1;
+              rx_frame[l].outcome = OUT_DROP;
+              rx_frame[l] = null;
+              rx_phase[l] = 0;
+              rx_wait[l] = MIN_FRAME_GAP;
+              continue;
+            end
             hdr.feed = feed_t'(rx_frame[l].feed);
             hdr.session = rx_frame[l].session;
             hdr.seq = rx_frame[l].seq;
@@ -1542,6 +1558,7 @@ module jfh_arb_tb;
       seen_opened[f]  = 0;
       seen_filled[f]  = 0;
       seen_dropped[f] = 0;
+      enable_before[f] = 1'b0;
     end
     for (int l = 0; l < NRX; l++) begin
       rx_phase[l] = 0;

@@ -51,6 +51,9 @@ package jfh_arb_tb_pkg;
     bit end_waiting;
     bit close_early;
     bit closed_short;
+    // the line passed the frame, and a lock holder of its feed ended while the feed was disabled
+    bit ignored;
+    bit end_disabled;
 
     // values a lock saved
     seq_t saved_expected;

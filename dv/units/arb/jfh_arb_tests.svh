@@ -1038,6 +1038,79 @@ task automatic test_response_under_fill();
   end
 endtask
 
+// the cycle in which a line's next header is presented has just ended
+task automatic wait_early(int line);
+  tick();
+  while (!rx_arb_early_valid[line]) tick();
+endtask
+
+// Line B delivers a frame and line A's frame follows with its word 7 zero to two cycles after
+// B's last word, so the rules decide it at word 7. The disable is seen one to four cycles after
+// that word 7. A copy counts as a duplicate and new data is delivered before the drain.
+task automatic test_disable_after_word7();
+  seq_t s;
+  s = 1000;
+  for (int copy = 0; copy < 2; copy++) begin
+    for (int offset = 0; offset <= 2; offset++) begin
+      for (int delay = 0; delay <= 3; delay++) begin
+        jfh_arb_frame first;
+        jfh_arb_frame second;
+        enable_feed(0, 0);
+        first = make_frame(LINE_B, 0, s, 4);
+        second = copy ? copy_frame(first, LINE_A) : make_frame(LINE_A, 0, s + 4, 3);
+        send(first);
+        send(second, first.words_to_send + offset);
+        wait_early(LINE_A);
+        tick(delay);
+        disable_feed(0);
+        settle();
+        if (copy && second.outcome != OUT_DUPLICATE) begin
+          fail($sformatf("offset %0d delay %0d: %s decided %s", offset, delay, second.describe(),
+                         second.outcome.name()));
+        end
+        expect_delivered(0, copy ? s + 4 : s + 7, "disable after word 7");
+        if (arb_feed_view[0].busy) fail("feed busy after the disable drained");
+        if (closes_seen[0][int'(CLOSE_DISABLE)] != 1) fail("no disable close");
+        closes_seen[0][int'(CLOSE_DISABLE)] = 0;
+        checkpoint($sformatf("disable after word 7, copy %0d offset %0d delay %0d", copy, offset,
+                             delay));
+        s += 10;
+      end
+    end
+  end
+endtask
+
+// A copy deferred behind the other line's frame is dropped when the disable is seen by the end
+// of that frame at the ingress, and decided as a duplicate when the disable comes later.
+task automatic test_disable_deferred();
+  seq_t s;
+  s = 2000;
+  for (int seen = -2; seen <= 2; seen++) begin
+    jfh_arb_frame first;
+    jfh_arb_frame second;
+    enable_feed(0, 0);
+    first = sized_frame(LINE_B, 0, s, 8, 200);
+    second = copy_frame(first, LINE_A);
+    send(first);
+    send(second, 8);
+    wait_early(LINE_B);
+    // the last word of the first frame is presented first.words_to_send cycles later
+    tick(first.words_to_send + seen - 1);
+    disable_feed(0);
+    settle();
+    if ((seen < 0) != (second.outcome == OUT_DROP) || (seen >= 0 && second.outcome != OUT_DUPLICATE))
+    begin
+      fail($sformatf("disable seen %0d: %s decided %s", seen, second.describe(),
+                     second.outcome.name()));
+    end
+    expect_delivered(0, s + 8, "disable during a deferral");
+    if (arb_feed_view[0].busy) fail("feed busy after the disable drained");
+    closes_seen[0][int'(CLOSE_DISABLE)] = 0;
+    checkpoint($sformatf("disable during a deferral, seen %0d", seen));
+    s += 10;
+  end
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
     "end_race": test_end_race();
@@ -1050,6 +1123,8 @@ task automatic run_decide_test(string name);
     "pick_order": test_pick_order();
     "fill_two_holes": test_fill_two_holes();
     "response_under_fill": test_response_under_fill();
+    "disable_after_word7": test_disable_after_word7();
+    "disable_deferred": test_disable_deferred();
     default: fail({"unknown test ", name});
   endcase
 endtask
