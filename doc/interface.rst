@@ -150,9 +150,10 @@ port less ``RECOV_PORT_BASE``. That feed must be enabled. A line whose
 
 Traffic that matches no feed, including frames of another EtherType, is
 ignored silently and not counted. A frame that matches a feed and fails an
-IPv4 or UDP check, or ends before its sequence and count are complete, is
-dropped and counted as malformed. A frame that passed these checks is
-counted in the line's frames counter.
+IPv4 or UDP check, or ends before its sequence and count are complete (an
+untagged frame of fewer than 60 bytes, a tagged one of fewer than 64), is
+dropped and counted as malformed, and in no other counter. A frame that
+passed these checks is counted in the line's frames counter.
 
 Frame status
 ~~~~~~~~~~~~
@@ -563,11 +564,16 @@ response after its gap was declared lost    dropped, counted as a recovery-line 
 several counter events in one cycle         every event is counted
 counter LO read and an event                the read returns the value before the event, and
                                             the latched HI matches it
-APB write to a feed or line enable and a    the frame sees the new enable when the write's
-frame of that feed or line                  access cycle comes before the cycle of the frame's
-                                            word 7, and the old one otherwise
+APB write to a feed or line enable, or to   the frame sees the new enable and pair when the
+a feed's pair with its enable, and a frame  write's access cycle comes before the cycle of the
+of that feed or line                        frame's word 7, and the old ones otherwise
 disable during a frame of the feed          the frame in flight completes or aborts normally,
-                                            and no later frame is decided
+                                            and no later frame is decided. A frame decided
+                                            with the old enable is delivered, or counted,
+                                            before ``BUSY`` clears. A frame deferred by step 2
+                                            stays deferred up to the cycle of the ``tlast``
+                                            of the frame it waits for. A frame still deferred
+                                            when the disable's access phase ends is dropped
 two requests due in one cycle               round robin between feeds
 request frame held by ``req_fh_tready``     the frame goes out unchanged, and the response to
 and a fill of its range                     the filled part is dropped as a duplicate

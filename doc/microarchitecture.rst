@@ -48,6 +48,11 @@ signal                 meaning
                        carries the frame status
 =====================  ====================================================
 
+A frame is presented only when its feed was enabled and assigned to the
+line's pair in the cycle of word 7, and when its count bytes have arrived.
+The group and port are compared when they arrive and registered, while enable
+and pair are applied in the cycle of word 7.
+
 There is no backpressure. Words of a frame may have idle cycles between them
 when the MAC has them. Every frame whose header was presented ends with a
 word that has ``last`` set, even when the frame ended before its area began
@@ -369,6 +374,17 @@ line in flight and no backoff, counts as a decision of the feed between its
 read and its write for a loss declaration and a disable, whether or not it
 fires. The header that arrives in the same cycle therefore does not reach the
 loss or disable logic.
+
+A lane reads neither the enable nor the pair of a feed. A first decision
+takes the feed as enabled, because the line matched it at word 7. A deferred
+frame is decided again with the enable as it stood in the ingress cycle of
+each lock holder's END of its feed since the frame became its line's
+candidate, so it is dropped when the feed was disabled before that END.
+Because such frames are decided after the disable, the feed table sees a
+cleared enable only once every header that the line buffers had taken when
+the disable arrived has been decided. Each line buffer keeps the tail pointer
+of the latest disable of any feed as a barrier, and the feed stays busy until
+every line's decisions have passed it.
 
 A lock holder's END updates the table directly, outside these stages, so a
 decision may have read the lock as still held. The holder's frame started

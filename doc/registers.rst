@@ -189,7 +189,8 @@ Feed enable and refusal rules
 
 A feed is busy while ``FEED_STATUS.BUSY`` is set. It is set while the feed
 holds a lock, has frames or markers in the buffer or on their way to it, has
-a loss or disable drain pending, or has a record on its way to its pair's
+a frame still to be decided with the enable it had before a disable, has a
+loss or disable drain pending, or has a record on its way to its pair's
 output or waiting there for ``app_fh_tready``. It is also set for the 7 cycles after
 enable is cleared, which covers the time the units take to pick up the
 disable. A busy feed keeps its floor reserved. Configuration writes are
