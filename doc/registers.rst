@@ -193,7 +193,8 @@ Feed enable and refusal rules
 
 A feed is busy while ``FEED_STATUS.BUSY`` is set. It is set while the feed
 holds a lock, has frames or markers in the buffer or on their way to it, has
-a loss or disable drain pending, or has a record on its way to its pair's
+a frame still to be decided with the enable it had before a disable, has a
+loss or disable drain pending, or has a record on its way to its pair's
 output or waiting there for ``app_fh_tready``. It also stays set while the
 units pick up a cleared enable. When the feed has nothing to deliver and its
 pair's drain has no other work, an access whose setup phase falls 17 or more
