@@ -48,6 +48,7 @@ module jfh_line_rx
   logic first_beat;
   logic [7:0] rx_byte[KEEP_W];
   logic [15:0] rx_half[KEEP_W/2];
+  logic [WORD_W-1:0] kept_data;
   logic vlan_now;
 
   // beat position and frame qualification
@@ -122,7 +123,9 @@ module jfh_line_rx
   logic complete_q;
   logic flush_start;
   logic flush_q;
+  logic flush_final_q;
   logic flush_fcs_q;
+  logic [KEEP_W/2-1:0] flush_keep_q;
 
   logic walk_valid;
   logic walk_first;
@@ -131,6 +134,10 @@ module jfh_line_rx
   logic [COUNT_W-1:0] walk_count;
   logic walk_ok;
   logic walk_ok_q;
+  logic [KEEP_W-1:0] walk_prefix;
+  logic [KEEP_W:0] walk_keep;
+  logic walk_cut;
+  logic [WORD_W-1:0] walk_word;
   logic final_ok;
   logic [WORD_W-1:0] final_word_q;
 
@@ -154,6 +161,9 @@ module jfh_line_rx
     end
     for (int h = 0; h < KEEP_W / 2; h++) begin
       rx_half[h] = {rx_byte[2*h], rx_byte[2*h+1]};
+    end
+    for (int b = 0; b < KEEP_W; b++) begin
+      kept_data[8*b+:8] = mac_rx_tkeep[b] ? rx_byte[b] : 8'h00;
     end
   end
 
@@ -247,7 +257,7 @@ module jfh_line_rx
       timestamp_q <= ptp_rx_time;
     end
     if (accept) begin
-      upper_half_q <= mac_rx_tdata[WORD_W-1:HALF_W];
+      upper_half_q <= kept_data[WORD_W-1:HALF_W];
     end
     if (accept && at_beat(beat_q, 2)) begin
       ip_length_q <= tagged_q ? rx_half[2] : rx_half[0];
@@ -272,10 +282,10 @@ module jfh_line_rx
       word6_q <= mac_rx_tdata;
     end
     if (accept && at_beat(beat_q, 7)) begin
-      end_of_session_q <= !tagged_q && mac_rx_tdata[41];
+      end_of_session_q <= !tagged_q && kept_data[41];
     end
     if (accept && at_beat(beat_q, 8) && tagged_q) begin
-      end_of_session_q <= mac_rx_tdata[9];
+      end_of_session_q <= kept_data[9];
     end
   end
 
@@ -437,24 +447,33 @@ module jfh_line_rx
   assign rx_arb_hdr_valid = hdr_valid_q;
   assign rx_arb_hdr = hdr_q;
 
-  // area stream in untagged alignment
+  // area stream in untagged alignment, null lanes cleared
+  // a tagged frame that ends in word 7 sends its upper half alone as area word 0
   assign live = at_decision ? pass : (accept && presented_q && (beat_q > DecisionBeat));
-  assign area_beat = live && (beat_q <= final_beat_q) && !(tagged_q && at_beat(beat_q, 7));
-  assign area_first = tagged_q ? at_beat(beat_q, 8) : at_beat(beat_q, 7);
+  assign area_beat = live && (beat_q <= final_beat_q) && (!(tagged_q && at_beat(
+      beat_q, 7
+  )) || mac_rx_tlast);
+  assign area_first = at_beat(beat_q, 7) || (tagged_q && at_beat(beat_q, 8));
   assign area_final = (beat_q == final_beat_q);
-  assign area_data = tagged_q ? {mac_rx_tdata[HALF_W-1:0], upper_half_q} : mac_rx_tdata;
+  assign area_data = !tagged_q ? kept_data : at_beat(
+      beat_q, 7
+  ) ? {{HALF_W{1'b0}}, kept_data[WORD_W-1:HALF_W]} : {kept_data[HALF_W-1:0], upper_half_q};
   assign frame_end = live && mac_rx_tlast;
   assign complete_now = (beat_q > complete_beat_q) ||
       ((beat_q == complete_beat_q) && mac_rx_tkeep[complete_byte_q]);
 
-  // a tagged area that ends in the upper half of the last beat needs one more word
-  assign flush_start = frame_end && tagged_q && complete_now && (beat_q + 1'b1 == final_beat_q);
+  // a tagged frame that ends with area bytes in the upper half of its last beat needs one more word
+  assign flush_start = frame_end && tagged_q && !at_beat(
+      beat_q, 7
+  ) && (beat_q < final_beat_q) && mac_rx_tkeep[KEEP_W/2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       complete_q <= 1'b0;
       flush_q <= 1'b0;
+      flush_final_q <= 1'b0;
       flush_fcs_q <= 1'b0;
+      flush_keep_q <= '0;
     end else begin
       if (at_decision) begin
         complete_q <= complete_now;
@@ -463,7 +482,9 @@ module jfh_line_rx
       end
       flush_q <= flush_start;
       if (flush_start) begin
-        flush_fcs_q <= mac_rx_tuser;
+        flush_final_q <= (beat_q + 1'b1 == final_beat_q);
+        flush_fcs_q   <= mac_rx_tuser;
+        flush_keep_q  <= mac_rx_tkeep[KEEP_W-1:KEEP_W/2];
       end
     end
   end
@@ -471,9 +492,11 @@ module jfh_line_rx
   // message length walker
   assign walk_valid = flush_q || area_beat;
   assign walk_first = !flush_q && area_first;
-  assign walk_final = flush_q || area_final;
-  assign walk_data  = flush_q ? {{HALF_W{1'b0}}, upper_half_q} : area_data;
-  assign walk_count = tagged_q ? hdr_q.count : {rx_byte[2], rx_byte[3]};
+  assign walk_final = flush_q ? flush_final_q : area_final;
+  assign walk_data = flush_q ? {{HALF_W{1'b0}}, upper_half_q} : area_data;
+  assign walk_count = !tagged_q ? {rx_byte[2], rx_byte[3]} : (at_beat(
+      beat_q, 7
+  ) ? {rx_byte[6], rx_byte[7]} : hdr_q.count);
 
   jfh_line_rx_walk u_walk (
       .clk(clk),
@@ -484,13 +507,41 @@ module jfh_line_rx
       .parse_walk_data(walk_data),
       .parse_walk_count(walk_count),
       .parse_walk_end(final_end_q),
-      .walk_parse_ok(walk_ok)
+      .walk_parse_ok(walk_ok),
+      .walk_parse_prefix(walk_prefix)
   );
+
+  // bytes of this word on the wire, and above them whether the frame goes on
+  always_comb begin
+    walk_keep = '1;
+    if (flush_q) begin
+      walk_keep = {1'b0, {(KEEP_W / 2) {1'b0}}, flush_keep_q};
+    end else if (tagged_q && at_beat(beat_q, 7)) begin
+      walk_keep = {1'b0, {(KEEP_W / 2) {1'b0}}, mac_rx_tkeep[KEEP_W-1:KEEP_W/2]};
+    end else if (tagged_q) begin
+      walk_keep = {!frame_end || flush_start, mac_rx_tkeep[KEEP_W/2-1:0], {(KEEP_W / 2) {1'b1}}};
+    end else begin
+      walk_keep = {!frame_end, mac_rx_tkeep};
+    end
+  end
+
+  // A length field cut after its first byte is cleared, so that jfh_out reads a zero length and
+  // starts no record from it.
+  assign walk_cut = flush_q ? !complete_q : !complete_now;
+
+  always_comb begin
+    walk_word = walk_data;
+    for (int b = 0; b < KEEP_W; b++) begin
+      if (walk_cut && walk_prefix[b] && walk_keep[b] && !walk_keep[b+1]) begin
+        walk_word[8*b+:8] = 8'h00;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (walk_valid && walk_final) begin
       walk_ok_q <= walk_ok;
-      final_word_q <= walk_data;
+      final_word_q <= walk_word;
     end
   end
 
@@ -500,16 +551,16 @@ module jfh_line_rx
   always_comb begin
     out_valid = 1'b0;
     out_last = 1'b0;
-    out_data = walk_data;
+    out_data = walk_word;
     out_status.fcs_error = mac_rx_tuser;
     out_status.framing_error = !((complete_q && !at_decision) || complete_now) || !final_ok;
-    out_status.end_of_session = at_decision ? (!tagged_q && mac_rx_tdata[41]) :
-        ((tagged_q && at_beat(beat_q, 8)) ? mac_rx_tdata[9] : end_of_session_q);
+    out_status.end_of_session = at_decision ? (!tagged_q && kept_data[41]) :
+        ((tagged_q && at_beat(beat_q, 8)) ? kept_data[9] : end_of_session_q);
     if (flush_q) begin
       out_valid = 1'b1;
       out_last = 1'b1;
       out_status.fcs_error = flush_fcs_q;
-      out_status.framing_error = !walk_ok;
+      out_status.framing_error = !complete_q || !walk_ok;
       out_status.end_of_session = end_of_session_q;
     end else if (area_beat && !area_final) begin
       out_valid = 1'b1;

@@ -11,7 +11,8 @@ module jfh_line_rx_walk
     input logic [COUNT_W-1:0] parse_walk_count,
     input logic [        3:0] parse_walk_end,
 
-    output logic walk_parse_ok
+    output logic              walk_parse_ok,
+    output logic [KEEP_W-1:0] walk_parse_prefix
 );
 
   localparam int BYTES = WORD_W / 8;
@@ -44,6 +45,7 @@ module jfh_line_rx_walk
   logic remaining_is[STEPS+1];
 
   logic [1:0] prefixes;
+  logic [BYTES-1:0] prefix_at;
   logic zero_length;
   logic overrun;
   logic half_next;
@@ -111,6 +113,7 @@ module jfh_line_rx_walk
     carried = start_carried;
     position = start_position;
     prefixes = '0;
+    prefix_at = '0;
     zero_length = 1'b0;
     half_next = 1'b0;
     reached_end = 1'b0;
@@ -129,10 +132,12 @@ module jfh_line_rx_walk
         end else if (!carried && (position == 3'(BYTES - 1))) begin
           active = 1'b0;
           prefixes = prefixes + 1'b1;
+          prefix_at[position] = 1'b1;
           half_next = 1'b1;
         end else begin
           if (!carried) begin
             prefixes = prefixes + 1'b1;
+            prefix_at[position] = 1'b1;
           end
           zero_length = zero_length || (length[index] == '0);
           if (next_inside[index]) begin
@@ -150,6 +155,7 @@ module jfh_line_rx_walk
     overrun = active;
   end
 
+  assign walk_parse_prefix = prefix_at;
   assign walk_parse_ok = reached_end && !half_next && !zero_length && !overrun &&
       !(error_q && !parse_walk_first) && remaining_is[prefixes];
 
