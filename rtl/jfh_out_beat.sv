@@ -66,7 +66,7 @@ module jfh_out_beat
   assign cur_slot = first_q ? walk_beat_item.slot + slot_t'(walk_beat_item.next_word) : slot_q;
   assign next_slot = cur_slot + 1'b1;
   assign cur_remain = first_q ? walk_beat_item.length : remain_q;
-  assign cur_exhausted = !first_q && exhausted_q;
+  assign cur_exhausted = first_q ? walk_beat_item.empty : exhausted_q;
   assign seg_seq = walk_beat_seg.seq + seq_t'(walk_beat_seg.trim);
   assign cur_seq = fresh_q ? seg_seq : seq_q;
   assign occupancy = walk_beat_write_slot - release_slot_q;

@@ -22,6 +22,7 @@ package jfh_out_pkg;
     logic next_word;
     logic [OFFSET_W-1:0] offset;
     logic [COUNT_W-1:0] length;
+    logic empty;
     jfh_status_t status;
   } jfh_out_item_t;
 

@@ -203,7 +203,7 @@ module jfh_out_walk
           step_done = 1'b1;
           step_advance = 1'b1;
           step_go = 1'b0;
-        end else if (field_bad[i] || (!field_skip[i] && word.last && (field_pos[i][2:0] == 3'd7))) begin
+        end else if (field_bad[i]) begin
           step_done = 1'b1;
           step_error = 1'b1;
           step_advance = 1'b1;
@@ -223,6 +223,8 @@ module jfh_out_walk
           msg_item.next_word = field_pos[i][2:0] == 3'd7;
           msg_item.offset = field_pos[i][2:0] + 3'd1;
           msg_item.length = field_len[i];
+          // a cut frame can end right after a length field, and its message is then all zeros
+          msg_item.empty = word.last && (field_pos[i][2:0] == 3'd7);
         end
       end
     end
