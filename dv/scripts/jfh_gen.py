@@ -2901,6 +2901,49 @@ def pool_cases():
     return [case_pool_pressure(), case_pool_race(), case_pool_samecycle()]
 
 
+def cut_frames(case, feed):
+    """Frames cut inside the message area or the framing fields, and lengths past the IP length."""
+    result = []
+    for vlan in (None, 9):
+        area = 66 if vlan is not None else 62
+        for size, cuts in ((13, (-2, 0, 1, 2, 3, 7, 10, 14, 15, 16, 17, 18, 21, 25, 30, 31, 32,
+                                 38, 45, 46, 47, 50, 59)),
+                           (31, (1, 2, 33, 34, 60, 67, 100, 131))):
+            for cut in cuts:
+                seq, m = numbered(case, feed, 4, size, size)
+                good = frame(feed, seq, m, vlan=vlan)
+                result.append((good[:area + cut], good))
+        # the third length, then the last, runs past the IP total length
+        for lengths in ([13, 13, 200, 13], [13, 13, 13, 14]):
+            seq, m = numbered(case, feed, 4, 13, 13)
+            result.append((frame(feed, seq, m, vlan=vlan, lengths=lengths),
+                           frame(feed, seq, m, vlan=vlan)))
+        seq, m = numbered(case, feed, 4, 13, 13)
+        result.append((frame(feed, seq, m, vlan=vlan, lengths=[13, 13, 13, 200])[:area + 52],
+                       frame(feed, seq, m, vlan=vlan)))
+    return result
+
+
+def case_cut_frame_bytes():
+    case = Case("cut_frame_bytes", 131, "frames cut at chosen bytes of the message area, untagged "
+                "and tagged, each followed by its good copy, cut through on pair 0, and on pair 1 "
+                "right behind the previous good copy, so that they find the output busy")
+    for index in range(2):
+        feed = case.feed(index, index)
+        lines = Lines(case)
+        a, b = pair_lines(feed)
+        time = 0
+        for bad, good in cut_frames(case, feed):
+            start = lines.put(a, time, bad)
+            start = lines.put(b, start + beats(bad) + 6, good)
+            if index == 0:
+                lines.put(a, start + beats(good) + 30, good)
+                time = start + beats(good) + 90
+            else:
+                time = start + beats(good) + 2
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -2939,6 +2982,7 @@ def main():
         case.write(args.folder)
     for case in pool_cases():
         case.write(args.folder)
+    case_cut_frame_bytes().write(args.folder)
 
 
 if __name__ == "__main__":

@@ -10,7 +10,7 @@ module jfh_out_chk
     input logic rst_n,
 
     input logic         arb_out_ct_start,
-    // only the kind and buffered fields of a header are checked
+    // only the kind, buffered and area length fields of a header are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input jfh_seg_hdr_t arb_out_ct_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -51,6 +51,7 @@ module jfh_out_chk
 
 
   localparam int BEATS_W = COUNT_W - 3;
+  localparam int WIDE_W = COUNT_W + 2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -79,6 +80,35 @@ module jfh_out_chk
       in_record_q <= !out_app_tlast;
       beats_q <= out_app_tlast ? '0 : beats_q + 1'b1;
       user_q <= out_app_tuser;
+    end
+  end
+
+  // area bytes taken by the MSG records of the frame at the output
+  logic [AREA_LEN_W-1:0] track_area_q[TRACK_DEPTH];
+  logic track_frame_q[TRACK_DEPTH];
+  logic [WIDE_W-1:0] area_used_q;
+  logic [WIDE_W-1:0] area_need;
+  logic msg_start;
+
+  assign msg_start = out_app_tvalid && (out_app_tuser.kind == REC_MSG) && !in_record_q;
+  assign area_need = area_used_q + WIDE_W'(out_app_tuser.length) + WIDE_W'(2);
+
+  always_ff @(posedge clk) begin
+    if (track_push) begin
+      track_area_q[track_tail_q] <= (arb_out_ct_start && out_arb_idle) ?
+          arb_out_ct_hdr.area_len : gb_out_hdr.area_len;
+      track_frame_q[track_tail_q] <= ((arb_out_ct_start && out_arb_idle) ?
+          arb_out_ct_hdr.kind : gb_out_hdr.kind) == SEG_FRAME;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      area_used_q <= '0;
+    end else if (track_pop) begin
+      area_used_q <= '0;
+    end else if (msg_start && out_fire) begin
+      area_used_q <= area_need;
     end
   end
 
@@ -145,6 +175,13 @@ module jfh_out_chk
   assert property (out_app_tvalid && out_app_tuser.kind == REC_SES |->
       out_app_tuser.seq == '0 && out_app_tuser.length == '0 && out_app_tuser.timestamp == '0 &&
       out_app_tuser.buffered && !out_app_tuser.good);
+
+  // a MSG record starts only for a message, with its length field, inside the IP total length
+  a_msg_in_frame :
+  assert property (msg_start |-> track_valid_q[track_head_q] && track_frame_q[track_head_q]);
+
+  a_msg_in_area :
+  assert property (msg_start |-> area_need <= WIDE_W'(track_area_q[track_head_q]));
 
   // cut-through channel
   a_ct_start_idle :

@@ -95,6 +95,8 @@ package jfh_tb_pkg;
     bit               unsynced;
     bit               enabled;
     longint           lost_beats;
+    // driven on the lanes of a last beat that tkeep marks null
+    logic [7:0]       null_byte = 8'h00;
 
     function new(virtual jfh_tb_if vif, int line);
       this.vif  = vif;
@@ -132,6 +134,8 @@ package jfh_tb_pkg;
         if (index < current.data.size()) begin
           data[8*i+:8] = current.data[index];
           keep[i] = 1'b1;
+        end else begin
+          data[8*i+:8] = null_byte;
         end
       end
       last = (beat + 1) * KEEP_W >= current.data.size();
