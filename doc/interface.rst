@@ -475,9 +475,13 @@ in sequence order after trimming, followed by its END. Records of different
 feeds on one pair never interleave inside a frame, and their relative order
 across frames is free. MSG records become committed only with their END
 good. After an END bad, the same sequences appear again in a later frame or
-in a GAP record. A frame with a framing error may end early: a started MSG
-record is completed to its length with zero bytes, no further MSG record
-starts, and the END is bad. Frames drained from the buffer always end good.
+in a GAP record. Frames drained from the buffer always end good.
+
+A MSG record starts once its 2-byte length has arrived and only if the
+message fits in the IP total length. A frame with a framing error may end
+early. A MSG record started from it carries the message bytes that arrived,
+followed by zero bytes up to its length, and no further MSG record starts.
+Bytes that ``tkeep`` marks as null never reach a record.
 
 For every feed, over the records of its pair, the committed MSG records and
 the GAP ranges together cover every sequence from the feed's first frame

@@ -29,7 +29,11 @@ word is ``data[7:0]``, the first byte on the wire. An area of ``area_len``
 bytes therefore occupies ``ceil((area_len + 6) / 8)`` words. For a tagged
 frame ``jfh_line_rx`` removes the 4-byte tag offset before the area leaves
 it. Bytes 0 to 5 of the first area word and the bytes after the area in the
-last word are undefined.
+last word are undefined, except that bytes which ``tkeep`` marked as null
+arrive as zero. When a frame ends after the first byte of a length field,
+that byte also arrives as zero, so ``jfh_out`` reads a zero length and starts
+no record from it. A whole length field in the last two bytes of a cut
+frame's last word starts a record whose bytes are all zero.
 
 Parser to arbitration
 ---------------------

@@ -573,6 +573,20 @@ disable_past_fifo    nine holes with a hole FIFO of two, frames 80 cycles apart 
 All three fail on this design, each on a fault of ``jfh_arb`` given in the
 known-failure list, and each runs in under 14,000 cycles.
 
+``cut_frame_bytes`` sends frames of four 13-byte or four 31-byte messages,
+untagged and tagged, cut at chosen bytes of the message area (inside a
+message, at a message's end, after the first and after the second byte of a
+length field) and inside the framing fields. Further frames carry a length
+that runs past the IP total length, whole or cut. Every cut frame on line A
+is followed by its good copy on line B. The MAC drives 0x05 on the null lanes
+of every last beat. Every MSG record of a frame that ends with a framing error
+is compared with the wire: whole messages as sent, the cut message's bytes
+followed by zeros, and no record from a length that is not whole or that runs
+past the IP total length. Pair 0 cuts the frames through. On pair 1 each cut
+frame follows the previous good copy by 2 cycles under an output that is
+ready 20 % of the time, so it is buffered and ends there, and the test fails
+unless at least one cut frame was buffered.
+
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
@@ -893,7 +907,11 @@ checker                    bound into              checks
                                                    cycle ahead of its header; headers at least eight
                                                    cycles apart with an area within the limit; words
                                                    only inside a frame, status on the last word, the
-                                                   word count of a good frame; counter events
+                                                   word count of a good frame; counter events; every
+                                                   area byte equal to its wire byte, zero past the
+                                                   frame's last valid byte and at a length field cut
+                                                   after its first byte, and the last word reaching
+                                                   the wire's end or the area's end
 ``jfh_arb_chk``            ``jfh_arb``             cut-through starts only to an idle output and
                                                    between frames; write-port headers only with a
                                                    granted reservation; stable channel beats; drain
@@ -938,7 +956,9 @@ checker                    bound into              checks
 ``jfh_out_chk``            ``jfh_out``             output beats held under backpressure and quiet in
                                                    reset, a constant ``tuser`` within a record, the
                                                    framing and fields of every record kind, both input
-                                                   channels' handshakes, and the feed busy tracking
+                                                   channels' handshakes, the feed busy tracking, and
+                                                   the MSG records of a frame, each with its length
+                                                   field, inside the frame's area
 ``jfh_csr_chk``            ``jfh_csr``             APB requester and slave rules, ``pslverr`` for
                                                    unmapped and read-only accesses, ``FLOOR`` changed
                                                    only while every feed is idle, cycle conversions
