@@ -576,8 +576,10 @@ known-failure list, and each runs in under 14,000 cycles.
 ``cut_frame_bytes`` sends frames of four 13-byte or four 31-byte messages,
 untagged and tagged, cut at chosen bytes of the message area (inside a
 message, at a message's end, after the first and after the second byte of a
-length field) and inside the framing fields. Further frames carry a length
-that runs past the IP total length, whole or cut. Every cut frame on line A
+length field) and inside the framing fields. Further frames have a 300-byte
+second message, whose length does not start with a zero byte, or a second
+length in the last two bytes of an area word, and others carry a length that
+runs past the IP total length, whole or cut. Every cut frame on line A
 is followed by its good copy on line B. The MAC drives 0x05 on the null lanes
 of every last beat. Every MSG record of a frame that ends with a framing error
 is compared with the wire: whole messages as sent, the cut message's bytes

@@ -2913,6 +2913,17 @@ def cut_frames(case, feed):
                 seq, m = numbered(case, feed, 4, size, size)
                 good = frame(feed, seq, m, vlan=vlan)
                 result.append((good[:area + cut], good))
+        # a second length whose first byte is not zero, and one that ends an area word
+        for sizes, cut in (((13, 300, 13, 13), 16), ((13, 300, 13, 13), 17),
+                           ((13, 300, 13, 13), 100), ((22, 13, 13, 13), 25),
+                           ((22, 13, 13, 13), 26)):
+            seq = feed.next
+            m = [bytes(case.rng.randrange(256) for _ in range(length)) for length in sizes]
+            for i, body in enumerate(m):
+                feed.store[(feed.session, seq + i)] = body
+            feed.next += len(m)
+            good = frame(feed, seq, m, vlan=vlan)
+            result.append((good[:area + cut], good))
         # the third length, then the last, runs past the IP total length
         for lengths in ([13, 13, 200, 13], [13, 13, 13, 14]):
             seq, m = numbered(case, feed, 4, 13, 13)
