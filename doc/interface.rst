@@ -502,10 +502,11 @@ end good.
 
 A MSG record starts once its 2-byte length has arrived and only if the
 message fits in the IP total length. A frame with a framing error may end
-early: a started MSG record is completed to its length with zero bytes, no
-further MSG record starts, and the END is bad. A frame that is known to be
-bad when it is decided, because its ``tlast`` came no later than the beat
-after word 7, may leave no record.
+early. A MSG record started from it carries the message bytes that arrived,
+followed by zero bytes up to its length, no further MSG record starts, and
+the END is bad. Bytes that ``tkeep`` marks as null never reach a record. A
+frame that is known to be bad when it is decided, because its ``tlast`` came
+no later than the beat after word 7, may leave no record.
 
 For every feed, over the records of its pair, the committed MSG records and
 the GAP ranges together cover every sequence from the feed's first frame
