@@ -901,6 +901,12 @@ stream_tags          a stream ends at a frame that is not ready with its row que
                      so a stream id comes due while rows of its last use are
                      queued; every round must reach that case, and the records
                      and the checker ``jfh_gapbuf_stream_chk`` must stay right
+skip_head            a trimmed fill's walk changes page in the cycle that a covered
+                     frame opening a buffered-list page is skipped, output queue
+                     full, over 16 offsets; the frames behind it drain, and some
+                     offset must reach that cycle
+reload_head          a cut-through drain point set at each of 16 offsets of a
+                     covered skip across a page; the next frame drains
 random               appends with overlaps, holes, markers, fills on either lane
                      with aborted copies, losses, late and bad ENDs and
                      cut-through drain point sets, under drain backpressure
@@ -945,11 +951,14 @@ checker                    bound into              checks
                                                    header and before its retirement
 ``jfh_gapbuf_chk``         ``jfh_gapbuf``          page ownership and conservation, drain reads of
                                                    written rows of held pages, D never after F, a
-                                                   pending loss cleared only at its GAP, and the drain
+                                                   pending loss cleared only at its GAP, the drain
                                                    channel handshake (gap buffer reference, section
-                                                   Checks)
-``jfh_gapbuf_drain_chk``   ``jfh_gapbuf_drain``    list queue depths and head registers, and a list
-                                                   head update landing while its feed is held
+                                                   Checks), and every known list head at a frame's
+                                                   first row with that row's stored header
+``jfh_gapbuf_drain_chk``   ``jfh_gapbuf_drain``    list queue depths and head registers, a list head
+                                                   update landing while its feed is held, and a frame
+                                                   that moves at its decision taking its header row
+                                                   in that cycle
 ``jfh_gapbuf_stream_chk``  ``jfh_gapbuf_drain``    every row read carries its stream's number from
                                                    grant to queue head: the merger takes only rows
                                                    of its own stream, a row of a finished stream is
