@@ -533,6 +533,16 @@ package jfh_model_pkg;
       return decision;
     endfunction
 
+    // A refused frame that starts after N still reveals the hole [N, s), which the refusal then
+    // declares lost, so that no quota can stop a feed.
+    function bit reveals_hole(jfh_frame frame);
+      decision_e decision;
+      if (!state[frame.feed].started || frame.line == nlines) return 1'b0;
+      decision = preview(frame);
+      return decision inside {DECIDE_NEW, DECIDE_HEARTBEAT_HOLE} &&
+          earlier(state[frame.feed].expected, frame.seq);
+    endfunction
+
     // pages a frame can need: its header words and area words packed into 256-bit rows
     function int frame_pages(jfh_frame frame);
       int area = frame.ip_end - frame.area_offset;
@@ -652,7 +662,9 @@ package jfh_model_pkg;
       st = state[frame.feed];
       s = frame.seq;
       e = wrap(frame.end_seq());
-      apply_losses(frame.feed, frame.word7_cycle > 0 ? frame.word7_cycle : now);
+      // a refusal is applied after the hole that its own frame reveals
+      apply_losses(frame.feed, (frame.word7_cycle > 0 ? frame.word7_cycle : now) -
+                   longint'(frame.overflow));
       frame.lead_exposed = st.hole_overflow || (st.started && frame.session > st.session &&
                                                 epoch_draining(st, frame));
 
@@ -667,7 +679,11 @@ package jfh_model_pkg;
           st.session  = frame.session;
           st.expected = s;
           st.frontier = s;
+        end else if (frame.good() && reveals_hole(frame)) begin
+          open_hole(frame.feed, st.expected, s);
+          st.expected = s;
         end
+        apply_losses(frame.feed, frame.word7_cycle > 0 ? frame.word7_cycle : now);
         return;
       end
       // a frame that ends bad is counted by its decision and leaves no other trace
@@ -699,6 +715,8 @@ package jfh_model_pkg;
           st.frontier = e;
         end
         DECIDE_FILL: begin
+          // a live head fill that reaches past N carries new data from N on
+          if (earlier(st.expected, e)) st.expected = e;
           st.frontier = e;
           advance_frontier(frame.feed, 1'b1);
         end
