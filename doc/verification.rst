@@ -95,8 +95,9 @@ count to the design, each from the observation point named.
   past the FIFO) moved it to the request's range. Such a check waits for
   those records and fails at the end of the test if they never come.
 * A frame dropped at its header for lack of pages or line-buffer space is
-  known to the model only in ``buffer_full`` and the random mix, which read
-  the overflow counters of their lines throughout the test. An increase
+  known to the model only in ``buffer_full``, the quota tests
+  (``quota_zero``, ``quota_one`` and ``proof_quota_zero``) and the random
+  mix, which read the overflow counters of their lines throughout the test. An increase
   belongs to the line's latest frame whose word 7 came before the read, and
   every frame is committed 24 cycles after its end so that the read comes
   first. The random mix counts only frames of its feeds under quota
@@ -106,7 +107,10 @@ count to the design, each from the observation point named.
   can overflow has its duplicates and overflows checked as one sum.
 * A loss is declared in the model when it falls due, and moves F at once. A
   refusal for lack of pages declares the head gap lost at the refused
-  frame's word 7. The request that brings the head gap's requests to
+  frame's word 7. A refused frame that ends good and starts after N still
+  reveals the hole [N, s), which is counted in ``GAPS``, N becomes s, and
+  the refusal then declares that hole lost when it is the head gap, so that
+  no quota can stop a feed. The request that brings the head gap's requests to
   ``retries + 1`` declares it lost ``RECOV_TIMEOUT`` after its first beat,
   rounded up to whole cycles, and a request counts for the head gap it
   starts in. The model times the retries from the first beat, at most 6
@@ -573,6 +577,65 @@ disable_past_fifo    nine holes with a hole FIFO of two, frames 80 cycles apart 
 All three fail on this design, each on a fault of ``jfh_arb`` given in the
 known-failure list, and each runs in under 14,000 cycles.
 
+The rule tests below build their frames in the same way, on any feed, and
+keep the exact spacing at which each rule is at risk. Where a range of
+spacings is at risk, the test sweeps it, one round per spacing.
+
+=====================  ==============================================================  =================
+test                   what it checks                                                  covers
+=====================  ==============================================================  =================
+quota_zero             ``quota_kib`` 0, ``retries`` 1, ``hold_ns`` 200,                quota refusal,
+                       ``RECOV_TIMEOUT`` 500, a silent server; both lines carry        loss bound
+                       [1000,1002), lose [1002,1004) and carry ten frames of two
+                       messages up to 1024, 60 idle cycles apart with B 10 cycles
+                       behind A. The refused frame that reveals a hole opens it and
+                       declares it lost, so every range up to 1024 is delivered or
+                       in a GAP, ``FEED_EXPECTED`` reads 1024, and each GAP comes
+                       within ``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus 64
+                       cycles of the frame that revealed it. Overflows are read from
+                       the counters of both lines, and every counter is checked
+                       against the model
+quota_one              the same with ``quota_kib`` 1 and 1,514-byte frames             quota refusal
+proof_quota_zero       ``quota_zero`` on the proof build                               quota refusal
+fill_past_n            both lines carry [n, n+2), line A loses n+2 and sends           decision step 9,
+                       [n+3, n+19) of 30-byte messages, and line B sends [n+2, n+20),  corner case 2
+                       starting 1 to 8 cycles after A's frame or 5 to 65 cycles
+                       after its ``tlast`` (15 rounds); B's frame is the head fill,
+                       N becomes its end, the hole comes from B, every round is
+                       recovered and no GAP is sent
+large_fill_past_n      ``fill_past_n`` on the large build                              decision step 9
+hole_overtaken         ``retries`` 3, ``hold_ns`` 2000, ``RECOV_TIMEOUT`` 3000, line   holes past the
+                       B enabled and silent; line A sends [b, b+2) and five holes      FIFO, request
+                       with data behind each (1 and 1 messages, 1 and 1, 2 and 4, 2    range
+                       and 2, 3 and 3), so the last three holes are past the hole
+                       FIFO. The server answers the one request 40 cycles later with
+                       one-message frames back to back. 24 rounds sweep the message
+                       length from 1 to 48 bytes, with each block of data sent as
+                       one frame or as one-message frames. Every hole is recovered,
+                       no GAP, and no request reaches past N
+large_hole_overtaken   ``hole_overtaken`` on the large build, 12 rounds                holes past the
+                                                                                       FIFO
+proof_hole_overtaken   ``hole_overtaken`` on the proof build, 4 rounds of data         request range
+                       blocks sent whole, where a request's count is taken over 8 bits
+large_covered_head     large build, feed 14 on both lines of pair 1 and five other     drain list
+                       feeds in order on other pairs. Each of 72 rounds has line A's   heads, hang
+                       frame open a hole and line B's head fill cover both the hole
+                       and A's buffered frame, so the drain skips A's frame, and a
+                       second hole that the server fills with data buffered behind
+                       it, sent after B's fill or, in half of the rounds, on line A
+                       right behind the covered frame. The rounds sweep B's start
+                       (during A's last frame, or 0 to 60 cycles after its
+                       ``tlast``), A's covered frame from 5 to 18 rows and an output
+                       stall after B's frame. A last phase holds six holes at once,
+                       four of them past the hole FIFO, with a heartbeat that reveals
+                       one, a buffered frame of line B that wins and ends with an
+                       FCS error, and a server that answers the first part of the
+                       request in frames of up to 18 messages. Every hole ends in a
+                       fill or a GAP, the data behind it is delivered up to the
+                       model's N, and the counters are checked within the lead of
+                       D over the port
+=====================  ==============================================================  =================
+
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
@@ -697,7 +760,8 @@ test. ``make -C dv gen`` rebuilds the case files with scapy.
 Not yet covered
 ---------------
 
-Only ``proof_wrap`` and ``proof_dr2`` run the proof build at the top level.
+Only ``proof_wrap``, ``proof_dr2``, ``proof_quota_zero`` and ``proof_hole_overtaken`` run
+the proof build at the top level.
 Every top-level test except the random mix runs with one seed. The random
 tests of the ``jfh_gapbuf`` and ``jfh_arb`` unit testbenches run at a few
 fixed seeds in CI, and ``make unit-seeds`` runs them at seeds 1 to 200 outside

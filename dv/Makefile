@@ -9,7 +9,7 @@ SEED ?= 1
 SMALL_TESTS := basic pairs latency errors reset abort abortbuf straddle sametime skew opposite \
                stall drain heartbeat heartlost reqlat recover lost bigfill session registers \
                regmap late
-LARGE_TESTS := throughput
+LARGE_TESTS := throughput large_fill_past_n large_hole_overtaken large_covered_head
 REVIEW_TESTS := review_sr1 review_sr2 review_sr2lost review_sr3 review_sr4 review_sr5 review_sr6 \
                 review_model_1 review_model_2 review_model_3 review_model_4 review_model_5 \
                 review_model_6 review_model_7
@@ -30,18 +30,20 @@ EDGE_TESTS := edge_wrap edge_bigjump edge_sizes edge_match edge_recfcs edge_dr1 
 SESSION_TESTS := session_skew
 POOL_TESTS := pool_pressure pool_race pool_samecycle
 RECOVERY_TESTS := recovery_under_fill recovery_order disable_past_fifo
+FAULT_TESTS := quota_zero quota_one fill_past_n hole_overtaken
 # the constrained-random mix runs in CI at seeds 1 to 5, each as a test of its own, and at the
 # seeds after them that found a fault listed in known_failures.txt
 RANDOM_SEEDS := 1 2 3 4 5 6 22 24 30 40 42 46 50 63 67 76 80 102 148 150 161 171 175 189
 RANDOM_TESTS := $(addprefix random_s,$(RANDOM_SEEDS))
 COVER_TESTS += cover_report cover_retry cover_losstail
 # the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
-PROOF_TESTS := proof_dr2 proof_wrap
+PROOF_TESTS := proof_dr2 proof_wrap proof_quota_zero proof_hole_overtaken
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
                $(COVER_TESTS) $(EDGE_TESTS) $(SURVIVOR_TESTS)
 SMALL_TESTS += $(SESSION_TESTS)
 SMALL_TESTS += $(POOL_TESTS)
 SMALL_TESTS += $(RECOVERY_TESTS)
+SMALL_TESTS += $(FAULT_TESTS)
 SMALL_TESTS += $(RANDOM_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
