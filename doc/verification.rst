@@ -588,7 +588,8 @@ quota_zero             ``quota_kib`` 0, ``retries`` 1, ``hold_ns`` 200,         
                        ``RECOV_TIMEOUT`` 500, a silent server; both lines carry        loss bound
                        [1000,1002), lose [1002,1004) and carry ten frames of two
                        messages up to 1024, 60 idle cycles apart with B 10 cycles
-                       behind A. The refused frame that reveals a hole opens it and
+                       behind A, and then a heartbeat at 1024. The refused frame
+                       that reveals a hole opens it and
                        declares it lost, so every range up to 1024 is delivered or
                        in a GAP, ``FEED_EXPECTED`` reads 1024, and each GAP comes
                        within ``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus 64
@@ -615,19 +616,22 @@ hole_overtaken         ``retries`` 3, ``hold_ns`` 2000, ``RECOV_TIMEOUT`` 3000, 
                        no GAP, and no request reaches past N
 large_hole_overtaken   ``hole_overtaken`` on the large build, 12 rounds                holes past the
                                                                                        FIFO
-proof_hole_overtaken   ``hole_overtaken`` on the proof build, 4 rounds of data         request range
-                       blocks sent whole, where a request's count is taken over 8 bits
+proof_hole_overtaken   ``hole_overtaken`` on the proof build, where a request's        request range
+                       count is taken over 8 bits, 8 rounds of data blocks sent
+                       whole with messages of 1 to 8 bytes
 large_covered_head     large build, feed 14 on both lines of pair 1 and five other     drain list
-                       feeds in order on other pairs. Each of 72 rounds has line A's   heads, hang
-                       frame open a hole and line B's head fill cover both the hole
-                       and A's buffered frame, so the drain skips A's frame, and a
-                       second hole that the server fills with data buffered behind
+                       feeds in order on other pairs. Each of 108 rounds has line      heads, hang
+                       A's frame open a hole and line B's head fill cover both the
+                       hole and A's buffered frame, so the drain skips A's frame, and
+                       a second hole that the server fills with data buffered behind
                        it, sent after B's fill or, in half of the rounds, on line A
                        right behind the covered frame. The rounds sweep B's start
-                       (during A's last frame, or 0 to 60 cycles after its
-                       ``tlast``), A's covered frame from 5 to 18 rows and an output
-                       stall after B's frame. A last phase holds six holes at once,
-                       four of them past the hole FIFO, with a heartbeat that reveals
+                       (during A's last frame, or 3 or 60 cycles after its
+                       ``tlast``), A's covered frame of 5 or 18 rows and an output
+                       stall of 60 to 100 cycles starting 0 to 25 cycles after B's
+                       ``tlast``, or none. The covered range must come from B. A
+                       last phase holds six holes at once, four of them past the
+                       hole FIFO, with a heartbeat that reveals
                        one, a buffered frame of line B that wins and ends with an
                        FCS error, and a server that answers the first part of the
                        request in frames of up to 18 messages. Every hole ends in a

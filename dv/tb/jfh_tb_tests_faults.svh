@@ -327,7 +327,9 @@
           end
           seq += u64_t'(blocks[h]);
         end
-        expected = {expected, (rounds == 0) ? "" : " ", proof_run(b, b + 22)};
+        expected = {
+          expected, (rounds == 0) ? "" : " ", proof_run(env.model.wrap(b), env.model.wrap(b + 22))
+        };
         rounds++;
         t += ns_cycles(2000) + 1500;
         b += 22;
@@ -370,16 +372,19 @@
   // lines also lose [b+18, b+20) and carry [b+20, b+26), which waits in the buffer for the
   // server's fill, after B's fill or, in the second shape, on line A right behind the covered
   // frame, so that the drain meets the next hole as it skips. The rounds sweep B's start, the
-  // length of A's frame in rows and an output stall. A last phase holds six holes at once: ranges lost on both lines, a heartbeat that
-  // reveals one, a buffered frame of line B that wins and ends with an FCS error, and a server
-  // that knows only the first part of the range and answers it in frames of up to 18 messages.
+  // length of A's frame in rows and the start of an output stall after B's tlast. A last phase
+  // holds six holes at once: ranges lost on both lines, a heartbeat that reveals one, a buffered
+  // frame of line B that wins and ends with an FCS error, and a server that knows only the first
+  // part of the range and answers it in frames of up to 18 messages.
   task automatic test_covered_head();
     localparam int FEED = 14;
     localparam int PAIR = 1;
     int others[5] = '{3, 9, 20, 26, 31};
     int other_pairs[5] = '{0, 2, 3, 5, 7};
-    int delays[6] = '{2, 6, 0, 3, 20, 60};
-    int lengths[3] = '{20, 44, 90};
+    int delays[3] = '{6, 3, 60};
+    int lengths[2] = '{20, 90};
+    int stall_offsets[9] = '{-1, 0, 3, 6, 9, 12, 16, 20, 25};
+    u64_t round_base[$];
     u64_t other_seq[5];
     longint t = 300;
     u64_t b = 100;
@@ -396,7 +401,7 @@
     env.server.messages_per_frame = 18;
 
     for (int shape = 0; shape < 2; shape++) begin
-      for (int stall = 0; stall < 2; stall++) begin
+      foreach (stall_offsets[k]) begin
         foreach (lengths[l]) begin
           foreach (delays[d]) begin
             jfh_frame first;
@@ -424,11 +429,11 @@
               last_start = last_end + 11;
               last_end = fault_put(2, last_start, after);
             end
-            // the first two delays start B while A's last frame arrives, the others after its
-            // tlast
-            fill_start = (d < 2) ? last_start + delays[d] : last_end + 1 + delays[d];
+            // the first delay starts B while A's last frame arrives, the others after its tlast
+            fill_start = (d == 0) ? last_start + delays[d] : last_end + 1 + delays[d];
             fill_last = fault_put(3, fill_start, fill);
-            if (stall) stalls.push_back(fill_last + 2 + 3 * round % 7);
+            if (stall_offsets[k] >= 0) stalls.push_back(fill_last + stall_offsets[k]);
+            round_base.push_back(b);
             t = fill_last + 150;
             if (shape == 0) void'(fault_put(2, t, after));
             void'(fault_put(3, t + 5, after));
@@ -496,6 +501,15 @@
     finish_checks(1'b0);
     fault_expect_covered(FEED, 100, b);
     fault_expect_gap_bound(FEED, 2000);
+
+    // B's fill delivers the covered range, so A's covered frame is skipped
+    begin
+      int lines[longint];
+      review_committed_lines(FEED, lines);
+      foreach (round_base[r])
+        recovery_expect_source(lines, round_base[r] + 6, round_base[r] + 18, 3,
+                               $sformatf("covered head round %0d", r));
+    end
   endtask
 
   task automatic run_faults(string name, output bit handled);
@@ -506,7 +520,7 @@
       "fill_past_n", "large_fill_past_n": test_fill_past_n();
       "hole_overtaken": test_hole_overtaken('{1, 3, 5, 8, 12, 16, 20, 24, 28, 32, 40, 48}, '{0, 1});
       "large_hole_overtaken": test_hole_overtaken('{1, 4, 8, 16, 24, 32}, '{0, 1});
-      "proof_hole_overtaken": test_hole_overtaken('{1, 2, 3, 4}, '{0});
+      "proof_hole_overtaken": test_hole_overtaken('{1, 2, 3, 4, 5, 6, 7, 8}, '{0});
       "large_covered_head": test_covered_head();
       default: handled = 1'b0;
     endcase
