@@ -640,6 +640,12 @@ large_covered_head     large build, feed 14 on both lines of pair 1 and five oth
                        D over the port
 =====================  ==============================================================  =================
 
+On this design every rule test above fails on a fault given in the
+known-failure list, except ``proof_hole_overtaken`` and
+``large_covered_head``, which pass. ``hole_overtaken`` and
+``large_hole_overtaken`` fail on the bound checker of ``jfh_arb`` while their
+streams and counters agree with the model.
+
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
