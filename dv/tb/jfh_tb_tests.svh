@@ -775,6 +775,7 @@ class jfh_tests;
   `include "jfh_tb_tests_random.svh"
   `include "jfh_tb_tests_recovery.svh"
   `include "jfh_tb_tests_cut.svh"
+  `include "jfh_tb_tests_faults.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -821,6 +822,7 @@ class jfh_tests;
         if (!handled) run_random(name, handled);
         if (!handled) run_recovery(name, handled);
         if (!handled) run_cut(name, handled);
+        if (!handled) run_faults(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
