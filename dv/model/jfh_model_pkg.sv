@@ -55,6 +55,8 @@ package jfh_model_pkg;
     int           gap;
     bit           fcs;
     bytes_t       data;
+    // bytes driven in the lanes of the last beat that tkeep leaves out
+    bytes_t       stray;
 
     bit           sent;
     bit           cut_by_reset;
@@ -327,6 +329,8 @@ package jfh_model_pkg;
       frame.framing_error = frame.data.size() < frame.ip_end || frame.flags < 0;
       position = frame.area_offset;
       payload_end = frame.ip_end;
+      // A message gets a MSG record once its 2-byte length is on the wire and the message fits
+      // in the IP total length. get16 returns -1 for a length cut by the frame's end.
       for (int i = 0; i < frame.count; i++) begin
         int length;
         length = (position + 2 <= payload_end) ? get16(frame.data, position) : -1;
@@ -351,6 +355,21 @@ package jfh_model_pkg;
         end
         default: ;
       endcase
+    endfunction
+
+    // The bytes of a message's MSG record. A record of a frame that ends early is completed with
+    // zero bytes past the frame's last byte.
+    function bytes_t message_bytes(jfh_frame frame, int index);
+      bytes_t body;
+      int offset = frame.message_offset[index];
+      for (int i = 0; i < frame.message_length[index]; i++)
+        body.push_back((offset + i < frame.data.size()) ? frame.data[offset+i] : 8'h00);
+      return body;
+    endfunction
+
+    // a bad frame whose tlast came no later than the beat after word 7 may leave no record
+    function bit may_leave_no_record(jfh_frame frame);
+      return !frame.good() && frame.data.size() <= 9 * KEEP_W;
     endfunction
 
     // close holes that the frontier has reached

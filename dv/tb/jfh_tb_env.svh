@@ -17,6 +17,9 @@ class jfh_scoreboard;
   longint        end_bad          [];
   jfh_frame_list by_timestamp     [u64_t];
   bit            check_model_gaps;
+  // the MSG records of a frame with a framing error are checked too, with a frame that ends early
+  // starting no record past its last whole length field and completing the last with zero bytes
+  bit            check_early_end;
   longint        fresh_after      [];
   // records reach the scoreboard this many cycles after they leave the port
   longint        delay;
@@ -41,6 +44,7 @@ class jfh_scoreboard;
     last_record = new[npairs];
     latency_limit = 6;
     check_model_gaps = 1'b1;
+    check_early_end = 1'b1;
     clear();
   endfunction
 
@@ -98,15 +102,22 @@ class jfh_scoreboard;
 
   function void check_message(jfh_record record, jfh_frame frame);
     int index = int'(model.wrap(record.user.seq - frame.seq));
-    int offset;
     int length;
+    bytes_t expected;
     if (index >= frame.message_length.size()) begin
       if (!frame.framing_error)
         fail($sformatf("%s: frame %s has no such message", record.describe(), frame.describe()));
+      else if (check_early_end && frame.data.size() < frame.ip_end)
+        fail($sformatf(
+             "%s: frame %s ends at byte %0d, before this message's length field or its end within the IP total length",
+             record.describe(),
+             frame.describe(),
+             frame.data.size()
+             ));
       return;
     end
-    offset = frame.message_offset[index];
     length = frame.message_length[index];
+    expected = model.message_bytes(frame, index);
     if (record.user.length != 16'(length)) begin
       fail($sformatf("%s: length differs from the frame's %0d", record.describe(), length));
       return;
@@ -117,14 +128,10 @@ class jfh_scoreboard;
       return;
     end
     for (int i = 0; i < length; i++) begin
-      if (record.data[i] != frame.data[offset+i]) begin
+      if (record.data[i] != expected[i]) begin
         fail($sformatf(
-             "%s: byte %0d is %02x, expected %02x",
-             record.describe(),
-             i,
-             record.data[i],
-             frame.data[offset+i]
-             ));
+             "%s: byte %0d is %02x, expected %02x", record.describe(), i, record.data[i],
+             expected[i]));
         return;
       end
     end
@@ -186,7 +193,7 @@ class jfh_scoreboard;
                ));
         end else begin
           // a frame that ended with an FCS error still carries its bytes
-          if (!frame.framing_error) check_message(record, frame);
+          if (!frame.framing_error || check_early_end) check_message(record, frame);
           if (measure_latency && pending[p].size() == 0 && !record.user.buffered) begin
             longint latency = record.first_cycle - frame.word7_cycle;
             latency_count++;
@@ -840,13 +847,45 @@ class jfh_env;
     end
     apb.write(feed_reg(f, FEED_CTRL), feed_ctrl_value(setup, enable), expect_error);
     if (expect_error) return;
-    setup.enable = enable;
+    feed_written(f, enable);
+  endtask
+
+  // the model's side of an accepted FEED_CTRL write, at the end of its access phase
+  function void feed_written(int f, bit enable);
+    model.feed_setup[f].enable = enable;
     if (enable) begin
       model.state[f] = new();
       forget_feed(f);
       board.started[f] = 1'b0;
+    end else begin
+      drop_deferred(f);
     end
-  endtask
+  endfunction
+
+  // A frame of the feed that is still deferred behind another line's frame when the disable's
+  // access phase ends is dropped, though its word 7 came before the disable. Only a frame whose
+  // range overlaps a frame still arriving is taken as deferred here, because the other reasons
+  // for a deferral depend on state that the model does not keep per frame.
+  function void drop_deferred(int f);
+    jfh_frame waiting[$];
+    foreach (in_progress[i]) waiting.push_back(in_progress[i]);
+    foreach (delayed[i]) waiting.push_back(delayed[i]);
+    foreach (deferred[i]) waiting.push_back(deferred[i]);
+    foreach (waiting[i]) begin
+      jfh_frame frame = waiting[i];
+      bit held = 1'b0;
+      if (frame.feed != f || frame.enabled_at_start.size() <= f) continue;
+      foreach (in_progress[j]) begin
+        jfh_frame other = in_progress[j];
+        if (other != frame && blocks(other, frame) && model.earlier(frame.seq, other.end_seq()) &&
+            model.earlier(other.seq, frame.end_seq()))
+          held = 1'b1;
+      end
+      if (!held) continue;
+      frame.enabled_at_start[f] = 1'b0;
+      note($sformatf("model: %s, still deferred at the disable, is dropped", frame.describe()));
+    end
+  endfunction
 
   task automatic feed_status(int f, output logic [31:0] value);
     apb.read(feed_reg(f, FEED_STATUS), value);

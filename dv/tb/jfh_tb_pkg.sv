@@ -132,6 +132,8 @@ package jfh_tb_pkg;
         if (index < current.data.size()) begin
           data[8*i+:8] = current.data[index];
           keep[i] = 1'b1;
+        end else if (index - current.data.size() < current.stray.size()) begin
+          data[8*i+:8] = current.stray[index-current.data.size()];
         end
       end
       last = (beat + 1) * KEEP_W >= current.data.size();
