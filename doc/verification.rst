@@ -25,7 +25,8 @@ MAC, per line        plays frames from byte arrays as 64-bit beats, byte 0 in
                      error in ``tuser`` at ``tlast``. Idle cycles before each
                      frame give A/B skew. A beat is never held back, and a beat
                      offered while ``fh_mac_tready`` is low out of reset is an
-                     error.
+                     error. A frame may carry bytes for the lanes of its last
+                     beat that ``tkeep`` leaves out.
 PTP time             ``ptp_fh_time`` counts picoseconds and advances by 2,560
                      every cycle.
 APB requester        APB4 setup and access phases, checks ``pready`` and
@@ -69,6 +70,10 @@ count to the design, each from the observation point named.
   came before that record is stale. The SES record leaves a few cycles after
   the drain has ended, so a frame decided in that window is one that tests
   avoid.
+* A disable drops a frame of the feed that is still deferred when the
+  access phase ends. The model takes a frame as deferred at that point when
+  its word 7 came while a frame of another line whose range overlaps its
+  own was arriving, and that frame has not ended.
 * A recovery-line header in the same cycle as a header of line A or B of
   the same feed is decided after it. The interface specification orders
   only the two live lines in a tie, and offset 0 of ``recovery_under_fill``
@@ -144,8 +149,11 @@ count to the design, each from the observation point named.
 
 The scoreboard reads the record streams. A MSG record must come from an
 ingress frame of its feed with the same timestamp and cover that frame's
-message with the same bytes. Records of one frame keep one feed, consecutive
-sequences and one timestamp, and the END names the first sequence, the number
+message with the same bytes, also when the frame has a framing error. A frame
+that ends before its IP total length starts a MSG record only for a message
+whose 2-byte length came whole and that fits in the IP total length, and
+completes that record with zero bytes past its last byte. Records of one
+frame keep one feed, consecutive sequences and one timestamp, and the END names the first sequence, the number
 of MSG records and the frame's status. At END good the messages commit, and
 each feed's committed sequences must follow each other with no repeat. A GAP
 must start at the next uncommitted sequence and match the model's head gap,
@@ -573,6 +581,58 @@ disable_past_fifo    nine holes with a hole FIFO of two, frames 80 cycles apart 
 All three fail on this design, each on a fault of ``jfh_arb`` given in the
 known-failure list, and each runs in under 14,000 cycles.
 
+The line tests also build their frames in the testbench, for feed 0, and
+place each frame and each ``FEED_CTRL`` access phase at a chosen cycle. They
+check the parsing of frames cut short, the records of a frame that ends
+early, and the enable and disable against a frame's word 7. Each round
+compares what it added to the counters of its lines with what it added in
+the model, and checks the records of its own frames, so the log names every
+round that differs.
+
+======================  ==============================================================  ==================
+test                    what it checks                                                  covers
+======================  ==============================================================  ==================
+line_cut_header         matching frames of 57 to 59 bytes untagged and 57 to 63          Matching
+                        tagged, so ``tlast`` falls in word 7 before the count is
+                        whole, as a straddling copy and as the in-order frame, with
+                        the lanes past ``tkeep`` carrying the whole frame's bytes or
+                        random ones, each followed by the good frame; only
+                        ``LINE_MALFORMED`` +1 per cut frame and no record from it
+line_cut_area           in-order frames of four 13-byte messages cut after 1 to 59       Records, error
+                        bytes of the message area, and of four 31-byte messages after    cases
+                        1 to 110, untagged and tagged, with an IP total length that
+                        counts all four and random bytes in the lanes past ``tkeep``
+                        (the next length byte when the cut splits a length), cut
+                        through, each followed by its good copy. The cut frame leaves
+                        its whole messages as on the wire, the cut message's wire
+                        bytes followed by zeros, no record for a length that is not
+                        whole, and END bad, or no record at all when its ``tlast``
+                        came no later than the beat after word 7; the log counts the
+                        rounds by the kind of difference
+line_cut_area_buffered  the same rounds buffered behind a hole that line A fills every   Records
+                        ten rounds; a cut frame leaves no record and the good copies
+                        drain with the ``buffered`` bit
+line_pair_move          feed 0 runs on pair 0 and is disabled until idle, then           Events that meet
+                        ``FEED_CTRL`` sets ENABLE and PAIR 1 with its access phase 1,
+                        2, 3 or 12 cycles before word 7 of a frame on line 0, whose
+                        copy has its word 7 on line 2 one cycle later; line 0 ignores
+                        its frame and line 2's frame starts the feed.
+                        ``line_pair_move_large`` runs it on the large build, from pair
+                        1 to pair 2
+line_disable_decided    line B carries [s, s+3), and line A's copy (B good, B with an    Events that meet,
+                        FCS error, or A's copy with one) or the next range has its       Enable and
+                        word 7 one cycle after B's ``tlast``, or 20 cycles after it;     disable
+                        ``FEED_CTRL`` clears ENABLE 0 to 3 cycles after A's word 7, or
+                        30. A's frame is decided with the old enable: a copy is
+                        counted as a duplicate, and new data is delivered before
+                        ``BUSY`` reads clear and moves ``FEED_EXPECTED``. A copy whose
+                        word 7 comes 10 cycles after the word 7 of B's long frame is
+                        still deferred at the access phase and is dropped uncounted
+======================  ==============================================================  ==================
+
+All but ``line_cut_area_buffered`` fail on this design, on the faults given
+in the known-failure list.
+
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
@@ -702,9 +762,7 @@ Every top-level test except the random mix runs with one seed. The random
 tests of the ``jfh_gapbuf`` and ``jfh_arb`` unit testbenches run at a few
 fixed seeds in CI, and ``make unit-seeds`` runs them at seeds 1 to 200 outside
 CI, with the results in the README. No test reaches a counter's wrap at 2\ :sup:`48`,
-and none places a counter read in the same cycle as one of its events. A
-framing-error frame that ends early is checked by its END record only, not by
-the zero bytes that complete its last MSG record.
+and none places a counter read in the same cycle as one of its events.
 
 Unit testbenches
 ----------------

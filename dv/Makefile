@@ -9,7 +9,7 @@ SEED ?= 1
 SMALL_TESTS := basic pairs latency errors reset abort abortbuf straddle sametime skew opposite \
                stall drain heartbeat heartlost reqlat recover lost bigfill session registers \
                regmap late
-LARGE_TESTS := throughput
+LARGE_TESTS := throughput line_pair_move_large
 REVIEW_TESTS := review_sr1 review_sr2 review_sr2lost review_sr3 review_sr4 review_sr5 review_sr6 \
                 review_model_1 review_model_2 review_model_3 review_model_4 review_model_5 \
                 review_model_6 review_model_7
@@ -30,6 +30,8 @@ EDGE_TESTS := edge_wrap edge_bigjump edge_sizes edge_match edge_recfcs edge_dr1 
 SESSION_TESTS := session_skew
 POOL_TESTS := pool_pressure pool_race pool_samecycle
 RECOVERY_TESTS := recovery_under_fill recovery_order disable_past_fifo
+LINE_TESTS := line_cut_header line_cut_area line_cut_area_buffered line_pair_move \
+              line_disable_decided
 # the constrained-random mix runs in CI at seeds 1 to 5, each as a test of its own, and at the
 # seeds after them that found a fault listed in known_failures.txt
 RANDOM_SEEDS := 1 2 3 4 5 6 22 24 30 40 42 46 50 63 67 76 80 102 148 150 161 171 175 189
@@ -42,6 +44,7 @@ SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HA
 SMALL_TESTS += $(SESSION_TESTS)
 SMALL_TESTS += $(POOL_TESTS)
 SMALL_TESTS += $(RECOVERY_TESTS)
+SMALL_TESTS += $(LINE_TESTS)
 SMALL_TESTS += $(RANDOM_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \

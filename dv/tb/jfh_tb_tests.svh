@@ -782,6 +782,7 @@ class jfh_tests;
   `include "jfh_tb_tests_pool.svh"
   `include "jfh_tb_tests_random.svh"
   `include "jfh_tb_tests_recovery.svh"
+  `include "jfh_tb_tests_line.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -827,6 +828,7 @@ class jfh_tests;
         if (!handled) run_pool(name, handled);
         if (!handled) run_random(name, handled);
         if (!handled) run_recovery(name, handled);
+        if (!handled) run_line(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
