@@ -776,6 +776,7 @@ class jfh_tests;
   `include "jfh_tb_tests_recovery.svh"
   `include "jfh_tb_tests_cut.svh"
   `include "jfh_tb_tests_faults.svh"
+  `include "jfh_tb_tests_line.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -823,6 +824,7 @@ class jfh_tests;
         if (!handled) run_recovery(name, handled);
         if (!handled) run_cut(name, handled);
         if (!handled) run_faults(name, handled);
+        if (!handled) run_line(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
