@@ -597,8 +597,8 @@ disable_past_fifo    nine holes with a hole FIFO of two, frames 80 cycles apart 
                      from the rules alike
 ===================  ==============================================================  =================
 
-All three fail on this design, each on a fault of ``jfh_arb`` given in the
-known-failure list, and each runs in under 14,000 cycles.
+Each runs in under 14,000 cycles. ``disable_past_fifo`` fails on this
+design, on the counter fault given in the known-failure list.
 
 ``cut_frame_bytes`` sends frames of four 13-byte or four 31-byte messages,
 untagged and tagged, cut at chosen bytes of the message area (inside a
@@ -734,8 +734,7 @@ line_disable_decided    line B carries [s, s+3), and line A's copy (B good, B wi
                         still deferred at the access phase and is dropped uncounted
 ======================  ==============================================================  ==================
 
-All but ``line_cut_area_buffered`` fail on this design, on the faults given
-in the known-failure list.
+All of them pass on this design.
 
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
