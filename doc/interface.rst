@@ -235,9 +235,12 @@ response that arrives after its gap was declared lost.
 
 In-order frames are cut through to the output when the feed has nothing
 buffered and the pair's output is idle. Otherwise the frame is written to
-the gap buffer and drained to the output in sequence order. The ``buffered``
-bit of a record shows which path it took. The choice changes latency, never
-content or order.
+the gap buffer and drained to the output in sequence order. While the GAP
+record of a declared loss of the feed is on its way to the output with
+nothing of the feed buffered, an in-order frame waits until that record has
+been handed to the output unit and is then decided again, so the GAP record
+comes first. The ``buffered`` bit of a record shows which path it took. The
+choice changes latency, never content or order.
 
 First arrival and replay
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -310,6 +313,16 @@ the session has changed. A declaration therefore never reaches a later hole
 or a hole of a newer epoch. A hole
 that closes by fills is counted in ``RECOVERED``. Each request frame is
 counted in ``REQUESTS``.
+
+A frame or heartbeat whose pages the buffer refuses is dropped and counted
+as an overflow of its line. When it reveals a hole (step 6, or step 10 with s
+after N), the hole opens all the same and is counted in ``GAPS`` when the
+frame ends good, and it is declared lost at once when it becomes the head
+gap. N becomes s, because the frame's own range is not accepted, and a later
+frame reveals that range as a hole in its turn. If the frame ends bad, the
+hole and N return to what they were. The hole opens only while no other hole
+is open. Otherwise the frame is dropped with no other effect, and a later
+frame reveals the same range once the open holes have closed.
 
 Each head gap ends in a fill or a GAP record within
 ``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus the rate limiter's wait,
@@ -590,7 +603,9 @@ frame for no feed, other EtherType             ignored silently
 line buffer or header queue full at a frame    frame dropped, overflow counted; the other line
                                                or recovery supplies the range
 buffer quota or floor exhausted                frame dropped, overflow counted, head gap
-                                               declared lost at once
+                                               declared lost at once, and a hole that the
+                                               frame reveals declared lost at once in its
+                                               turn (see Gaps and recovery)
 output held by the application                 live frames are buffered; a stall longer than
                                                the buffer can absorb drops frames at ingress,
                                                which are then recovered or reported by GAP

@@ -107,7 +107,14 @@ can need, ``ceil(rows / PAGE_ROWS)`` where
 ``rows = ceil((16 + ceil((area_len + 6) / 8) * 8) / 32)`` for a frame and 1
 for a marker. ``gb_arb_rsv_ok[lane]`` answers in the next cycle. A refusal
 means the frame is dropped and counted as an overflow of its line, and
-``jfh_gapbuf`` raises ``gb_rec_pressure`` for the feed. Every granted
+``jfh_gapbuf`` raises ``gb_rec_pressure`` for the feed. A refused append that
+starts after N, or a refused heartbeat, still writes the feed table: it pushes
+hole [N, s) with its ``lose`` mark set, moves N to s, and an append holds the
+tail lock until its END as it would have. The write is made only while the
+hole FIFO is empty and ``hole_overflow`` is clear, so the hole is the head
+hole when it commits. No buffered frame or marker ends such a hole, and it
+reaches the drain only as an explicit range: its own ``CLOSE_LOSS``, or the
+head hole of a ``CLOSE_EPOCH``. Every granted
 reservation is followed, in order, by the frame on the lane's write port
 carrying the same page count in ``pages``. ``jfh_gapbuf`` returns the unused
 part of a reservation when the frame retires.
@@ -227,6 +234,9 @@ saved, so an aborted frame never appears in the view. ``frontier`` is
 F = max(F_fill, D) in serial order when D is of the current epoch, else
 F_fill. ``hole_valid`` and ``hole_end`` describe the first hole of the FIFO,
 and the head gap is [frontier, hole_end) while ``hole_valid`` is high.
+``hole_lose`` is set when that hole was opened by a refused frame, and
+``jfh_recover`` then declares the head gap lost at once, as it does on
+``gb_rec_pressure``.
 ``arb_rec_hole_evt`` reports, per feed and cycle, the committed life of
 holes: ``opened`` at the END good of the frame that reveals a hole, whether
 the hole fits in the FIFO or not (a hole that ``gb_arb_hole`` reports later
@@ -271,16 +281,21 @@ or an old epoch that is still draining. The declaration then applies when its
 epoch is the feed's and its frontier lies in the committed head hole, from the
 hole's start in the FIFO to H. It takes the range [F, H), pops the hole,
 moves F_fill to the next hole's start, or to the tail lock's saved N or N
-when none remains, and sends ``CLOSE_LOSS``. A declaration that does not
+when none remains, and sends ``CLOSE_LOSS``. The feed's ``loss_unsent`` is
+set from then until neither that close nor ``gb_arb_loss_pending`` is high.
+While it is set and the backlog is zero, an in-order decision of the feed is
+deferred, because a loss with nothing buffered behind it (a hole opened by a
+refused frame) is kept ahead of later data only by its GAP record, which a
+cut-through frame would overtake. A declaration that does not
 apply is taken and dropped, with no close event. A later recovery frame for
 a range declared lost is a duplicate.
 
 At a session change ``jfh_arb`` sends ``CLOSE_EPOCH``. Every hole of the old
-epoch ends at the start of a buffered frame or marker of that epoch, so the
-drain turns each of them into a GAP record before the SES record, and the new
-epoch's holes are never part of that close. The head hole travels with the
-close as a loss range, so its GAP goes out as soon as D reaches F. The
-others wait for the frames behind them.
+epoch other than the head hole ends at the start of a buffered frame or marker
+of that epoch, so the drain turns each of them into a GAP record before the
+SES record, and the new epoch's holes are never part of that close. The head
+hole travels with the close as a loss range, so its GAP goes out as soon as D
+reaches F. The others wait for the frames behind them.
 
 The close is sent at the END good of the frame that changed the session,
 when an older append of the feed can still be in the pair's buffer engine.

@@ -803,6 +803,10 @@ response_under_fill  line B's head fill of the head gap is in flight when the
                      recovery response for the same range arrives 0, 1, 2, 3 and
                      8 cycles later; the response waits for the fill's END and is
                      the fill after END bad and a duplicate after END good
+quota_reveal         every reservation of the feed refused; both lines lose two
+                     messages, then carry ten frames 60 cycles apart with B 10
+                     cycles behind; each refused frame's hole is marked, declared
+                     lost, and its GAP goes out before any later cut-through frame
 random               A/B traffic on three feeds of both pairs with aborts, losses
                      on one line and output holds; delivery only
 random_recovery      both lines sometimes lose a frame, which a recovery response

@@ -24,6 +24,8 @@ module jfh_arb_feed
     input logic                 tab_feed_loss_take,
     input logic                 tab_feed_loss_epoch,
     input seq_t                 tab_feed_loss_first,
+    input logic                 tab_feed_loss_sent,
+    input logic                 gb_arb_loss_pending,
     input logic                 gb_arb_hole_valid,
     input jfh_hole_t            gb_arb_hole,
     input logic      [LANE_W:0] gb_feed_drained,
@@ -179,6 +181,7 @@ module jfh_arb_feed
           nx.gap_hi = cur_q.tail.range.last_end;
           if (cur_q.tail.unlisted) begin
             nx.holes[nx.hole_head] = {SEQ_ONE, cur_q.tail.range.first};
+            nx.hole_lose[nx.hole_head] = 1'b0;
             nx.hole_count = HOLE_COUNT_W'(1);
             nx.fill = SEQ_ONE;
             nx.gap_hi = cur_q.tail.range.first;
@@ -287,6 +290,7 @@ module jfh_arb_feed
             nx.gap_hi = upd.range.last_end;
             if (upd.push_hole) begin
               nx.holes[nx.hole_head] = upd.hole;
+              nx.hole_lose[nx.hole_head] = 1'b0;
               nx.hole_count = HOLE_COUNT_W'(1);
               nx.fill = SEQ_ONE;
               nx.gap_hi = upd.range.first;
@@ -308,6 +312,7 @@ module jfh_arb_feed
             end else begin
               slot = hole_slot(nx.hole_head, nx.hole_count);
               nx.holes[slot] = upd.hole;
+              nx.hole_lose[slot] = upd.lose;
               nx.hole_count = nx.hole_count + 1'b1;
               evt.opened = upd.ended;
             end
@@ -332,10 +337,14 @@ module jfh_arb_feed
       end
     end
 
-    // declared loss of the head gap
+    // declared loss of the head gap, and its GAP until it has been handed to the output
+    if (!tab_feed_loss_sent && !gb_arb_loss_pending) begin
+      nx.loss_unsent = 1'b0;
+    end
     if (tab_feed_loss_take && (committed_count != '0)) begin
-      nx.hole_head  = hole_next(nx.hole_head);
-      nx.hole_count = nx.hole_count - 1'b1;
+      nx.loss_unsent = 1'b1;
+      nx.hole_head   = hole_next(nx.hole_head);
+      nx.hole_count  = nx.hole_count - 1'b1;
       if (nx.hole_count != '0) begin
         nx.fill = nx.holes[nx.hole_head].first;
       end else if (nx.overflow) begin
@@ -500,6 +509,7 @@ module jfh_arb_feed
         committed_fill;
     arb_feed_view.hole_valid = view_count != '0;
     arb_feed_view.hole_end = cur_q.holes[cur_q.hole_head].last_end;
+    arb_feed_view.hole_lose = (view_count != '0) && cur_q.hole_lose[cur_q.hole_head];
     arb_feed_view.gap_hi = cur_q.tail.valid ? cur_q.tail.saved_gap_hi : cur_q.gap_hi;
     arb_feed_view.hole_overflow = cur_q.tail.valid ? cur_q.tail.saved_overflow : cur_q.overflow;
     arb_feed_view.head_locked = cur_q.head.valid;

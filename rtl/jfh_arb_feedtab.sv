@@ -279,6 +279,8 @@ module jfh_arb_feedtab
         .tab_feed_loss_epoch(rec_arb_loss.epoch),
         .tab_feed_loss_first(rec_arb_loss.first),
         .feed_tab_loss_match(loss_match[f]),
+        .tab_feed_loss_sent(loss_sent[f]),
+        .gb_arb_loss_pending(gb_arb_loss_pending[f]),
         .gb_arb_hole_valid(hole_report_valid),
         .gb_arb_hole(gb_arb_hole),
         .gb_feed_drained(drained[f]),

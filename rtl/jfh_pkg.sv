@@ -218,6 +218,7 @@ package jfh_pkg;
     seq_t frontier;
     logic hole_valid;
     seq_t hole_end;
+    logic hole_lose;
     seq_t gap_hi;
     logic hole_overflow;
     logic head_locked;

@@ -61,6 +61,7 @@ module jfh_recover_feed
   logic head_same;
   logic head_new;
   logic track_enable;
+  logic lose_now;
   logic [LOST_PENDING_W-1:0] lost_pending_q;
   logic [LOST_PENDING_W-1:0] lost_sum;
   logic lost_emit;
@@ -72,6 +73,9 @@ module jfh_recover_feed
                      (arb_feed_view.hole_end == hole_end_q) &&
                      (arb_feed_view.epoch == epoch_q);
   assign head_new = head_valid && !head_same;
+
+  // a refused frame's hole is lost at once, as is the head gap at any refusal
+  assign lose_now = gb_rec_pressure || arb_feed_view.hole_lose;
 
   // line progress past the frontier, own stage for the serial compare
   always_comb begin
@@ -105,27 +109,27 @@ module jfh_recover_feed
     if (!head_valid) begin
       phase_d = PHASE_IDLE;
     end else if (head_new) begin
-      phase_d = gb_rec_pressure ? PHASE_LOSS : PHASE_HOLD;
+      phase_d = lose_now ? PHASE_LOSS : PHASE_HOLD;
       retries_left_d = csr_feed_cfg.retries;
       timer_load = 1'b1;
     end else begin
       unique case (phase_q)
         PHASE_HOLD: begin
-          if (gb_rec_pressure) begin
+          if (lose_now) begin
             phase_d = PHASE_LOSS;
           end else if (lines_passed_s1_q || timer_expired) begin
             phase_d = PHASE_READY;
           end
         end
         PHASE_READY: begin
-          if (gb_rec_pressure) begin
+          if (lose_now) begin
             phase_d = PHASE_LOSS;
           end else if (pick_feed_grant) begin
             phase_d = PHASE_SEND;
           end
         end
         PHASE_SEND: begin
-          if (gb_rec_pressure) begin
+          if (lose_now) begin
             phase_d = PHASE_LOSS;
           end else if (tx_feed_accept) begin
             phase_d = PHASE_WAIT;
@@ -134,7 +138,7 @@ module jfh_recover_feed
           end
         end
         PHASE_WAIT: begin
-          if (gb_rec_pressure) begin
+          if (lose_now) begin
             phase_d = PHASE_LOSS;
           end else if (timer_expired) begin
             if (retries_left_q != '0) begin

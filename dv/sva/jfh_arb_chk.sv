@@ -5,11 +5,12 @@ module jfh_arb_chk
     input logic clk,
     input logic rst_n,
 
-    input logic      [NPAIRS-1:0] arb_out_ct_start,
-    input logic      [NPAIRS-1:0] arb_out_ct_valid,
-    input jfh_word_t [NPAIRS-1:0] arb_out_ct_word,
-    input logic      [NPAIRS-1:0] out_arb_ct_ready,
-    input logic      [NPAIRS-1:0] out_arb_idle,
+    input logic         [NPAIRS-1:0] arb_out_ct_start,
+    input jfh_seg_hdr_t [NPAIRS-1:0] arb_out_ct_hdr,
+    input logic         [NPAIRS-1:0] arb_out_ct_valid,
+    input jfh_word_t    [NPAIRS-1:0] arb_out_ct_word,
+    input logic         [NPAIRS-1:0] out_arb_ct_ready,
+    input logic         [NPAIRS-1:0] out_arb_idle,
 
     input logic        [NLANES-1:0] arb_gb_rsv_valid,
     input logic        [NLANES-1:0] gb_arb_rsv_ok,
@@ -143,6 +144,12 @@ module jfh_arb_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_out_ct_valid[p] && !arb_out_ct_word[p].last |-> arb_out_ct_word[p].status == '0);
 
+    // a GAP on its way to the output is never overtaken by a cut-through frame of its feed
+    ct_start_not_before_gap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_out_ct_start[p] |-> !state[arb_out_ct_hdr[p].feed].loss_unsent &&
+        !gb_arb_loss_pending[arb_out_ct_hdr[p].feed]);
+
     cut_through_seen :
     cover property (@(posedge clk) disable iff (!rst_n) arb_out_ct_start[p]);
   end
@@ -176,6 +183,12 @@ module jfh_arb_chk
     wr_hdr_pages :
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_gb_wr_hdr_valid[l] |-> arb_gb_wr_hdr[l].pages != '0);
+
+    // a hole to be lost at once has no buffered frame or marker at its end, so it is the head hole
+    lose_hole_at_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        update_valid_s3[l] && update_s3[l].lose |->
+        (state[update_feed_s3[l]].hole_count == '0) && !state[update_feed_s3[l]].overflow);
 
     dset_current_epoch :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -391,6 +404,7 @@ bind jfh_arb jfh_arb_chk u_arb_chk (
     .clk(clk),
     .rst_n(rst_n),
     .arb_out_ct_start(arb_out_ct_start),
+    .arb_out_ct_hdr(arb_out_ct_hdr),
     .arb_out_ct_valid(arb_out_ct_valid),
     .arb_out_ct_word(arb_out_ct_word),
     .out_arb_ct_ready(out_arb_ct_ready),

@@ -229,7 +229,7 @@ module jfh_recover_chk
         requests_q <= 0;
         retries_q <= int'(csr_feed_cfg[f].retries);
         passed_seen_q <= lines_passed;
-        pressure_seen_q <= gb_rec_pressure[f];
+        pressure_seen_q <= gb_rec_pressure[f] || arb_feed_view[f].hole_lose;
         since_request_q <= 0;
       end else begin
         life_age_q <= life_age_q + 1;
@@ -237,7 +237,7 @@ module jfh_recover_chk
           life_bound_q <= life_bound_q + 1;
         end
         passed_seen_q <= passed_seen_q || lines_passed;
-        pressure_seen_q <= pressure_seen_q || gb_rec_pressure[f];
+        pressure_seen_q <= pressure_seen_q || gb_rec_pressure[f] || arb_feed_view[f].hole_lose;
         since_request_q <= feed_accept ? 0 : since_request_q + 1;
         requests_q <= requests_q + int'(feed_accept);
       end
@@ -249,7 +249,8 @@ module jfh_recover_chk
         withdraw_cause_q <= 1'b0;
       end else begin
         offer_open_q <= rec_tx_valid && !tx_rec_ready && (rec_tx_req.feed == feed_t'(f));
-        withdraw_cause_q <= head_new || !head_valid || csr_feed_clear[f] || gb_rec_pressure[f];
+        withdraw_cause_q <= head_new || !head_valid || csr_feed_clear[f] || gb_rec_pressure[f] ||
+            arb_feed_view[f].hole_lose;
       end
     end
 
@@ -276,8 +277,9 @@ module jfh_recover_chk
 
     a_loss_not_early :
     assert property (@(posedge clk) disable iff (!rst_n)
-      life_q && !head_new && feed_take && !pressure_seen_q && !gb_rec_pressure[f]
-        |-> (requests_q == retries_q + 1) && (since_request_q + 1 >= timeout_q));
+      life_q && !head_new && feed_take && !pressure_seen_q && !gb_rec_pressure[f] &&
+        !arb_feed_view[f].hole_lose |-> (requests_q == retries_q + 1) &&
+        (since_request_q + 1 >= timeout_q));
 
     // counter events, one cycle after their cause
     always_ff @(posedge clk or negedge rst_n) begin

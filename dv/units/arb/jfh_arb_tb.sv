@@ -973,16 +973,15 @@ module jfh_arb_tb;
         m = model[loss_feed];
         if (gb_loss[loss_feed])
           fail($sformatf("feed %0d loss taken while one is pending", loss_feed));
-        if (m.head_holder != null)
+        if (m.head_holder != null && check_decisions)
           fail($sformatf("feed %0d loss taken under the head lock", loss_feed));
         first = m.frontier(gb_drain[loss_feed], gb_drain_epoch[loss_feed]);
-        if (m.hole_start.size() == 0 || rec_arb_loss.epoch != m.epoch || seq_before(
-                rec_arb_loss.first, m.hole_start[0]
-            ) || seq_at_or_before(
-                m.hole_end[0], rec_arb_loss.first
-            )) begin
+        // without the reference decisions only the delivered stream judges the close
+        if (check_decisions && (m.hole_start.size() == 0 || rec_arb_loss.epoch != m.epoch ||
+                                seq_before(rec_arb_loss.first, m.hole_start[0]) ||
+                                seq_at_or_before(m.hole_end[0], rec_arb_loss.first))) begin
           losses_dropped++;
-        end else begin
+        end else if (check_decisions) begin
           expect_close_feed.push_back(loss_feed);
           expect_close_first.push_back(first);
           expect_close_end.push_back(m.hole_end[0]);
@@ -1012,7 +1011,9 @@ module jfh_arb_tb;
         case (arb_gb_close.kind)
           CLOSE_LOSS: begin
             if (gb_loss[f]) fail($sformatf("feed %0d second loss while one is pending", f));
-            if (expect_close_feed.size() == 0 || expect_close_feed[0] != f) begin
+            if (!check_decisions) begin
+              if (expect_close_feed.size() != 0) fail("loss close expected by the reference");
+            end else if (expect_close_feed.size() == 0 || expect_close_feed[0] != f) begin
               fail($sformatf("feed %0d loss close without a declaration", f));
             end else begin
               if (arb_gb_close.first != expect_close_first[0] ||

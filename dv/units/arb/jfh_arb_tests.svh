@@ -1038,6 +1038,59 @@ task automatic test_response_under_fill();
   end
 endtask
 
+// Every reservation of the feed is refused, as with QUOTA_KIB 0. Both lines lose [1002,1004),
+// then carry ten frames 60 cycles apart, line B 10 cycles behind. The bench stands in for
+// jfh_recover and declares every head gap lost as soon as the view shows it.
+task automatic test_quota_reveal();
+  int gaps_declared;
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 2);
+  send_new(LINE_B, 0, 1000, 2);
+  settle();
+  refuse_feed[0] = 1'b1;
+  for (int i = 0; i < 10; i++) begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, 1004 + seq_t'(2 * i), 2);
+    send(frame, (i == 0) ? 0 : 60 - MIN_FRAME_GAP);
+    send(copy_frame(frame, LINE_B), (i == 0) ? 10 : 60 - MIN_FRAME_GAP);
+  end
+  gaps_declared = 0;
+  for (int t = 0; t < 3000 && !(rx_idle() && stream_next[0] == 1024); t++) begin
+    tick();
+    if (arb_feed_view[0].hole_valid && !arb_feed_view[0].head_locked && !loss_active &&
+        loss_queue.size() == 0 && !gb_loss[0]) begin
+      if (!arb_feed_view[0].hole_lose) begin
+        fail($sformatf("head gap to %0d revealed by a refused frame is not marked lost",
+                       arb_feed_view[0].hole_end));
+      end
+      declare_loss(0);
+      gaps_declared++;
+    end
+  end
+  refuse_feed[0] = 1'b0;
+  settle();
+  expect_delivered(0, 1024, "quota refusal");
+  if (gaps_declared == 0 || stream_gaps[0] == 0) begin
+    fail($sformatf("%0d head gaps declared, %0d GAP records", gaps_declared, stream_gaps[0]));
+  end
+  if (arb_feed_view[0].expected != 1024 || arb_feed_view[0].frontier != 1024 ||
+      arb_feed_view[0].hole_valid) begin
+    fail($sformatf("feed stopped at F=%0d N=%0d hole %0d", arb_feed_view[0].frontier,
+                   arb_feed_view[0].expected, arb_feed_view[0].hole_valid));
+  end
+  if (seen_overflows[LINE_A] + seen_overflows[LINE_B] != refusals) begin
+    fail($sformatf("%0d overflows counted for %0d refusals",
+                   seen_overflows[LINE_A] + seen_overflows[LINE_B], refusals));
+  end
+  $display("quota refusal: %0d frames refused, %0d GAP records, %0d frames delivered", refusals,
+           stream_gaps[0], stream_frames[0]);
+  seen_overflows[LINE_A] = 0;
+  seen_overflows[LINE_B] = 0;
+  checkpoint("quota refusal");
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
     "end_race": test_end_race();
@@ -1050,6 +1103,7 @@ task automatic run_decide_test(string name);
     "pick_order": test_pick_order();
     "fill_two_holes": test_fill_two_holes();
     "response_under_fill": test_response_under_fill();
+    "quota_reveal": test_quota_reveal();
     default: fail({"unknown test ", name});
   endcase
 endtask
