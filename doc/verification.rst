@@ -807,6 +807,9 @@ quota_reveal         every reservation of the feed refused; both lines lose two
                      messages, then carry ten frames 60 cycles apart with B 10
                      cycles behind; each refused frame's hole is marked, declared
                      lost, and its GAP goes out before any later cut-through frame
+stale_report         the drain's report of a hole past the FIFO arrives 1 to 16
+                     cycles after the first of two back-to-back responses for it;
+                     F never passes the head hole and both responses fill it
 random               A/B traffic on three feeds of both pairs with aborts, losses
                      on one line and output holds; delivery only
 random_recovery      both lines sometimes lose a frame, which a recovery response

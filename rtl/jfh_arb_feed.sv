@@ -38,9 +38,12 @@ module jfh_arb_feed
     input logic tab_feed_epoch_grant,
     input logic tab_feed_disable_grant,
     input logic tab_feed_decide_busy,
+    input logic tab_feed_read_busy,
+    input logic tab_feed_write_busy,
 
     output jfh_arb_feed_t               feed_tab_state,
     output logic                        feed_tab_loss_match,
+    output logic                        feed_tab_report_pending,
     output logic                        feed_tab_written,
     output seq_t                        feed_tab_frontier,
     output seq_t                        feed_tab_hole_end,
@@ -75,8 +78,30 @@ module jfh_arb_feed
   logic tail_good;
   seq_t hole_end;
   logic unkept_passed;
+  logic report_valid_q;
+  logic report_epoch_q;
+  jfh_arb_range_t report_q;
+  logic report_arrive;
+  logic report_present;
+  logic report_apply;
+  logic report_epoch;
+  jfh_arb_range_t report;
+  seq_t report_first;
 
   assign upd = lane_feed_update_s3;
+
+  // A hole report waits while a decision of the feed is between its table read and its write,
+  // and keeps new decisions from firing meanwhile, so every decision sees it or comes after it.
+  // It starts no lower than F, because a fill decided before it may have passed its start.
+  assign report_arrive = gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED));
+  assign report_present = report_arrive || report_valid_q;
+  assign report = report_arrive ? {gb_arb_hole.first, gb_arb_hole.last_end} : report_q;
+  assign report_epoch = report_arrive ? gb_arb_hole.epoch : report_epoch_q;
+  assign report_apply = report_present && !tab_feed_write_busy &&
+      (report_valid_q || !tab_feed_read_busy);
+  assign report_first = seq_before(
+      report.first, feed_tab_frontier
+  ) ? feed_tab_frontier : report.first;
 
   // frontier and head gap of the current state
   assign feed_tab_frontier = (cur_q.started && (gb_arb_drain_epoch == cur_q.epoch) && seq_before(
@@ -358,18 +383,17 @@ module jfh_arb_feed
 
     // hole found by the drain past the FIFO's depth, already counted when it was revealed
     // a fill still on its way to the buffer can make the report stale
-    if (gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED)) &&
-        (gb_arb_hole.epoch == nx.epoch) && (nx.hole_count == '0) &&
-        seq_before(
-            feed_tab_frontier, gb_arb_hole.last_end
+    if (report_apply && (report_epoch == nx.epoch) && (nx.hole_count == '0) && seq_before(
+            feed_tab_frontier, report.last_end
         )) begin
-      nx.holes[nx.hole_head] = {gb_arb_hole.first, gb_arb_hole.last_end};
+      nx.holes[nx.hole_head] = {report_first, report.last_end};
+      nx.hole_lose[nx.hole_head] = 1'b0;
       nx.hole_count = HOLE_COUNT_W'(1);
       if (nx.unkept != '0) begin
         nx.unkept = nx.unkept - 1'b1;
       end
-      if (seq_before(nx.gap_hi, gb_arb_hole.last_end)) begin
-        nx.gap_hi = gb_arb_hole.last_end;
+      if (seq_before(nx.gap_hi, report.last_end)) begin
+        nx.gap_hi = report.last_end;
       end
     end
 
@@ -435,7 +459,8 @@ module jfh_arb_feed
   end
 
   assign feed_tab_written = lane_feed_update_valid_s3 || tab_feed_loss_take || disable_set ||
-      csr_feed_clear || (gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED)));
+      csr_feed_clear || report_present;
+  assign feed_tab_report_pending = report_valid_q;
   assign feed_tab_state = cur_q;
   assign feed_tab_epoch_pending = epoch_pending_q;
   assign feed_tab_disable_pending = disable_pending_q;
@@ -447,9 +472,11 @@ module jfh_arb_feed
       epoch_pending_q <= 1'b0;
       disable_pending_q <= 1'b0;
       unjoined_q <= '0;
+      report_valid_q <= 1'b0;
     end else begin
       cur_q <= nx;
       unjoined_q <= csr_feed_clear ? '0 : unjoined_next;
+      report_valid_q <= report_present && !report_apply && !csr_feed_clear && !disable_set;
       if (csr_feed_clear) begin
         epoch_pending_q   <= 1'b0;
         disable_pending_q <= 1'b0;
@@ -465,6 +492,13 @@ module jfh_arb_feed
           disable_pending_q <= 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_arrive) begin
+      report_q <= {gb_arb_hole.first, gb_arb_hole.last_end};
+      report_epoch_q <= gb_arb_hole.epoch;
     end
   end
 

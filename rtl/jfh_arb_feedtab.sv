@@ -58,6 +58,7 @@ module jfh_arb_feedtab
   logic [NFEEDS-1:0] disable_grant;
   logic [NFEEDS-1:0] loss_take;
   logic [NFEEDS-1:0] loss_match;
+  logic [NFEEDS-1:0] report_pending;
   logic [NFEEDS-1:0] update_valid;
   jfh_arb_update_t [NFEEDS-1:0] update;
   logic [NFEEDS-1:0][LANE_W:0] drained;
@@ -117,6 +118,7 @@ module jfh_arb_feedtab
   always_comb begin
     loss_busy = state[loss_feed].head.valid || gb_arb_loss_pending[loss_feed] ||
         loss_sent[loss_feed] || epoch_pending[loss_feed] || update_valid[loss_feed] ||
+        report_pending[loss_feed] ||
         (gb_arb_drain_epoch[loss_feed] != state[loss_feed].epoch);
     for (int i = 0; i < NRX; i++) begin
       if (lane_tab_read_valid[i] && (lane_tab_read_feed[i] == loss_feed)) begin
@@ -135,13 +137,25 @@ module jfh_arb_feedtab
 
   // decisions in flight per feed
   logic [NFEEDS-1:0] decide_busy;
+  logic [NFEEDS-1:0] read_busy;
+  logic [NFEEDS-1:0] write_busy;
   always_comb begin
-    decide_busy = '0;
+    read_busy  = '0;
+    write_busy = '0;
     for (int i = 0; i < NRX; i++) begin
       if (lane_tab_read_valid[i]) begin
-        decide_busy[lane_tab_read_feed[i]] = 1'b1;
+        read_busy[lane_tab_read_feed[i]] = 1'b1;
       end
     end
+    for (int l = 0; l < NLANES; l++) begin
+      if (lane_tab_valid_s2[l]) begin
+        write_busy[lane_tab_feed_s2[l]] = 1'b1;
+      end
+      if (lane_tab_valid_s3[l]) begin
+        write_busy[lane_tab_feed_s3[l]] = 1'b1;
+      end
+    end
+    decide_busy = read_busy;
     for (int l = 0; l < NLANES; l++) begin
       if (lane_tab_valid_s2[l]) begin
         decide_busy[lane_tab_feed_s2[l]] = 1'b1;
@@ -281,6 +295,7 @@ module jfh_arb_feedtab
         .feed_tab_loss_match(loss_match[f]),
         .tab_feed_loss_sent(loss_sent[f]),
         .gb_arb_loss_pending(gb_arb_loss_pending[f]),
+        .feed_tab_report_pending(report_pending[f]),
         .gb_arb_hole_valid(hole_report_valid),
         .gb_arb_hole(gb_arb_hole),
         .gb_feed_drained(drained[f]),
@@ -292,6 +307,8 @@ module jfh_arb_feedtab
         .tab_feed_epoch_grant(epoch_grant[f]),
         .tab_feed_disable_grant(disable_grant[f]),
         .tab_feed_decide_busy(decide_busy[f]),
+        .tab_feed_read_busy(read_busy[f]),
+        .tab_feed_write_busy(write_busy[f]),
         .feed_tab_state(state[f]),
         .feed_tab_written(written[f]),
         .feed_tab_frontier(frontier[f]),

@@ -271,6 +271,15 @@ module jfh_recover_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       life_q && !head_new && feed_accept && (requests_q != 0) |-> since_request_q + 1 >= timeout_q);
 
+    // a request covers [F, G), so it never reaches past N
+    a_request_within_expected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      life_q && !head_new && feed_accept |->
+        seq_before(
+        rec_tx_req.first, arb_feed_view[f].expected
+    ) && (longint'(rec_tx_req.count) <=
+          longint'(seq_t'(arb_feed_view[f].expected - rec_tx_req.first))));
+
     a_retry_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
       life_q && !head_new && feed_accept |-> requests_q <= retries_q);

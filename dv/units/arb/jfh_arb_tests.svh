@@ -1091,6 +1091,78 @@ task automatic test_quota_reveal();
   checkpoint("quota refusal");
 endtask
 
+// Holes [1002,1003) and [1004,1005) are kept and [1006,1008) is not. Once recovery has filled
+// the kept holes, F follows D to 1006, and responses [1006,1007) and [1007,1008) come back to
+// back. The drain's report of [1006,1008) arrives offset cycles after the first response's
+// header, before, during or after the second response's decision.
+task automatic stale_report(int offset);
+  jfh_arb_frame first;
+  jfh_arb_frame second;
+  longint header;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 2);
+  send_new(LINE_A, 0, 1003, 1);
+  send_new(LINE_A, 0, 1005, 1);
+  send_new(LINE_A, 0, 1008, 2);
+  wait_rx();
+  send_new(REC_LINE, 0, 1002, 1);
+  send_new(REC_LINE, 0, 1004, 1);
+  wait_rx();
+  for (int t = 0; t < 2000 && gb_drain[0] != 1006; t++) tick();
+  if (gb_drain[0] != 1006 || !arb_feed_view[0].hole_overflow || arb_feed_view[0].hole_valid) begin
+    fail($sformatf("offset %0d: D=%0d overflow %0d hole %0d before the responses", offset,
+                   gb_drain[0], arb_feed_view[0].hole_overflow, arb_feed_view[0].hole_valid));
+  end
+  first  = make_frame(REC_LINE, 0, 1006, 1);
+  second = make_frame(REC_LINE, 0, 1007, 1);
+  send(first);
+  send(second);
+  wait_decided(first);
+  header = cycle;
+  tick(offset);
+  begin
+    jfh_hole_t hole;
+    hole.feed = '0;
+    hole.epoch = arb_feed_view[0].epoch;
+    hole.first = 1006;
+    hole.last_end = 1008;
+    gb_arb_hole_valid <= 1'b1;
+    gb_arb_hole <= hole;
+    tick();
+    gb_arb_hole_valid <= 1'b0;
+  end
+  for (int t = 0; t < 200; t++) begin
+    tick();
+    if (arb_feed_view[0].hole_valid &&
+        !seq_before(arb_feed_view[0].frontier, arb_feed_view[0].hole_end)) begin
+      fail($sformatf("offset %0d: F=%0d past the head hole ending at %0d", offset,
+                     arb_feed_view[0].frontier, arb_feed_view[0].hole_end));
+      break;
+    end
+  end
+  settle();
+  expect_delivered(0, 1010, $sformatf("stale report, offset %0d", offset));
+  if (arb_feed_view[0].hole_valid || arb_feed_view[0].frontier != 1010 ||
+      arb_feed_view[0].expected != 1010) begin
+    fail($sformatf("offset %0d: hole %0d F=%0d N=%0d after the fills", offset,
+                   arb_feed_view[0].hole_valid, arb_feed_view[0].frontier,
+                   arb_feed_view[0].expected));
+  end
+  if (seen_opened[0] != 3 || seen_filled[0] != 3) begin
+    fail($sformatf("offset %0d: %0d holes opened and %0d filled, expected 3 and 3", offset,
+                   seen_opened[0], seen_filled[0]));
+  end
+  if (second.decide_cycle - header < 4) begin
+    fail($sformatf("responses %0d cycles apart", second.decide_cycle - header));
+  end
+endtask
+
+task automatic test_stale_report();
+  check_decisions = 1'b0;
+  for (int offset = 1; offset <= 16; offset++) stale_report(offset);
+  checkpoint("stale report");
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
     "end_race": test_end_race();
@@ -1104,6 +1176,7 @@ task automatic run_decide_test(string name);
     "fill_two_holes": test_fill_two_holes();
     "response_under_fill": test_response_under_fill();
     "quota_reveal": test_quota_reveal();
+    "stale_report": test_stale_report();
     default: fail({"unknown test ", name});
   endcase
 endtask
