@@ -208,7 +208,10 @@ step  condition                                         outcome
 7     e at or before F                                  duplicate: dropped and counted
 8     s at or before F, F equal to N                    in order, or straddling with the first
                                                         F - s messages trimmed
-9     s at or before F, F before N                      head fill, first F - s messages trimmed
+9     s at or before F, F before N                      head fill, first F - s messages trimmed.
+                                                        When a live frame's e is after N, N
+                                                        becomes e and the messages from N on
+                                                        are new data
 10    s at or after N                                   new data; hole [N, s) opens when s is
                                                         after N
 11    s between F and N                                 new data with the first N - s messages

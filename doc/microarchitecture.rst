@@ -459,6 +459,10 @@ Feed rules that settle open cases
 * A fill passes a tail lock only when it ends at or before the N that the
   lock saved. A fill of a hole that the tail-lock frame opened would
   otherwise close a hole that the frame's END bad removes again.
+* A live head fill that ends after N (step 9) takes both locks, as a
+  cut-through frame does, because it moves F_fill and N. It goes to the fill
+  list with trim F - s, closes every hole, and sets F_fill and N to e. The
+  buffered frames below e are then covered, and the drain skips them.
 * A live frame that step 11 would drop waits for a held tail lock when it
   ends after the N that the lock saved (``end_le_tail_saved``, the compare
   that a fill under the lock uses). It lies in the hole that the tail frame

@@ -803,6 +803,10 @@ response_under_fill  line B's head fill of the head gap is in flight when the
                      recovery response for the same range arrives 0, 1, 2, 3 and
                      8 cycles later; the response waits for the fill's END and is
                      the fill after END bad and a duplicate after END good
+fill_past_expected   line A loses one message and sends the rest of the range, and
+                     line B's frame covers the lost message and one past A's frame,
+                     starting 1 to 8 cycles after A's or 5 to 65 cycles after its
+                     END; B's frame fills the hole and moves N
 quota_reveal         every reservation of the feed refused; both lines lose two
                      messages, then carry ten frames 60 cycles apart with B 10
                      cycles behind; each refused frame's hole is marked, declared

@@ -246,7 +246,7 @@ module jfh_arb_decide
       klass = CLASS_DUP;
     end else if (cmp_s2_q.start_le_frontier && cmp_s2_q.frontier_eq_expected) begin
       klass = CLASS_IN_ORDER;
-    end else if (cmp_s2_q.start_le_frontier && !cmp_s2_q.end_gt_expected) begin
+    end else if (cmp_s2_q.start_le_frontier) begin
       klass = CLASS_FILL;
     end else if (cmp_s2_q.start_ge_expected || cmp_s2_q.end_gt_expected) begin
       klass = CLASS_APPEND;
@@ -322,7 +322,7 @@ module jfh_arb_decide
     if (cmp_s2_q.has_hole && cmp_s2_q.end_ge_hole) begin
       if (cmp_s2_q.has_next && !cmp_s2_q.end_ge_next_hole) begin
         new_fill = cmp_s2_q.end_gt_next ? val_s2_q.last_end : val_s2_q.next_start;
-      end else if (cmp_s2_q.overflow) begin
+      end else if (cmp_s2_q.overflow || cmp_s2_q.end_gt_expected) begin
         new_fill = val_s2_q.last_end;
       end else if (cmp_s2_q.tail_held) begin
         new_fill = val_s2_q.tail_saved;
@@ -462,6 +462,7 @@ module jfh_arb_decide
         decide_feed_update_s3.take_head = 1'b1;
         decide_feed_update_s3.take_tail = 1'b1;
       end
+      // a live fill that ends past N closes every hole and moves N, so it locks both ends
       CLASS_FILL: begin
         decide_feed_update_s3.write_fill = 1'b1;
         decide_feed_update_s3.fill = new_fill_s3_q;
@@ -470,9 +471,13 @@ module jfh_arb_decide
               HOLE_COUNT_W'(2) : HOLE_COUNT_W'(1);
         end
         decide_feed_update_s3.fill_to_expected = cmp_s3_q.has_hole && cmp_s3_q.end_ge_hole &&
-            (!cmp_s3_q.has_next || cmp_s3_q.end_ge_next_hole) && !cmp_s3_q.overflow;
+            (!cmp_s3_q.has_next || cmp_s3_q.end_ge_next_hole) && !cmp_s3_q.overflow &&
+            !cmp_s3_q.end_gt_expected;
         decide_feed_update_s3.take_head = 1'b1;
         decide_feed_update_s3.fill_list = 1'b1;
+        decide_feed_update_s3.write_expected = cmp_s3_q.end_gt_expected;
+        decide_feed_update_s3.expected = val_s3_q.last_end;
+        decide_feed_update_s3.take_tail = cmp_s3_q.end_gt_expected;
       end
       CLASS_APPEND: begin
         decide_feed_update_s3.write_expected = 1'b1;

@@ -13,7 +13,7 @@ TESTS := in_order straddle replay fill overflow heartbeat session enable loss dr
   abort_cut_stalled
 TESTS += skew_latency tail_hole_fill loss_fill loss_epoch third_epoch session_order
 TESTS += pick_order end_race fill_two_holes response_under_fill
-TESTS += quota_reveal stale_report
+TESTS += fill_past_expected quota_reveal stale_report
 PROOF_TESTS := in_order straddle dr3 fill heartbeat reset
 TB := $(CURDIR)/jfh_arb_tb_pkg.sv $(CURDIR)/jfh_arb_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)

@@ -379,6 +379,7 @@ module jfh_arb_tb;
       outcome = OUT_FILL;
       trim = span(s, f_now);
       moves_fill = 1'b1;
+      moves_expected = seq_before(m.expected, e);
     end else if (seq_at_or_before(m.expected, s)) begin
       outcome = OUT_APPEND;
       moves_expected = 1'b1;
@@ -451,6 +452,12 @@ module jfh_arb_tb;
         m.head_holder   = frame;
         m.fill_holder   = frame;
         m.backlog++;
+        // a live fill that ends past N moves N as well, and holds the tail lock for it
+        if (moves_expected) begin
+          m.expected = e;
+          frame.lock_tail = 1'b1;
+          m.tail_holder = frame;
+        end
       end
       default: ;
     endcase

@@ -1038,6 +1038,47 @@ task automatic test_response_under_fill();
   end
 endtask
 
+// Line A loses one message and sends the rest of the range, and line B's frame covers the lost
+// message and one past A's frame. B's frame starts while A's frame arrives, or after A's END.
+task automatic fill_past_expected(int offset, bit after_end, ref seq_t s);
+  jfh_arb_frame start;
+  jfh_arb_frame append;
+  jfh_arb_frame fill;
+  start = make_frame(LINE_A, 0, s, 2);
+  send(start);
+  send(copy_frame(start, LINE_B));
+  wait_rx();
+  append = sized_frame(LINE_A, 0, s + 3, 16, 16 * 32);
+  fill = sized_frame(LINE_B, 0, s + 2, 18, 18 * 32);
+  send(append);
+  send(fill, after_end ? append.words_to_send + offset : offset);
+  wait_rx();
+  if (!fill.seen_write || arb_feed_view[0].hole_valid || arb_feed_view[0].expected != s + 20) begin
+    fail($sformatf("offset %0d after END %0d: %s written %0d, hole %0d, N=%0d", offset, after_end,
+                   fill.describe(), fill.seen_write, arb_feed_view[0].hole_valid,
+                   arb_feed_view[0].expected));
+  end
+  settle();
+  s += 20;
+  expect_delivered(0, s, "fill past N");
+  checkpoint($sformatf("fill past N, offset %0d after END %0d", offset, after_end));
+endtask
+
+task automatic test_fill_past_expected();
+  seq_t s;
+  int after[4];
+  after = '{5, 20, 40, 65};
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  s = 1000;
+  for (int offset = 1; offset <= 8; offset++) fill_past_expected(offset, 1'b0, s);
+  foreach (after[k]) fill_past_expected(after[k], 1'b1, s);
+  if (seen_opened[0] != 12 || seen_filled[0] != 12) begin
+    fail($sformatf("%0d holes opened and %0d filled, expected 12 and 12", seen_opened[0],
+                   seen_filled[0]));
+  end
+endtask
+
 // Every reservation of the feed is refused, as with QUOTA_KIB 0. Both lines lose [1002,1004),
 // then carry ten frames 60 cycles apart, line B 10 cycles behind. The bench stands in for
 // jfh_recover and declares every head gap lost as soon as the view shows it.
@@ -1175,6 +1216,7 @@ task automatic run_decide_test(string name);
     "pick_order": test_pick_order();
     "fill_two_holes": test_fill_two_holes();
     "response_under_fill": test_response_under_fill();
+    "fill_past_expected": test_fill_past_expected();
     "quota_reveal": test_quota_reveal();
     "stale_report": test_stale_report();
     default: fail({"unknown test ", name});
