@@ -218,11 +218,13 @@ mode applies, and ``arb_feed_view`` shows an empty hole FIFO with
 ``hole_overflow`` set and the head lock free, the drain reports the range
 from D to the lower head's start on ``gb_arb_hole``, and ``jfh_arb`` pushes
 it as the head hole. A report can cross a fill that ``jfh_arb`` has just decided
-for the same range. ``jfh_arb`` therefore holds a report while a decision of
-the feed is between its table read and its write, and marks the feed written
-meanwhile so that no new decision of it fires. The report is then pushed from
-the later of its start and F, or ignored when it ends at or before F, so every
-decision is judged against every hole pushed before its write.
+for the same range. ``jfh_arb`` therefore holds a report until the head lock
+is free, and then while a decision of the feed is between its table read and
+its write, marking the feed written meanwhile so that no new decision of it
+fires. The report is then pushed from the later of its start and F, or
+ignored when it ends at or before F, so every decision is judged against
+every hole pushed before its write, and the F it is compared with can no
+longer fall back at a fill's END bad.
 It also ignores a report of a feed whose ``CLOSE_LOSS`` was on the channel
 in the cycle before, because the drain formed that report without the loss
 and it can cover the range declared lost. The drain reports the hole again

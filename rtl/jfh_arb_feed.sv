@@ -79,10 +79,12 @@ module jfh_arb_feed
   seq_t hole_end;
   logic unkept_passed;
   logic report_valid_q;
+  logic report_ready_q;
   logic report_epoch_q;
   jfh_arb_range_t report_q;
   logic report_arrive;
   logic report_present;
+  logic report_ready;
   logic report_apply;
   logic report_epoch;
   jfh_arb_range_t report;
@@ -90,15 +92,17 @@ module jfh_arb_feed
 
   assign upd = lane_feed_update_s3;
 
-  // A hole report waits while a decision of the feed is between its table read and its write,
-  // and keeps new decisions from firing meanwhile, so every decision sees it or comes after it.
-  // It starts no lower than F, because a fill decided before it may have passed its start.
+  // A hole report waits for the END of a fill that holds the head lock, and then while a
+  // decision of the feed is between its table read and its write, keeping new decisions from
+  // firing, so every decision and every fill sees it or comes wholly before it. It starts no
+  // lower than F, because a fill decided before it may have passed its start.
   assign report_arrive = gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED));
   assign report_present = report_arrive || report_valid_q;
+  assign report_ready = report_present && !cur_q.head.valid;
   assign report = report_arrive ? {gb_arb_hole.first, gb_arb_hole.last_end} : report_q;
   assign report_epoch = report_arrive ? gb_arb_hole.epoch : report_epoch_q;
-  assign report_apply = report_present && !tab_feed_write_busy &&
-      (report_valid_q || !tab_feed_read_busy);
+  assign report_apply = report_ready && !tab_feed_write_busy &&
+      (report_ready_q || !tab_feed_read_busy);
   assign report_first = seq_before(
       report.first, feed_tab_frontier
   ) ? feed_tab_frontier : report.first;
@@ -459,7 +463,7 @@ module jfh_arb_feed
   end
 
   assign feed_tab_written = lane_feed_update_valid_s3 || tab_feed_loss_take || disable_set ||
-      csr_feed_clear || report_present;
+      csr_feed_clear || report_ready;
   assign feed_tab_report_pending = report_valid_q;
   assign feed_tab_state = cur_q;
   assign feed_tab_epoch_pending = epoch_pending_q;
@@ -473,10 +477,12 @@ module jfh_arb_feed
       disable_pending_q <= 1'b0;
       unjoined_q <= '0;
       report_valid_q <= 1'b0;
+      report_ready_q <= 1'b0;
     end else begin
       cur_q <= nx;
       unjoined_q <= csr_feed_clear ? '0 : unjoined_next;
       report_valid_q <= report_present && !report_apply && !csr_feed_clear && !disable_set;
+      report_ready_q <= report_ready && !report_apply && !csr_feed_clear && !disable_set;
       if (csr_feed_clear) begin
         epoch_pending_q   <= 1'b0;
         disable_pending_q <= 1'b0;

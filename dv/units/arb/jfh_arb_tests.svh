@@ -1198,9 +1198,58 @@ task automatic stale_report(int offset);
   end
 endtask
 
+// The same hole past the FIFO, reported while a long response for it holds the head lock and
+// then ends bad. The hole is declared lost and its GAP covers the whole report.
+task automatic stale_report_abort(int offset);
+  jfh_arb_frame fill;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 2);
+  send_new(LINE_A, 0, 1003, 1);
+  send_new(LINE_A, 0, 1005, 1);
+  send_new(LINE_A, 0, 1008, 2);
+  wait_rx();
+  send_new(REC_LINE, 0, 1002, 1);
+  send_new(REC_LINE, 0, 1004, 1);
+  wait_rx();
+  for (int t = 0; t < 2000 && gb_drain[0] != 1006; t++) tick();
+  fill = sized_frame(REC_LINE, 0, 1006, 1, 1400);
+  fill.fcs_error = 1'b1;
+  send(fill);
+  wait_decided(fill);
+  tick(offset);
+  begin
+    jfh_hole_t hole;
+    hole.feed = '0;
+    hole.epoch = arb_feed_view[0].epoch;
+    hole.first = 1006;
+    hole.last_end = 1008;
+    gb_arb_hole_valid <= 1'b1;
+    gb_arb_hole <= hole;
+    tick();
+    gb_arb_hole_valid <= 1'b0;
+  end
+  wait_ended(fill);
+  for (int t = 0; t < 200 && !(arb_feed_view[0].hole_valid && !arb_feed_view[0].head_locked); t++)
+    tick();
+  if (!arb_feed_view[0].hole_valid || arb_feed_view[0].frontier != 1006 ||
+      arb_feed_view[0].hole_end != 1008) begin
+    fail($sformatf("offset %0d: after the aborted fill hole %0d F=%0d H=%0d, expected [1006,1008)",
+                   offset, arb_feed_view[0].hole_valid, arb_feed_view[0].frontier,
+                   arb_feed_view[0].hole_end));
+  end
+  declare_loss(0);
+  settle();
+  expect_delivered(0, 1010, $sformatf("aborted fill under a report, offset %0d", offset));
+  if (arb_feed_view[0].hole_valid || arb_feed_view[0].frontier != 1010) begin
+    fail($sformatf("offset %0d: hole %0d F=%0d after the loss", offset,
+                   arb_feed_view[0].hole_valid, arb_feed_view[0].frontier));
+  end
+endtask
+
 task automatic test_stale_report();
   check_decisions = 1'b0;
   for (int offset = 1; offset <= 16; offset++) stale_report(offset);
+  for (int offset = 1; offset <= 8; offset++) stale_report_abort(offset);
   checkpoint("stale report");
 endtask
 
