@@ -968,6 +968,17 @@ response_under_fill  line B's head fill of the head gap is in flight when the
                      recovery response for the same range arrives 0, 1, 2, 3 and
                      8 cycles later; the response waits for the fill's END and is
                      the fill after END bad and a duplicate after END good
+fill_past_expected   line A loses one message and sends the rest of the range, and
+                     line B's frame covers the lost message and one past A's frame,
+                     starting 1 to 8 cycles after A's or 5 to 65 cycles after its
+                     END; B's frame fills the hole and moves N
+quota_reveal         every reservation of the feed refused; both lines lose two
+                     messages, then carry ten frames 60 cycles apart with B 10
+                     cycles behind; each refused frame's hole is marked, declared
+                     lost, and its GAP goes out before any later cut-through frame
+stale_report         the drain's report of a hole past the FIFO arrives 1 to 16
+                     cycles after the first of two back-to-back responses for it;
+                     F never passes the head hole and both responses fill it
 random               A/B traffic on three feeds of both pairs with aborts, losses
                      on one line and output holds; delivery only
 random_recovery      both lines sometimes lose a frame, which a recovery response

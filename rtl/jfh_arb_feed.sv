@@ -24,6 +24,8 @@ module jfh_arb_feed
     input logic                 tab_feed_loss_take,
     input logic                 tab_feed_loss_epoch,
     input seq_t                 tab_feed_loss_first,
+    input logic                 tab_feed_loss_sent,
+    input logic                 gb_arb_loss_pending,
     input logic                 gb_arb_hole_valid,
     input jfh_hole_t            gb_arb_hole,
     input logic      [LANE_W:0] gb_feed_drained,
@@ -36,9 +38,12 @@ module jfh_arb_feed
     input logic tab_feed_epoch_grant,
     input logic tab_feed_disable_grant,
     input logic tab_feed_decide_busy,
+    input logic tab_feed_read_busy,
+    input logic tab_feed_write_busy,
 
     output jfh_arb_feed_t               feed_tab_state,
     output logic                        feed_tab_loss_match,
+    output logic                        feed_tab_report_pending,
     output logic                        feed_tab_written,
     output seq_t                        feed_tab_frontier,
     output seq_t                        feed_tab_hole_end,
@@ -73,8 +78,34 @@ module jfh_arb_feed
   logic tail_good;
   seq_t hole_end;
   logic unkept_passed;
+  logic report_valid_q;
+  logic report_ready_q;
+  logic report_epoch_q;
+  jfh_arb_range_t report_q;
+  logic report_arrive;
+  logic report_present;
+  logic report_ready;
+  logic report_apply;
+  logic report_epoch;
+  jfh_arb_range_t report;
+  seq_t report_first;
 
   assign upd = lane_feed_update_s3;
+
+  // A hole report waits for the END of a fill that holds the head lock, and then while a
+  // decision of the feed is between its table read and its write, keeping new decisions from
+  // firing, so every decision and every fill sees it or comes wholly before it. It starts no
+  // lower than F, because a fill decided before it may have passed its start.
+  assign report_arrive = gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED));
+  assign report_present = report_arrive || report_valid_q;
+  assign report_ready = report_present && !cur_q.head.valid;
+  assign report = report_arrive ? {gb_arb_hole.first, gb_arb_hole.last_end} : report_q;
+  assign report_epoch = report_arrive ? gb_arb_hole.epoch : report_epoch_q;
+  assign report_apply = report_ready && !tab_feed_write_busy &&
+      (report_ready_q || !tab_feed_read_busy);
+  assign report_first = seq_before(
+      report.first, feed_tab_frontier
+  ) ? feed_tab_frontier : report.first;
 
   // frontier and head gap of the current state
   assign feed_tab_frontier = (cur_q.started && (gb_arb_drain_epoch == cur_q.epoch) && seq_before(
@@ -179,6 +210,7 @@ module jfh_arb_feed
           nx.gap_hi = cur_q.tail.range.last_end;
           if (cur_q.tail.unlisted) begin
             nx.holes[nx.hole_head] = {SEQ_ONE, cur_q.tail.range.first};
+            nx.hole_lose[nx.hole_head] = 1'b0;
             nx.hole_count = HOLE_COUNT_W'(1);
             nx.fill = SEQ_ONE;
             nx.gap_hi = cur_q.tail.range.first;
@@ -287,6 +319,7 @@ module jfh_arb_feed
             nx.gap_hi = upd.range.last_end;
             if (upd.push_hole) begin
               nx.holes[nx.hole_head] = upd.hole;
+              nx.hole_lose[nx.hole_head] = 1'b0;
               nx.hole_count = HOLE_COUNT_W'(1);
               nx.fill = SEQ_ONE;
               nx.gap_hi = upd.range.first;
@@ -308,6 +341,7 @@ module jfh_arb_feed
             end else begin
               slot = hole_slot(nx.hole_head, nx.hole_count);
               nx.holes[slot] = upd.hole;
+              nx.hole_lose[slot] = upd.lose;
               nx.hole_count = nx.hole_count + 1'b1;
               evt.opened = upd.ended;
             end
@@ -332,10 +366,14 @@ module jfh_arb_feed
       end
     end
 
-    // declared loss of the head gap
+    // declared loss of the head gap, and its GAP until it has been handed to the output
+    if (!tab_feed_loss_sent && !gb_arb_loss_pending) begin
+      nx.loss_unsent = 1'b0;
+    end
     if (tab_feed_loss_take && (committed_count != '0)) begin
-      nx.hole_head  = hole_next(nx.hole_head);
-      nx.hole_count = nx.hole_count - 1'b1;
+      nx.loss_unsent = 1'b1;
+      nx.hole_head   = hole_next(nx.hole_head);
+      nx.hole_count  = nx.hole_count - 1'b1;
       if (nx.hole_count != '0) begin
         nx.fill = nx.holes[nx.hole_head].first;
       end else if (nx.overflow) begin
@@ -349,18 +387,17 @@ module jfh_arb_feed
 
     // hole found by the drain past the FIFO's depth, already counted when it was revealed
     // a fill still on its way to the buffer can make the report stale
-    if (gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED)) &&
-        (gb_arb_hole.epoch == nx.epoch) && (nx.hole_count == '0) &&
-        seq_before(
-            feed_tab_frontier, gb_arb_hole.last_end
+    if (report_apply && (report_epoch == nx.epoch) && (nx.hole_count == '0) && seq_before(
+            feed_tab_frontier, report.last_end
         )) begin
-      nx.holes[nx.hole_head] = {gb_arb_hole.first, gb_arb_hole.last_end};
+      nx.holes[nx.hole_head] = {report_first, report.last_end};
+      nx.hole_lose[nx.hole_head] = 1'b0;
       nx.hole_count = HOLE_COUNT_W'(1);
       if (nx.unkept != '0) begin
         nx.unkept = nx.unkept - 1'b1;
       end
-      if (seq_before(nx.gap_hi, gb_arb_hole.last_end)) begin
-        nx.gap_hi = gb_arb_hole.last_end;
+      if (seq_before(nx.gap_hi, report.last_end)) begin
+        nx.gap_hi = report.last_end;
       end
     end
 
@@ -426,7 +463,8 @@ module jfh_arb_feed
   end
 
   assign feed_tab_written = lane_feed_update_valid_s3 || tab_feed_loss_take || disable_set ||
-      csr_feed_clear || (gb_arb_hole_valid && (gb_arb_hole.feed == feed_t'(FEED)));
+      csr_feed_clear || report_ready;
+  assign feed_tab_report_pending = report_valid_q;
   assign feed_tab_state = cur_q;
   assign feed_tab_epoch_pending = epoch_pending_q;
   assign feed_tab_disable_pending = disable_pending_q;
@@ -438,9 +476,13 @@ module jfh_arb_feed
       epoch_pending_q <= 1'b0;
       disable_pending_q <= 1'b0;
       unjoined_q <= '0;
+      report_valid_q <= 1'b0;
+      report_ready_q <= 1'b0;
     end else begin
       cur_q <= nx;
       unjoined_q <= csr_feed_clear ? '0 : unjoined_next;
+      report_valid_q <= report_present && !report_apply && !csr_feed_clear && !disable_set;
+      report_ready_q <= report_ready && !report_apply && !csr_feed_clear && !disable_set;
       if (csr_feed_clear) begin
         epoch_pending_q   <= 1'b0;
         disable_pending_q <= 1'b0;
@@ -456,6 +498,13 @@ module jfh_arb_feed
           disable_pending_q <= 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_arrive) begin
+      report_q <= {gb_arb_hole.first, gb_arb_hole.last_end};
+      report_epoch_q <= gb_arb_hole.epoch;
     end
   end
 
@@ -500,6 +549,7 @@ module jfh_arb_feed
         committed_fill;
     arb_feed_view.hole_valid = view_count != '0;
     arb_feed_view.hole_end = cur_q.holes[cur_q.hole_head].last_end;
+    arb_feed_view.hole_lose = (view_count != '0) && cur_q.hole_lose[cur_q.hole_head];
     arb_feed_view.gap_hi = cur_q.tail.valid ? cur_q.tail.saved_gap_hi : cur_q.gap_hi;
     arb_feed_view.hole_overflow = cur_q.tail.valid ? cur_q.tail.saved_overflow : cur_q.overflow;
     arb_feed_view.head_locked = cur_q.head.valid;

@@ -1111,6 +1111,221 @@ task automatic test_disable_deferred();
   end
 endtask
 
+// Line A loses one message and sends the rest of the range, and line B's frame covers the lost
+// message and one past A's frame. B's frame starts while A's frame arrives, or after A's END.
+task automatic fill_past_expected(int offset, bit after_end, ref seq_t s);
+  jfh_arb_frame start;
+  jfh_arb_frame append;
+  jfh_arb_frame fill;
+  start = make_frame(LINE_A, 0, s, 2);
+  send(start);
+  send(copy_frame(start, LINE_B));
+  wait_rx();
+  append = sized_frame(LINE_A, 0, s + 3, 16, 16 * 32);
+  fill = sized_frame(LINE_B, 0, s + 2, 18, 18 * 32);
+  send(append);
+  send(fill, after_end ? append.words_to_send + offset : offset);
+  wait_rx();
+  if (!fill.seen_write || arb_feed_view[0].hole_valid || arb_feed_view[0].expected != s + 20) begin
+    fail($sformatf("offset %0d after END %0d: %s written %0d, hole %0d, N=%0d", offset, after_end,
+                   fill.describe(), fill.seen_write, arb_feed_view[0].hole_valid,
+                   arb_feed_view[0].expected));
+  end
+  settle();
+  s += 20;
+  expect_delivered(0, s, "fill past N");
+  checkpoint($sformatf("fill past N, offset %0d after END %0d", offset, after_end));
+endtask
+
+task automatic test_fill_past_expected();
+  seq_t s;
+  int after[4];
+  after = '{5, 20, 40, 65};
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  s = 1000;
+  for (int offset = 1; offset <= 8; offset++) fill_past_expected(offset, 1'b0, s);
+  foreach (after[k]) fill_past_expected(after[k], 1'b1, s);
+  if (seen_opened[0] != 12 || seen_filled[0] != 12) begin
+    fail($sformatf("%0d holes opened and %0d filled, expected 12 and 12", seen_opened[0],
+                   seen_filled[0]));
+  end
+endtask
+
+// Every reservation of the feed is refused, as with QUOTA_KIB 0. Both lines lose [1002,1004),
+// then carry ten frames 60 cycles apart, line B 10 cycles behind. The bench stands in for
+// jfh_recover and declares every head gap lost as soon as the view shows it.
+task automatic test_quota_reveal();
+  int gaps_declared;
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 2);
+  send_new(LINE_B, 0, 1000, 2);
+  settle();
+  refuse_feed[0] = 1'b1;
+  for (int i = 0; i < 10; i++) begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, 1004 + seq_t'(2 * i), 2);
+    send(frame, (i == 0) ? 0 : 60 - MIN_FRAME_GAP);
+    send(copy_frame(frame, LINE_B), (i == 0) ? 10 : 60 - MIN_FRAME_GAP);
+  end
+  gaps_declared = 0;
+  for (int t = 0; t < 3000 && !(rx_idle() && stream_next[0] == 1024); t++) begin
+    tick();
+    if (arb_feed_view[0].hole_valid && !arb_feed_view[0].head_locked && !loss_active &&
+        loss_queue.size() == 0 && !gb_loss[0]) begin
+      if (!arb_feed_view[0].hole_lose) begin
+        fail($sformatf("head gap to %0d revealed by a refused frame is not marked lost",
+                       arb_feed_view[0].hole_end));
+      end
+      declare_loss(0);
+      gaps_declared++;
+    end
+  end
+  refuse_feed[0] = 1'b0;
+  settle();
+  expect_delivered(0, 1024, "quota refusal");
+  if (gaps_declared == 0 || stream_gaps[0] == 0) begin
+    fail($sformatf("%0d head gaps declared, %0d GAP records", gaps_declared, stream_gaps[0]));
+  end
+  if (arb_feed_view[0].expected != 1024 || arb_feed_view[0].frontier != 1024 ||
+      arb_feed_view[0].hole_valid) begin
+    fail($sformatf("feed stopped at F=%0d N=%0d hole %0d", arb_feed_view[0].frontier,
+                   arb_feed_view[0].expected, arb_feed_view[0].hole_valid));
+  end
+  if (seen_overflows[LINE_A] + seen_overflows[LINE_B] != refusals) begin
+    fail($sformatf("%0d overflows counted for %0d refusals",
+                   seen_overflows[LINE_A] + seen_overflows[LINE_B], refusals));
+  end
+  $display("quota refusal: %0d frames refused, %0d GAP records, %0d frames delivered", refusals,
+           stream_gaps[0], stream_frames[0]);
+  seen_overflows[LINE_A] = 0;
+  seen_overflows[LINE_B] = 0;
+  checkpoint("quota refusal");
+endtask
+
+// Holes [1002,1003) and [1004,1005) are kept and [1006,1008) is not. Once recovery has filled
+// the kept holes, F follows D to 1006, and responses [1006,1007) and [1007,1008) come back to
+// back. The drain's report of [1006,1008) arrives offset cycles after the first response's
+// header, before, during or after the second response's decision.
+task automatic stale_report(int offset);
+  jfh_arb_frame first;
+  jfh_arb_frame second;
+  longint header;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 2);
+  send_new(LINE_A, 0, 1003, 1);
+  send_new(LINE_A, 0, 1005, 1);
+  send_new(LINE_A, 0, 1008, 2);
+  wait_rx();
+  send_new(REC_LINE, 0, 1002, 1);
+  send_new(REC_LINE, 0, 1004, 1);
+  wait_rx();
+  for (int t = 0; t < 2000 && gb_drain[0] != 1006; t++) tick();
+  if (gb_drain[0] != 1006 || !arb_feed_view[0].hole_overflow || arb_feed_view[0].hole_valid) begin
+    fail($sformatf("offset %0d: D=%0d overflow %0d hole %0d before the responses", offset,
+                   gb_drain[0], arb_feed_view[0].hole_overflow, arb_feed_view[0].hole_valid));
+  end
+  first  = make_frame(REC_LINE, 0, 1006, 1);
+  second = make_frame(REC_LINE, 0, 1007, 1);
+  send(first);
+  send(second);
+  wait_decided(first);
+  header = cycle;
+  tick(offset);
+  begin
+    jfh_hole_t hole;
+    hole.feed = '0;
+    hole.epoch = arb_feed_view[0].epoch;
+    hole.first = 1006;
+    hole.last_end = 1008;
+    gb_arb_hole_valid <= 1'b1;
+    gb_arb_hole <= hole;
+    tick();
+    gb_arb_hole_valid <= 1'b0;
+  end
+  for (int t = 0; t < 200; t++) begin
+    tick();
+    if (arb_feed_view[0].hole_valid &&
+        !seq_before(arb_feed_view[0].frontier, arb_feed_view[0].hole_end)) begin
+      fail($sformatf("offset %0d: F=%0d past the head hole ending at %0d", offset,
+                     arb_feed_view[0].frontier, arb_feed_view[0].hole_end));
+      break;
+    end
+  end
+  settle();
+  expect_delivered(0, 1010, $sformatf("stale report, offset %0d", offset));
+  if (arb_feed_view[0].hole_valid || arb_feed_view[0].frontier != 1010 ||
+      arb_feed_view[0].expected != 1010) begin
+    fail($sformatf("offset %0d: hole %0d F=%0d N=%0d after the fills", offset,
+                   arb_feed_view[0].hole_valid, arb_feed_view[0].frontier,
+                   arb_feed_view[0].expected));
+  end
+  if (seen_opened[0] != 3 || seen_filled[0] != 3) begin
+    fail($sformatf("offset %0d: %0d holes opened and %0d filled, expected 3 and 3", offset,
+                   seen_opened[0], seen_filled[0]));
+  end
+  if (second.decide_cycle - header < 4) begin
+    fail($sformatf("responses %0d cycles apart", second.decide_cycle - header));
+  end
+endtask
+
+// The same hole past the FIFO, reported while a long response for it holds the head lock and
+// then ends bad. The hole is declared lost and its GAP covers the whole report.
+task automatic stale_report_abort(int offset);
+  jfh_arb_frame fill;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 2);
+  send_new(LINE_A, 0, 1003, 1);
+  send_new(LINE_A, 0, 1005, 1);
+  send_new(LINE_A, 0, 1008, 2);
+  wait_rx();
+  send_new(REC_LINE, 0, 1002, 1);
+  send_new(REC_LINE, 0, 1004, 1);
+  wait_rx();
+  for (int t = 0; t < 2000 && gb_drain[0] != 1006; t++) tick();
+  fill = sized_frame(REC_LINE, 0, 1006, 1, 1400);
+  fill.fcs_error = 1'b1;
+  send(fill);
+  wait_decided(fill);
+  tick(offset);
+  begin
+    jfh_hole_t hole;
+    hole.feed = '0;
+    hole.epoch = arb_feed_view[0].epoch;
+    hole.first = 1006;
+    hole.last_end = 1008;
+    gb_arb_hole_valid <= 1'b1;
+    gb_arb_hole <= hole;
+    tick();
+    gb_arb_hole_valid <= 1'b0;
+  end
+  wait_ended(fill);
+  for (int t = 0; t < 200 && !(arb_feed_view[0].hole_valid && !arb_feed_view[0].head_locked); t++)
+    tick();
+  if (!arb_feed_view[0].hole_valid || arb_feed_view[0].frontier != 1006 ||
+      arb_feed_view[0].hole_end != 1008) begin
+    fail($sformatf("offset %0d: after the aborted fill hole %0d F=%0d H=%0d, expected [1006,1008)",
+                   offset, arb_feed_view[0].hole_valid, arb_feed_view[0].frontier,
+                   arb_feed_view[0].hole_end));
+  end
+  declare_loss(0);
+  settle();
+  expect_delivered(0, 1010, $sformatf("aborted fill under a report, offset %0d", offset));
+  if (arb_feed_view[0].hole_valid || arb_feed_view[0].frontier != 1010) begin
+    fail($sformatf("offset %0d: hole %0d F=%0d after the loss", offset,
+                   arb_feed_view[0].hole_valid, arb_feed_view[0].frontier));
+  end
+endtask
+
+task automatic test_stale_report();
+  check_decisions = 1'b0;
+  for (int offset = 1; offset <= 16; offset++) stale_report(offset);
+  for (int offset = 1; offset <= 8; offset++) stale_report_abort(offset);
+  checkpoint("stale report");
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
     "end_race": test_end_race();
@@ -1125,6 +1340,9 @@ task automatic run_decide_test(string name);
     "response_under_fill": test_response_under_fill();
     "disable_after_word7": test_disable_after_word7();
     "disable_deferred": test_disable_deferred();
+    "fill_past_expected": test_fill_past_expected();
+    "quota_reveal": test_quota_reveal();
+    "stale_report": test_stale_report();
     default: fail({"unknown test ", name});
   endcase
 endtask
