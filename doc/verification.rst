@@ -679,11 +679,8 @@ large_covered_head     large build, feed 14 on both lines of pair 1 and five oth
                        D over the port
 =====================  ==============================================================  =================
 
-On this design every rule test above fails on a fault given in the
-known-failure list, except ``proof_hole_overtaken`` and
-``large_covered_head``, which pass. ``hole_overtaken`` and
-``large_hole_overtaken`` fail on the bound checker of ``jfh_arb`` while their
-streams and counters agree with the model.
+On this design every rule test above passes except ``quota_one``, which is
+in the known-failure list with its reason.
 
 The line tests also build their frames in the testbench, for feed 0, and
 place each frame and each ``FEED_CTRL`` access phase at a chosen cycle. They
