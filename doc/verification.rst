@@ -507,9 +507,13 @@ above for ``stall``. In ``edge_storm`` up to ten holes are open past the hole
 FIFO under backpressure, where F follows D. The block moves D when a record is
 handed to ``jfh_out``, and the model when the record leaves the port, so a
 frame whose range reaches into the lead of D over the port may be decided
-differently by the two. The interface specification bounds the counters'
-difference (section Drain point and the port), and ``edge_storm`` checks
-every counter within that bound. The testbench takes the port's D of each
+differently by the two. A recovery frame that the model took for a duplicate
+there, and whose END the block sends from the model's F on, was a head fill
+against the block's D, so the model applies it as a fill when that record is
+seen. The GAP records and requests that follow then carry the block's
+range. The interface specification bounds the counters' difference (section
+Drain point and the port), and ``edge_storm`` checks every counter within
+that bound. The testbench takes the port's D of each
 feed from its END good, GAP and SES records, and D at most three of these
 records of the pair ahead. A frame is taken as decided from 8 cycles before
 its word 7 to 8 cycles after the end of every frame of its feed on another

@@ -785,6 +785,24 @@ package jfh_model_pkg;
       end
     endfunction
 
+    // Recovery frames are accepted against D, which the block moves when it hands a record to
+    // jfh_out and the model only when the record leaves the port. A recovery frame that the model
+    // took for a duplicate while a hole was not kept, and whose END the block sends from the
+    // model's F on, was a head fill within that lead, so it is applied as one when seen.
+    function bit lead_fill(jfh_frame frame, u64_t first, u64_t count, longint at);
+      jfh_feed_state st = state[frame.feed];
+      u64_t e = wrap(frame.end_seq());
+      if (frame.line != nlines || frame.decision != DECIDE_RECOVERY_DUPLICATE ||
+          !frame.lead_exposed || !st.hole_overflow)
+        return 1'b0;
+      if (frontier_at(frame.feed, at) != first || wrap(first + count) != e ||
+          !not_later(frame.seq, first) || !earlier(first, e) || !not_later(e, st.expected))
+        return 1'b0;
+      st.frontier = e;
+      advance_frontier(frame.feed, 1'b1);
+      return 1'b1;
+    endfunction
+
     // a head gap declared lost
     function void declare_loss(int f, output u64_t first, output u64_t last_end,
                                input longint at = now);

@@ -290,9 +290,12 @@ class jfh_scoreboard;
         // them delivers
         if (frame != null && record.user.good) frame.delivered = 1'b1;
         if (frame != null && record.user.good && record.user.length != 0 &&
-            frame.decision inside {DECIDE_STALE, DECIDE_DUPLICATE, DECIDE_RECOVERY_DUPLICATE})
-          note($sformatf("%s: delivers %s, which the model decided %s", record.describe(),
-                         frame.describe(), frame.decision.name()));
+            frame.decision inside {DECIDE_STALE, DECIDE_DUPLICATE, DECIDE_RECOVERY_DUPLICATE}) begin
+          bit lead = model.lead_fill(frame, record.user.seq, record.user.length, cycle - delay);
+          note($sformatf("%s: delivers %s, which the model decided %s%s", record.describe(),
+                         frame.describe(), frame.decision.name(),
+                         lead ? ", a head fill within the lead of D" : ""));
+        end
         if (record.user.good) begin
           foreach (pending[p][i]) commit(pending[p][i]);
           if (started[f]) model.drain_seen(f, next[f], cycle - delay);
