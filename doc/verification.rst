@@ -113,28 +113,30 @@ count to the design, each from the observation point named.
 * A loss is declared in the model when it falls due, and moves F at once. A
   refusal for lack of pages declares the head gap lost at the refused
   frame's word 7. A refused frame that ends good and starts after N still
-  reveals the hole [N, s), which is counted in ``GAPS``, N becomes s, and
-  the refusal then declares that hole lost when it is the head gap, so that
-  no quota can stop a feed. The request that brings the head gap's requests to
-  ``retries + 1`` declares it lost ``RECOV_TIMEOUT`` after its first beat,
-  rounded up to whole cycles, and a request counts for the head gap it
-  starts in. The model times the retries from the first beat, at most 6
-  cycles after the issue, so a frame decided in those cycles is one that
-  tests avoid. A declaration applies to the head gap as it stands when it
-  falls due, and is dropped when a fill has closed the gap it was made for
-  or the session has changed. A refusal within 8 cycles of a declaration
-  that the model has applied declares nothing more, because the block makes
-  it for the gap just declared. A refusal while the oldest hole lies past
-  the FIFO and D, as the record stream shows it by the refusal's cycle, has
-  not reached its start declares nothing either, because that hole is not
-  yet the head gap. The block's D leads the port, so a GAP record that it
-  sends for such a hole is applied when it is seen. Several declarations can
-  fall due at once when the model catches up, and the model's head gap after
-  each of them is kept as a view that a request may match. The GAP record
-  must then carry the declared range, which starts at the hole, or at F when
-  a partial fill left F inside it, and ends at the hole's end. A loss that
-  the model does not time (the holes of a disabled feed) is applied when its
-  GAP record is seen.
+  reveals the hole [N, s) when the feed has no other hole open at its
+  decision. That hole is counted in ``GAPS``, N becomes s, and the refusal
+  then declares the hole lost when it is the head gap, so that no quota can
+  stop a feed. While another hole is open the refused frame leaves no trace
+  but its overflow, and a later frame reveals the same range. The request
+  that brings the head gap's requests to ``retries + 1`` declares it lost
+  ``RECOV_TIMEOUT`` after its first beat, rounded up to whole cycles, and a
+  request counts for the head gap it starts in. The model times the retries
+  from the first beat, at most 6 cycles after the issue, so a frame decided
+  in those cycles is one that tests avoid. A declaration applies to the head
+  gap as it stands when it falls due, and is dropped when a fill has closed
+  the gap it was made for or the session has changed. A refusal within 8
+  cycles of a declaration that the model has applied declares nothing more,
+  because the block makes it for the gap just declared. A refusal while the
+  oldest hole lies past the FIFO and D, as the record stream shows it by the
+  refusal's cycle, has not reached its start declares nothing either,
+  because that hole is not yet the head gap. The block's D leads the port,
+  so a GAP record that it sends for such a hole is applied when it is seen.
+  Several declarations can fall due at once when the model catches up, and
+  the model's head gap after each of them is kept as a view that a request
+  may match. The GAP record must then carry the declared range, which starts
+  at the hole, or at F when a partial fill left F inside it, and ends at the
+  hole's end. A loss that the model does not time (the holes of a disabled
+  feed) is applied when its GAP record is seen.
 * In the pool tests the model also keeps the pages of the gap buffer. At
   each frame's word 7 it takes the decision the frame would get, and a frame
   that is buffered reserves the pages given by its area length. The
@@ -627,12 +629,16 @@ quota_zero             ``quota_kib`` 0, ``retries`` 1, ``hold_ns`` 200,         
                        ``RECOV_TIMEOUT`` 500, a silent server; both lines carry        loss bound
                        [1000,1002), lose [1002,1004) and carry ten frames of two
                        messages up to 1024, 60 idle cycles apart with B 10 cycles
-                       behind A, and then a heartbeat at 1024. The refused frame
-                       that reveals a hole opens it and
-                       declares it lost, so every range up to 1024 is delivered or
-                       in a GAP, ``FEED_EXPECTED`` reads 1024, and each GAP comes
-                       within ``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus 64
-                       cycles of the frame that revealed it. Overflows are read from
+                       behind A, and then a heartbeat at 1024. A refused frame
+                       that reveals a hole while no other hole is open opens it
+                       and declares it lost, so every range up to 1024 is
+                       delivered or in a GAP, ``FEED_EXPECTED`` reads 1024, and
+                       each GAP comes within
+                       ``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus 64
+                       cycles of the tlast of the frame that opened its hole,
+                       which is a later frame than the
+                       first one past the range when that one was refused while
+                       another hole was open. Overflows are read from
                        the counters of both lines, and every counter is checked
                        against the model
 quota_one              the same with ``quota_kib`` 1 and 1,514-byte frames             quota refusal

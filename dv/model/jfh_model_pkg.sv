@@ -97,6 +97,10 @@ package jfh_model_pkg;
 
     decision_e    decision;
     int           trim;
+    // the hole that this frame opened, when it opened one
+    bit           revealed;
+    u64_t         reveal_first;
+    u64_t         reveal_end;
 
     function bit good();
       return !fcs_error && !framing_error;
@@ -553,7 +557,8 @@ package jfh_model_pkg;
     endfunction
 
     // A refused frame that starts after N still reveals the hole [N, s), which the refusal then
-    // declares lost, so that no quota can stop a feed.
+    // declares lost, so that no quota can stop a feed. The hole opens only while the feed has no
+    // other hole open, and otherwise a later frame reveals the same range.
     function bit reveals_hole(jfh_frame frame);
       decision_e decision;
       if (!state[frame.feed].started || frame.line == nlines) return 1'b0;
@@ -671,6 +676,12 @@ package jfh_model_pkg;
       end
     endfunction
 
+    function void mark_reveal(jfh_frame frame, u64_t first, u64_t last_end);
+      frame.revealed = 1'b1;
+      frame.reveal_first = first;
+      frame.reveal_end = last_end;
+    endfunction
+
     // commit a frame that ended, in decision order
     function void commit(jfh_frame frame);
       jfh_feed_state st;
@@ -698,7 +709,8 @@ package jfh_model_pkg;
           st.session  = frame.session;
           st.expected = s;
           st.frontier = s;
-        end else if (frame.good() && reveals_hole(frame)) begin
+        end else if (frame.good() && reveals_hole(frame) && !has_hole(frame.feed)) begin
+          mark_reveal(frame, st.expected, s);
           open_hole(frame.feed, st.expected, s);
           st.expected = s;
         end
@@ -726,6 +738,7 @@ package jfh_model_pkg;
       case (frame.decision)
         DECIDE_STALE, DECIDE_DUPLICATE, DECIDE_RECOVERY_DUPLICATE: line_duplicates[frame.line]++;
         DECIDE_HEARTBEAT_HOLE: begin
+          mark_reveal(frame, st.expected, s);
           open_hole(frame.feed, st.expected, s);
           st.expected = s;
         end
@@ -740,7 +753,10 @@ package jfh_model_pkg;
           advance_frontier(frame.feed, 1'b1);
         end
         DECIDE_NEW: begin
-          if (earlier(st.expected, s)) open_hole(frame.feed, st.expected, s);
+          if (earlier(st.expected, s)) begin
+            mark_reveal(frame, st.expected, s);
+            open_hole(frame.feed, st.expected, s);
+          end
           st.expected = e;
           if (frontier_at(frame.feed, frame.word7_cycle) == s) st.frontier = e;
           advance_frontier(frame.feed, 1'b0);
@@ -771,7 +787,10 @@ package jfh_model_pkg;
           st.epoch = !st.epoch;
           st.expected = 1;
           st.frontier = 1;
-          if (earlier(1, s)) open_hole(frame.feed, 1, s);
+          if (earlier(1, s)) begin
+            mark_reveal(frame, 1, s);
+            open_hole(frame.feed, 1, s);
+          end
           st.expected = e;
           if (s == 1) st.frontier = e;
         end
@@ -818,6 +837,9 @@ package jfh_model_pkg;
       decision_e decision[2] = '{first.decision, second.decision};
       int trim[2] = '{first.trim, second.trim};
       bit exposed[2] = '{first.lead_exposed, second.lead_exposed};
+      bit revealed[2] = '{first.revealed, second.revealed};
+      u64_t reveal_first[2] = '{first.reveal_first, second.reveal_first};
+      u64_t reveal_end[2] = '{first.reveal_end, second.reveal_end};
       commit(first);
       commit(second);
       first.alt_valid = 1'b1;
@@ -840,6 +862,12 @@ package jfh_model_pkg;
       second.trim = trim[1];
       first.lead_exposed = exposed[0];
       second.lead_exposed = exposed[1];
+      first.revealed = revealed[0];
+      second.revealed = revealed[1];
+      first.reveal_first = reveal_first[0];
+      second.reveal_first = reveal_first[1];
+      first.reveal_end = reveal_end[0];
+      second.reveal_end = reveal_end[1];
     endfunction
 
     function bit has_hole(int f);

@@ -118,8 +118,9 @@
         longint'(feed_cfg.retries + 1) * ns_cycles(env.global_cfg.recov_timeout_ns);
   endfunction
 
-  // Each GAP of feed f must follow the frame that revealed its range within the loss bound,
-  // taking the earliest good frame of a live line that starts after the GAP's first sequence.
+  // Each GAP of feed f must follow the frame that revealed its range within the loss bound. A
+  // refused frame reveals no hole while another hole is open, so the revealer is the earliest
+  // good frame of a live line whose own hole holds the GAP's first sequence.
   function automatic void fault_expect_gap_bound(int f, longint slack);
     int p = env.model.feed_setup[f].pair;
     longint bound = fault_loss_bound(f) + slack;
@@ -127,10 +128,14 @@
       jfh_record record = env.outs[p].records[i];
       jfh_frame revealer;
       if (record.user.kind != REC_GAP || int'(record.user.feed) != f) continue;
+      // cleared for each record, because the simulator keeps a block variable across iterations
+      revealer = null;
       foreach (env.ingress_log[j]) begin
         jfh_frame frame = env.ingress_log[j];
         if (frame.kind != FRAME_COUNTED || frame.feed != f || frame.line >= NLINES ||
-            !frame.good() || !env.model.earlier(record.user.seq, frame.seq))
+            !frame.good() || !frame.revealed ||
+            env.model.earlier(record.user.seq, frame.reveal_first) ||
+            !env.model.earlier(record.user.seq, frame.reveal_end))
           continue;
         if (revealer == null || frame.last_cycle < revealer.last_cycle) revealer = frame;
       end
