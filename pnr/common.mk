@@ -1,5 +1,4 @@
 export JFH_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
-export JFH_UNIT_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
@@ -10,7 +9,7 @@ export SYNTH_ARGS = -noabc
 JFH_FILE_LIST = $(JFH_ROOT)/rtl/jfh_small.f
 export VERILOG_FILES = $(addprefix $(JFH_ROOT)/,$(shell grep '^rtl/' $(JFH_FILE_LIST)))
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(shell grep '^+define+' $(JFH_FILE_LIST)))
-export SDC_FILE = $(JFH_UNIT_DIR)/constraint.sdc
+export SDC_FILE = $(JFH_ROOT)/pnr/constraint.sdc
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef

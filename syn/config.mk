@@ -10,7 +10,7 @@ export BUILD_SIZE ?= large
 JFH_FILE_LIST = $(JFH_ROOT)/rtl/jfh_$(BUILD_SIZE).f
 export VERILOG_FILES = $(addprefix $(JFH_ROOT)/,$(shell grep '^rtl/' $(JFH_FILE_LIST)))
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(shell grep '^+define+' $(JFH_FILE_LIST)))
-export SDC_FILE = $(JFH_ROOT)/syn/constraint.sdc
+export SDC_FILE = $(JFH_ROOT)/pnr/constraint.sdc
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef

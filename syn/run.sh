@@ -33,7 +33,7 @@ fi
 
 export JFH_TOP=$top
 export JFH_NETLIST=$netlist
-export JFH_SDC=$root/syn/constraint.sdc
+export JFH_SDC=$root/pnr/constraint.sdc
 export JFH_REPORTS=$out/sta
 JFH_LIBS=$("${flow[@]}" print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 export JFH_LIBS
