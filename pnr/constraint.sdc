@@ -26,6 +26,40 @@ set output_hold 0
 # exactly one period.
 set port_arrival [dict create]
 
+# The block's own ports keep a quarter period each way, a budget for the
+# registered interfaces of the MACs, the PTP unit, the APB master and the
+# customer's logic, which lie outside the block.
+foreach port {
+  ptp_fh_time mac_fh_tdata mac_fh_tkeep mac_fh_tlast mac_fh_tuser mac_fh_tvalid
+  app_fh_tready req_fh_tready apb_fh_psel apb_fh_penable apb_fh_pwrite
+  apb_fh_paddr apb_fh_pwdata apb_fh_pstrb apb_fh_pprot
+  ptp_rx_time mac_rx_tdata mac_rx_tkeep mac_rx_tlast mac_rx_tuser mac_rx_tvalid
+  app_out_tready mac_tx_tready apb_csr_psel apb_csr_penable apb_csr_pwrite
+  apb_csr_paddr apb_csr_pwdata apb_csr_pstrb apb_csr_pprot
+} {
+  dict set port_arrival $port [expr {$clk_period / 4}]
+}
+foreach port {
+  fh_mac_tready fh_app_tdata fh_app_tkeep fh_app_tlast fh_app_tuser fh_app_tvalid
+  fh_req_tdata fh_req_tkeep fh_req_tlast fh_req_tvalid
+  fh_apb_prdata fh_apb_pready fh_apb_pslverr
+  rx_mac_tready out_app_tdata out_app_tkeep out_app_tlast out_app_tuser out_app_tvalid
+  tx_mac_tdata tx_mac_tkeep tx_mac_tlast tx_mac_tvalid
+  csr_apb_prdata csr_apb_pready csr_apb_pslverr
+} {
+  dict set port_arrival $port [expr {$clk_period * 3 / 4}]
+}
+
+# Inside a unit rst_n is the output of the reset synchronizer of jfh_top
+# through the block's reset tree, which is given a quarter period.
+dict set port_arrival rst_n [expr {$clk_period / 4}]
+
+# The configuration leaves flops of jfh_csr (260 ps in its synthesis), and
+# the rest of a quarter period covers the wire to the far units.
+foreach port {csr_cfg csr_feed_cfg csr_feed_clear csr_line_enable} {
+  dict set port_arrival $port [expr {$clk_period / 4}]
+}
+
 # environment
 set port_driver BUFx2_ASAP7_75t_R
 set port_load 4.0

@@ -8,6 +8,7 @@ set reports $::env(JFH_REPORTS)
 
 # the reset tree is unbuffered before placement, so only data pins are timed
 set sta_recovery_removal_checks_enabled 0
+set_false_path -from [get_ports -quiet rst_n]
 # Yosys drops the net's name behind the synchronizer's inverted output, so
 # the tree is cut at the synchronizer's output flop
 set reset_flops [get_cells -quiet u_reset_sync.rst_sync_n*]
