@@ -60,6 +60,37 @@ foreach port {csr_cfg csr_feed_cfg csr_feed_clear csr_line_enable} {
   dict set port_arrival $port [expr {$clk_period / 4}]
 }
 
+# The words and headers of a line leave flops of jfh_line_rx (118 to 148 ps
+# in its synthesis), so the line buffers of jfh_arb get the rest.
+foreach port {rx_arb_word_valid rx_arb_word rx_arb_hdr} {
+  dict set port_arrival $port 400
+}
+
+# Cut-through start and header are formed from the stage-2 flops of
+# jfh_arb_decide (509 and 619 ps in its synthesis, 521 ps through
+# out_arb_idle). jfh_out turns them into its ready outputs in about 470 ps,
+# and jfh_arb_reader and jfh_gapbuf_emit accept a ready up to 2,197 and
+# 2,210 ps at their flops. out_arb_idle leaves flops of jfh_out at 406 ps.
+foreach port {arb_out_ct_start arb_out_ct_hdr} {
+  dict set port_arrival $port 800
+}
+dict set port_arrival out_arb_idle 560
+
+# Cut-through words come from the line buffer RAM (218 ps clock to data) and
+# the skid flops of jfh_arb_reader (341 ps in its synthesis), and jfh_out
+# needs about 1,600 ps from them to its item FIFO.
+dict set port_arrival arb_out_ct_word [expr {$clk_period / 4}]
+foreach port {out_arb_ct_ready out_gb_word_ready} {
+  dict set port_arrival $port 1500
+}
+
+# The drained records leave flops of jfh_gapbuf_emit (281 to 595 ps in its
+# synthesis), and jfh_out needs about 1,620 ps from gb_out_word to its item
+# FIFO.
+foreach port {gb_out_hdr_valid gb_out_hdr gb_out_word_valid gb_out_word} {
+  dict set port_arrival $port 700
+}
+
 # environment
 set port_driver BUFx2_ASAP7_75t_R
 set port_load 4.0
