@@ -25,7 +25,8 @@ MAC, per line        plays frames from byte arrays as 64-bit beats, byte 0 in
                      error in ``tuser`` at ``tlast``. Idle cycles before each
                      frame give A/B skew. A beat is never held back, and a beat
                      offered while ``fh_mac_tready`` is low out of reset is an
-                     error.
+                     error. A frame may carry bytes for the lanes of its last
+                     beat that ``tkeep`` leaves out.
 PTP time             ``ptp_fh_time`` counts picoseconds and advances by 2,560
                      every cycle.
 APB requester        APB4 setup and access phases, checks ``pready`` and
@@ -69,6 +70,10 @@ count to the design, each from the observation point named.
   came before that record is stale. The SES record leaves a few cycles after
   the drain has ended, so a frame decided in that window is one that tests
   avoid.
+* A disable drops a frame of the feed that is still deferred when the
+  access phase ends. The model takes a frame as deferred at that point when
+  its word 7 came while a frame of another line whose range overlaps its
+  own was arriving, and that frame has not ended.
 * A recovery-line header in the same cycle as a header of line A or B of
   the same feed is decided after it. The interface specification orders
   only the two live lines in a tie, and offset 0 of ``recovery_under_fill``
@@ -95,8 +100,9 @@ count to the design, each from the observation point named.
   past the FIFO) moved it to the request's range. Such a check waits for
   those records and fails at the end of the test if they never come.
 * A frame dropped at its header for lack of pages or line-buffer space is
-  known to the model only in ``buffer_full`` and the random mix, which read
-  the overflow counters of their lines throughout the test. An increase
+  known to the model only in ``buffer_full``, the quota tests
+  (``quota_zero``, ``quota_one`` and ``proof_quota_zero``) and the random
+  mix, which read the overflow counters of their lines throughout the test. An increase
   belongs to the line's latest frame whose word 7 came before the read, and
   every frame is committed 24 cycles after its end so that the read comes
   first. The random mix counts only frames of its feeds under quota
@@ -106,7 +112,10 @@ count to the design, each from the observation point named.
   can overflow has its duplicates and overflows checked as one sum.
 * A loss is declared in the model when it falls due, and moves F at once. A
   refusal for lack of pages declares the head gap lost at the refused
-  frame's word 7. The request that brings the head gap's requests to
+  frame's word 7. A refused frame that ends good and starts after N still
+  reveals the hole [N, s), which is counted in ``GAPS``, N becomes s, and
+  the refusal then declares that hole lost when it is the head gap, so that
+  no quota can stop a feed. The request that brings the head gap's requests to
   ``retries + 1`` declares it lost ``RECOV_TIMEOUT`` after its first beat,
   rounded up to whole cycles, and a request counts for the head gap it
   starts in. The model times the retries from the first beat, at most 6
@@ -144,8 +153,11 @@ count to the design, each from the observation point named.
 
 The scoreboard reads the record streams. A MSG record must come from an
 ingress frame of its feed with the same timestamp and cover that frame's
-message with the same bytes. Records of one frame keep one feed, consecutive
-sequences and one timestamp, and the END names the first sequence, the number
+message with the same bytes, also when the frame has a framing error. A frame
+that ends before its IP total length starts a MSG record only for a message
+whose 2-byte length came whole and that fits in the IP total length, and
+completes that record with zero bytes past its last byte. Records of one
+frame keep one feed, consecutive sequences and one timestamp, and the END names the first sequence, the number
 of MSG records and the frame's status. At END good the messages commit, and
 each feed's committed sequences must follow each other with no repeat. A GAP
 must start at the next uncommitted sequence and match the model's head gap,
@@ -334,12 +346,23 @@ buffer_counters   FCS errors, malformed frames, duplicates, trims, gaps,        
                   counter against the model, and the shared HI latch
 ================  ==============================================================  =================
 
-The drain limit is checked between two drained records, with ``tready``
-held high, when the second record's frame had ended at the ingress at least
-64 cycles before the first record ended. A drained record that waits for its
-own frame to be written therefore does not count as idle. The request latency
-is measured from the ``tlast`` of the frame that opened the feed's first hole
-to the first request beat, with ``hold_ns`` zero and ``req_fh_tready`` high.
+The drain limit is checked before every drained MSG and END record that
+follows a drained record on its pair, when ``tready`` was high in every cycle
+between the two. The idle cycles are counted from the cycle after the earlier
+record's last beat, or from 20 cycles after the ``tlast`` of the later
+record's own frame at the ingress when that is later. The 20 cycles are the
+fewest measured from a drained frame's ``tlast`` to its first record at the
+port (in ``drain``, ``buffer_alldrain`` and ``drain_backlog``), and a drained
+record that reaches the port sooner fails the test. The tests that check the
+limit are ``drain``, ``buffer_alldrain``, the drain tests below, ``edge_dr1``,
+``edge_dr2``, ``loss_behind_backlog`` and ``proof_switch``. The random
+mix does not check it, because there a frame decided only after another
+frame's END (decision step 2) can reach the drain later than its own
+``tlast`` shows, and the testbench does not time that decision.
+
+The request latency is measured from the ``tlast`` of the frame that opened
+the feed's first hole to the first request beat, with ``hold_ns`` zero and
+``req_fh_tready`` high.
 
 In the stall test the lines of the stalled pair may drop frames at the line
 buffer, at a time the specification does not fix, so there the duplicates and
@@ -471,6 +494,10 @@ proof_wrap      proof build: the 8-bit sequence across its wrap and across      
 proof_dr2       proof build: a cut-through frame held by a stall, frames        DR-2
                 buffered behind it, a loss across the 8-bit wrap; GAP
                 first=0 count=4, the next frame cut through
+proof_switch    proof build, line B disabled: in each of 16 rounds a hole of    drain target
+                two messages on each feed with a frame behind it, and the two
+                fills back to back on the recovery line; at least 16 drain
+                switches between the feeds, idle at most 2
 ==============  ==============================================================  =================
 
 The edge tests whose pair is stalled or held behind a lock (``edge_dr2``,
@@ -572,6 +599,143 @@ disable_past_fifo    nine holes with a hole FIFO of two, frames 80 cycles apart 
 
 All three fail on this design, each on a fault of ``jfh_arb`` given in the
 known-failure list, and each runs in under 14,000 cycles.
+
+``cut_frame_bytes`` sends frames of four 13-byte or four 31-byte messages,
+untagged and tagged, cut at chosen bytes of the message area (inside a
+message, at a message's end, after the first and after the second byte of a
+length field) and inside the framing fields. Further frames have a 300-byte
+second message, whose length does not start with a zero byte, or a second
+length in the last two bytes of an area word, and others carry a length that
+runs past the IP total length, whole or cut. Every cut frame on line A
+is followed by its good copy on line B. The MAC drives 0x05 on the null lanes
+of every last beat. Every MSG record of a frame that ends with a framing error
+is compared with the wire: whole messages as sent, the cut message's bytes
+followed by zeros, and no record from a length that is not whole or that runs
+past the IP total length. Pair 0 cuts the frames through. On pair 1 each cut
+frame follows the previous good copy by 2 cycles under an output that is
+ready 20 % of the time, so it is buffered and ends there, and the test fails
+unless at least one cut frame was buffered.
+
+The rule tests below build their frames in the same way, on any feed, and
+keep the exact spacing at which each rule is at risk. Where a range of
+spacings is at risk, the test sweeps it, one round per spacing.
+
+=====================  ==============================================================  =================
+test                   what it checks                                                  covers
+=====================  ==============================================================  =================
+quota_zero             ``quota_kib`` 0, ``retries`` 1, ``hold_ns`` 200,                quota refusal,
+                       ``RECOV_TIMEOUT`` 500, a silent server; both lines carry        loss bound
+                       [1000,1002), lose [1002,1004) and carry ten frames of two
+                       messages up to 1024, 60 idle cycles apart with B 10 cycles
+                       behind A, and then a heartbeat at 1024. The refused frame
+                       that reveals a hole opens it and
+                       declares it lost, so every range up to 1024 is delivered or
+                       in a GAP, ``FEED_EXPECTED`` reads 1024, and each GAP comes
+                       within ``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus 64
+                       cycles of the frame that revealed it. Overflows are read from
+                       the counters of both lines, and every counter is checked
+                       against the model
+quota_one              the same with ``quota_kib`` 1 and 1,514-byte frames             quota refusal
+proof_quota_zero       ``quota_zero`` on the proof build                               quota refusal
+fill_past_n            both lines carry [n, n+2), line A loses n+2 and sends           decision step 9,
+                       [n+3, n+19) of 30-byte messages, and line B sends [n+2, n+20),  corner case 2
+                       starting 1 to 8 cycles after A's frame or 5 to 65 cycles
+                       after its ``tlast`` (15 rounds); B's frame is the head fill,
+                       N becomes its end, the hole comes from B, every round is
+                       recovered and no GAP is sent
+large_fill_past_n      ``fill_past_n`` on the large build                              decision step 9
+hole_overtaken         ``retries`` 3, ``hold_ns`` 2000, ``RECOV_TIMEOUT`` 3000, line   holes past the
+                       B enabled and silent; line A sends [b, b+2) and five holes      FIFO, request
+                       with data behind each (1 and 1 messages, 1 and 1, 2 and 4, 2    range
+                       and 2, 3 and 3), so the last three holes are past the hole
+                       FIFO. The server answers the one request 40 cycles later with
+                       one-message frames back to back. 24 rounds sweep the message
+                       length from 1 to 48 bytes, with each block of data sent as
+                       one frame or as one-message frames. Every hole is recovered,
+                       no GAP, and no request reaches past N
+large_hole_overtaken   ``hole_overtaken`` on the large build, 12 rounds                holes past the
+                                                                                       FIFO
+proof_hole_overtaken   ``hole_overtaken`` on the proof build, where a request's        request range
+                       count is taken over 8 bits, 8 rounds of data blocks sent
+                       whole with messages of 1 to 8 bytes
+large_covered_head     large build, feed 14 on both lines of pair 1 and five other     drain list
+                       feeds in order on other pairs. Each of 108 rounds has line      heads, hang
+                       A's frame open a hole and line B's head fill cover both the
+                       hole and A's buffered frame, so the drain skips A's frame, and
+                       a second hole that the server fills with data buffered behind
+                       it, sent after B's fill or, in half of the rounds, on line A
+                       right behind the covered frame. The rounds sweep B's start
+                       (during A's last frame, or 3 or 60 cycles after its
+                       ``tlast``), A's covered frame of 5 or 18 rows and an output
+                       stall of 60 to 100 cycles starting 0 to 25 cycles after B's
+                       ``tlast``, or none. The covered range must come from B. A
+                       last phase holds six holes at once, four of them past the
+                       hole FIFO, with a heartbeat that reveals
+                       one, a buffered frame of line B that wins and ends with an
+                       FCS error, and a server that answers the first part of the
+                       request in frames of up to 18 messages. Every hole ends in a
+                       fill or a GAP, the data behind it is delivered up to the
+                       model's N, and the counters are checked within the lead of
+                       D over the port
+=====================  ==============================================================  =================
+
+On this design every rule test above fails on a fault given in the
+known-failure list, except ``proof_hole_overtaken`` and
+``large_covered_head``, which pass. ``hole_overtaken`` and
+``large_hole_overtaken`` fail on the bound checker of ``jfh_arb`` while their
+streams and counters agree with the model.
+
+The line tests also build their frames in the testbench, for feed 0, and
+place each frame and each ``FEED_CTRL`` access phase at a chosen cycle. They
+check the parsing of frames cut short, the records of a frame that ends
+early, and the enable and disable against a frame's word 7. Each round
+compares what it added to the counters of its lines with what it added in
+the model, and checks the records of its own frames, so the log names every
+round that differs.
+
+======================  ==============================================================  ==================
+test                    what it checks                                                  covers
+======================  ==============================================================  ==================
+line_cut_header         matching frames of 57 to 59 bytes untagged and 57 to 63          Matching
+                        tagged, so ``tlast`` falls in word 7 before the count is
+                        whole, as a straddling copy and as the in-order frame, with
+                        the lanes past ``tkeep`` carrying the whole frame's bytes or
+                        random ones, each followed by the good frame; only
+                        ``LINE_MALFORMED`` +1 per cut frame and no record from it
+line_cut_area           in-order frames of four 13-byte messages cut after 1 to 59       Records, error
+                        bytes of the message area, and of four 31-byte messages after    cases
+                        1 to 110, untagged and tagged, with an IP total length that
+                        counts all four and random bytes in the lanes past ``tkeep``
+                        (the next length byte when the cut splits a length), cut
+                        through, each followed by its good copy. The cut frame leaves
+                        its whole messages as on the wire, the cut message's wire
+                        bytes followed by zeros, no record for a length that is not
+                        whole, and END bad, or no record at all when its ``tlast``
+                        came no later than the beat after word 7; the log counts the
+                        rounds by the kind of difference
+line_cut_area_buffered  the same rounds buffered behind a hole that line A fills every   Records
+                        ten rounds; a cut frame leaves no record and the good copies
+                        drain with the ``buffered`` bit
+line_pair_move          feed 0 runs on pair 0 and is disabled until idle, then           Events that meet
+                        ``FEED_CTRL`` sets ENABLE and PAIR 1 with its access phase 1,
+                        2, 3 or 12 cycles before word 7 of a frame on line 0, whose
+                        copy has its word 7 on line 2 one cycle later; line 0 ignores
+                        its frame and line 2's frame starts the feed.
+                        ``line_pair_move_large`` runs it on the large build, from pair
+                        1 to pair 2
+line_disable_decided    line B carries [s, s+3), and line A's copy (B good, B with an    Events that meet,
+                        FCS error, or A's copy with one) or the next range has its       Enable and
+                        word 7 one cycle after B's ``tlast``, or 20 cycles after it;     disable
+                        ``FEED_CTRL`` clears ENABLE 0 to 3 cycles after A's word 7, or
+                        30. A's frame is decided with the old enable: a copy is
+                        counted as a duplicate, and new data is delivered before
+                        ``BUSY`` reads clear and moves ``FEED_EXPECTED``. A copy whose
+                        word 7 comes 10 cycles after the word 7 of B's long frame is
+                        still deferred at the access phase and is dropped uncounted
+======================  ==============================================================  ==================
+
+All but ``line_cut_area_buffered`` fail on this design, on the faults given
+in the known-failure list.
 
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
@@ -697,14 +861,16 @@ test. ``make -C dv gen`` rebuilds the case files with scapy.
 Not yet covered
 ---------------
 
-Only ``proof_wrap`` and ``proof_dr2`` run the proof build at the top level.
+Only ``proof_wrap``, ``proof_dr2`` and ``proof_switch`` run the proof
+build at the top level.
+
+Only ``proof_wrap``, ``proof_dr2``, ``proof_quota_zero`` and ``proof_hole_overtaken`` run
+the proof build at the top level.
 Every top-level test except the random mix runs with one seed. The random
 tests of the ``jfh_gapbuf`` and ``jfh_arb`` unit testbenches run at a few
 fixed seeds in CI, and ``make unit-seeds`` runs them at seeds 1 to 200 outside
 CI, with the results in the README. No test reaches a counter's wrap at 2\ :sup:`48`,
-and none places a counter read in the same cycle as one of its events. A
-framing-error frame that ends early is checked by its END record only, not by
-the zero bytes that complete its last MSG record.
+and none places a counter read in the same cycle as one of its events.
 
 Unit testbenches
 ----------------
@@ -869,6 +1035,12 @@ stream_tags          a stream ends at a frame that is not ready with its row que
                      so a stream id comes due while rows of its last use are
                      queued; every round must reach that case, and the records
                      and the checker ``jfh_gapbuf_stream_chk`` must stay right
+skip_head            a trimmed fill's walk changes page in the cycle that a covered
+                     frame opening a buffered-list page is skipped, output queue
+                     full, over 16 offsets; the frames behind it drain, and some
+                     offset must reach that cycle
+reload_head          a cut-through drain point set at each of 16 offsets of a
+                     covered skip across a page; the next frame drains
 random               appends with overlaps, holes, markers, fills on either lane
                      with aborted copies, losses, late and bad ENDs and
                      cut-through drain point sets, under drain backpressure
@@ -893,7 +1065,11 @@ checker                    bound into              checks
                                                    cycle ahead of its header; headers at least eight
                                                    cycles apart with an area within the limit; words
                                                    only inside a frame, status on the last word, the
-                                                   word count of a good frame; counter events
+                                                   word count of a good frame; counter events; every
+                                                   area byte equal to its wire byte, zero past the
+                                                   frame's last valid byte and at a length field cut
+                                                   after its first byte, and the last word reaching
+                                                   the wire's end or the area's end
 ``jfh_arb_chk``            ``jfh_arb``             cut-through starts only to an idle output and
                                                    between frames; write-port headers only with a
                                                    granted reservation; stable channel beats; drain
@@ -909,11 +1085,14 @@ checker                    bound into              checks
                                                    header and before its retirement
 ``jfh_gapbuf_chk``         ``jfh_gapbuf``          page ownership and conservation, drain reads of
                                                    written rows of held pages, D never after F, a
-                                                   pending loss cleared only at its GAP, and the drain
+                                                   pending loss cleared only at its GAP, the drain
                                                    channel handshake (gap buffer reference, section
-                                                   Checks)
-``jfh_gapbuf_drain_chk``   ``jfh_gapbuf_drain``    list queue depths and head registers, and a list
-                                                   head update landing while its feed is held
+                                                   Checks), and every known list head at a frame's
+                                                   first row with that row's stored header
+``jfh_gapbuf_drain_chk``   ``jfh_gapbuf_drain``    list queue depths and head registers, a list head
+                                                   update landing while its feed is held, and a frame
+                                                   that moves at its decision taking its header row
+                                                   in that cycle
 ``jfh_gapbuf_stream_chk``  ``jfh_gapbuf_drain``    every row read carries its stream's number from
                                                    grant to queue head: the merger takes only rows
                                                    of its own stream, a row of a finished stream is
@@ -938,7 +1117,9 @@ checker                    bound into              checks
 ``jfh_out_chk``            ``jfh_out``             output beats held under backpressure and quiet in
                                                    reset, a constant ``tuser`` within a record, the
                                                    framing and fields of every record kind, both input
-                                                   channels' handshakes, and the feed busy tracking
+                                                   channels' handshakes, the feed busy tracking, and
+                                                   the MSG records of a frame, each with its length
+                                                   field, inside the frame's area
 ``jfh_csr_chk``            ``jfh_csr``             APB requester and slave rules, ``pslverr`` for
                                                    unmapped and read-only accesses, ``FLOOR`` changed
                                                    only while every feed is idle, cycle conversions
@@ -962,11 +1143,19 @@ small top-level testbench and both unit testbenches are then built with
 Verilator line and user coverage. Every test writes its own database.
 ``dv/coverage.sh`` merges them with ``verilator_coverage``, reports each
 unit's figures, lists every line and branch point that no test reached in
-``build/coverage/uncovered.txt`` and lists every cover bin with its count. It
-fails when a suite left no database or a figure cannot be read, and it
-reports a line or branch figure of ``rtl/`` below the target of 90 % as
-missed. The top-level coverage build is compiled at ``-O0`` to keep its
-compile time down.
+``build/coverage/uncovered.txt`` and lists every cover bin with its count.
+The report fails, and with it ``make coverage`` and ``make ci``, when:
+
+* the line or the branch figure of ``rtl/`` as a whole is below 90 %,
+* a cover bin is not hit and not excluded,
+* an exclusion gives no reason, or names a bin that is hit or not in the
+  databases,
+* a suite left no database, a tool is missing, or a figure or the bins
+  cannot be read.
+
+Exclusions are listed in ``dv/coverage_exclusions.tsv``, one bin a line,
+each with its reason after a tab. The top-level coverage build is compiled
+at ``-O0`` to keep its compile time down.
 
 These parts are left out of the figures. No pragma inside ``rtl/`` turns
 coverage off.
@@ -1236,6 +1425,8 @@ bin                                                        reason
                                                            refuse it
 =========================================================  ==================================================
 
+The unreachable bin is the one entry of ``dv/coverage_exclusions.tsv``.
+
 Mutants
 -------
 
@@ -1320,8 +1511,8 @@ M20     The scan direction of the link-read round robin is reversed. In the proo
         build both directions give the same grant, and eqy proves
         ``jfh_gapbuf_link`` equivalent. In the small and large builds only the
         order of link reads waiting in the same cycle changes, which changes no
-        record's content or order, and every drain test passes on it within
-        the drain target.
+        record's content or order, and the drain tests that meet the drain
+        target on the design pass on it with the same idle figures.
 ======  ==========================================================================
 
 ``trim_straddle_inflight`` and ``trim_straddle_serial`` trim short messages

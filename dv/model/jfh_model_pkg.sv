@@ -55,6 +55,8 @@ package jfh_model_pkg;
     int           gap;
     bit           fcs;
     bytes_t       data;
+    // bytes driven in the lanes of the last beat that tkeep leaves out
+    bytes_t       stray;
 
     bit           sent;
     bit           cut_by_reset;
@@ -327,6 +329,8 @@ package jfh_model_pkg;
       frame.framing_error = frame.data.size() < frame.ip_end || frame.flags < 0;
       position = frame.area_offset;
       payload_end = frame.ip_end;
+      // A message gets a MSG record once its 2-byte length is on the wire and the message fits
+      // in the IP total length. get16 returns -1 for a length cut by the frame's end.
       for (int i = 0; i < frame.count; i++) begin
         int length;
         length = (position + 2 <= payload_end) ? get16(frame.data, position) : -1;
@@ -351,6 +355,21 @@ package jfh_model_pkg;
         end
         default: ;
       endcase
+    endfunction
+
+    // The bytes of a message's MSG record. A record of a frame that ends early is completed with
+    // zero bytes past the frame's last byte.
+    function bytes_t message_bytes(jfh_frame frame, int index);
+      bytes_t body;
+      int offset = frame.message_offset[index];
+      for (int i = 0; i < frame.message_length[index]; i++)
+        body.push_back((offset + i < frame.data.size()) ? frame.data[offset+i] : 8'h00);
+      return body;
+    endfunction
+
+    // a bad frame whose tlast came no later than the beat after word 7 may leave no record
+    function bit may_leave_no_record(jfh_frame frame);
+      return !frame.good() && frame.data.size() <= 9 * KEEP_W;
     endfunction
 
     // close holes that the frontier has reached
@@ -533,6 +552,16 @@ package jfh_model_pkg;
       return decision;
     endfunction
 
+    // A refused frame that starts after N still reveals the hole [N, s), which the refusal then
+    // declares lost, so that no quota can stop a feed.
+    function bit reveals_hole(jfh_frame frame);
+      decision_e decision;
+      if (!state[frame.feed].started || frame.line == nlines) return 1'b0;
+      decision = preview(frame);
+      return decision inside {DECIDE_NEW, DECIDE_HEARTBEAT_HOLE} &&
+          earlier(state[frame.feed].expected, frame.seq);
+    endfunction
+
     // pages a frame can need: its header words and area words packed into 256-bit rows
     function int frame_pages(jfh_frame frame);
       int area = frame.ip_end - frame.area_offset;
@@ -652,7 +681,9 @@ package jfh_model_pkg;
       st = state[frame.feed];
       s = frame.seq;
       e = wrap(frame.end_seq());
-      apply_losses(frame.feed, frame.word7_cycle > 0 ? frame.word7_cycle : now);
+      // a refusal is applied after the hole that its own frame reveals
+      apply_losses(frame.feed, (frame.word7_cycle > 0 ? frame.word7_cycle : now) -
+                   longint'(frame.overflow));
       frame.lead_exposed = st.hole_overflow || (st.started && frame.session > st.session &&
                                                 epoch_draining(st, frame));
 
@@ -667,7 +698,11 @@ package jfh_model_pkg;
           st.session  = frame.session;
           st.expected = s;
           st.frontier = s;
+        end else if (frame.good() && reveals_hole(frame)) begin
+          open_hole(frame.feed, st.expected, s);
+          st.expected = s;
         end
+        apply_losses(frame.feed, frame.word7_cycle > 0 ? frame.word7_cycle : now);
         return;
       end
       // a frame that ends bad is counted by its decision and leaves no other trace
@@ -699,6 +734,8 @@ package jfh_model_pkg;
           st.frontier = e;
         end
         DECIDE_FILL: begin
+          // a live head fill that reaches past N carries new data from N on
+          if (earlier(st.expected, e)) st.expected = e;
           st.frontier = e;
           advance_frontier(frame.feed, 1'b1);
         end

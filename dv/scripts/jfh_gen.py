@@ -2536,8 +2536,33 @@ def case_proof_dr2():
     return case
 
 
+def case_proof_switch():
+    case = Case("proof_switch", 113, "proof build, line A only, in each round a hole of two "
+                "messages on each feed with a frame behind it, and the two fills back to back on "
+                "the recovery line")
+    case.globals["FLOOR"] = 2
+    case.globals["RECOV_TIMEOUT"] = 3000
+    feeds = [case.feed(0, 0, first=10, quota=1, hold=0, retries=3),
+             case.feed(1, 0, first=10, quota=1, hold=0, retries=3)]
+    lines = Lines(case)
+    time = 0
+    for round_index in range(16):
+        fills = []
+        for feed in feeds:
+            data = frame(feed, *numbered(case, feed, case.rng.randint(1, 3), 1, 16))
+            time = lines.put(0, time, data) + beats(data) + 10
+            fills.append((feed, *numbered(case, feed, 2, 1, 16)))
+            data = frame(feed, *numbered(case, feed, case.rng.randint(1, 3), 1, 16))
+            time = lines.put(0, time, data) + beats(data) + 10
+        for index, (feed, seq, messages) in enumerate(fills):
+            lines.put(PROOF_REC_LINE, time + 100, recovery(case, feed, seq, messages,
+                                                           2 * round_index + index + 1))
+        time += 400
+    return case
+
+
 def proof_cases():
-    return [case_proof_wrap(), case_proof_dr2()]
+    return [case_proof_wrap(), case_proof_dr2(), case_proof_switch()]
 
 
 # survivor cases: behaviour that mutants of dv/mutants changed while every other test passed
@@ -2901,6 +2926,60 @@ def pool_cases():
     return [case_pool_pressure(), case_pool_race(), case_pool_samecycle()]
 
 
+def cut_frames(case, feed):
+    """Frames cut inside the message area or the framing fields, and lengths past the IP length."""
+    result = []
+    for vlan in (None, 9):
+        area = 66 if vlan is not None else 62
+        for size, cuts in ((13, (-2, 0, 1, 2, 3, 7, 10, 14, 15, 16, 17, 18, 21, 25, 30, 31, 32,
+                                 38, 45, 46, 47, 50, 59)),
+                           (31, (1, 2, 33, 34, 60, 67, 100, 131))):
+            for cut in cuts:
+                seq, m = numbered(case, feed, 4, size, size)
+                good = frame(feed, seq, m, vlan=vlan)
+                result.append((good[:area + cut], good))
+        # a second length whose first byte is not zero, and one that ends an area word
+        for sizes, cut in (((13, 300, 13, 13), 16), ((13, 300, 13, 13), 17),
+                           ((13, 300, 13, 13), 100), ((22, 13, 13, 13), 25),
+                           ((22, 13, 13, 13), 26)):
+            seq = feed.next
+            m = [bytes(case.rng.randrange(256) for _ in range(length)) for length in sizes]
+            for i, body in enumerate(m):
+                feed.store[(feed.session, seq + i)] = body
+            feed.next += len(m)
+            good = frame(feed, seq, m, vlan=vlan)
+            result.append((good[:area + cut], good))
+        # the third length, then the last, runs past the IP total length
+        for lengths in ([13, 13, 200, 13], [13, 13, 13, 14]):
+            seq, m = numbered(case, feed, 4, 13, 13)
+            result.append((frame(feed, seq, m, vlan=vlan, lengths=lengths),
+                           frame(feed, seq, m, vlan=vlan)))
+        seq, m = numbered(case, feed, 4, 13, 13)
+        result.append((frame(feed, seq, m, vlan=vlan, lengths=[13, 13, 13, 200])[:area + 52],
+                       frame(feed, seq, m, vlan=vlan)))
+    return result
+
+
+def case_cut_frame_bytes():
+    case = Case("cut_frame_bytes", 131, "frames cut at chosen bytes of the message area, untagged "
+                "and tagged, each followed by its good copy, cut through on pair 0, and on pair 1 "
+                "right behind the previous good copy, so that they find the output busy")
+    for index in range(2):
+        feed = case.feed(index, index)
+        lines = Lines(case)
+        a, b = pair_lines(feed)
+        time = 0
+        for bad, good in cut_frames(case, feed):
+            start = lines.put(a, time, bad)
+            start = lines.put(b, start + beats(bad) + 6, good)
+            if index == 0:
+                lines.put(a, start + beats(good) + 30, good)
+                time = start + beats(good) + 90
+            else:
+                time = start + beats(good) + 2
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -2939,6 +3018,7 @@ def main():
         case.write(args.folder)
     for case in pool_cases():
         case.write(args.folder)
+    case_cut_frame_bytes().write(args.folder)
 
 
 if __name__ == "__main__":

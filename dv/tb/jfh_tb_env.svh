@@ -17,12 +17,18 @@ class jfh_scoreboard;
   longint        end_bad          [];
   jfh_frame_list by_timestamp     [u64_t];
   bit            check_model_gaps;
+  // the MSG records of a frame with a framing error are checked too, with a frame that ends early
+  // starting no record past its last whole length field and completing the last with zero bytes
+  bit            check_early_end;
   longint        fresh_after      [];
   // records reach the scoreboard this many cycles after they leave the port
   longint        delay;
 
-  // idle cycles between drained records whose frames had ended at least 64 cycles before
+  // idle cycles between drained records with tready high, counted once the later record's
+  // frame has had drain_reach cycles from its ingress tlast to reach the port
   bit            measure_drain;
+  longint        drain_reach;
+  longint        drain_reach_min;
   longint        drain_idle_max;
   longint        drain_count;
   jfh_record     last_record      [];
@@ -40,7 +46,10 @@ class jfh_scoreboard;
     pending = new[npairs];
     last_record = new[npairs];
     latency_limit = 6;
+    drain_reach = DRAIN_REACH;
+    drain_reach_min = -1;
     check_model_gaps = 1'b1;
+    check_early_end = 1'b1;
     clear();
   endfunction
 
@@ -96,17 +105,76 @@ class jfh_scoreboard;
     return first;
   endfunction
 
+  // copies of A and B that start in one cycle share a timestamp, so the earlier end is taken
+  function longint frame_ended(jfh_record record);
+    longint ended = -1;
+    u64_t timestamp = record.user.timestamp;
+    if (!by_timestamp.exists(timestamp)) return -1;
+    foreach (by_timestamp[timestamp].frames[i]) begin
+      jfh_frame frame = by_timestamp[timestamp].frames[i];
+      if (frame.feed != int'(record.user.feed)) continue;
+      if (ended < 0 || frame.last_cycle < ended) ended = frame.last_cycle;
+    end
+    return ended;
+  endfunction
+
+  function void measure_drained(jfh_record record);
+    int p = record.pair;
+    jfh_record previous = last_record[p];
+    longint ended = frame_ended(record);
+    longint reach;
+    longint ready;
+    longint idle;
+    if (ended < 0) return;
+
+    // no drained record may reach the port sooner than the depth that the window assumes
+    reach = record.first_cycle - ended;
+    if (drain_reach_min < 0 || reach < drain_reach_min) drain_reach_min = reach;
+    if (reach < drain_reach)
+      fail($sformatf(
+           "%s: drained %0d cycles after its frame's tlast, sooner than the %0d cycles assumed",
+           record.describe(),
+           reach,
+           drain_reach
+           ));
+
+    if (previous == null || !previous.user.buffered) return;
+    if (record.ready_low_first != previous.ready_low_last) return;
+    ready = previous.last_cycle + 1;
+    if (ended + drain_reach > ready) ready = ended + drain_reach;
+    idle = record.first_cycle - ready;
+    drain_count++;
+    if (idle > 2)
+      note($sformatf(
+           "drain: %0d idle cycles from cycle %0d to %s at cycle %0d (frame tlast at %0d), after %s",
+           idle,
+           ready,
+           record.describe(),
+           record.first_cycle,
+           ended,
+           previous.describe()
+           ));
+    if (idle > drain_idle_max) drain_idle_max = idle;
+  endfunction
+
   function void check_message(jfh_record record, jfh_frame frame);
     int index = int'(model.wrap(record.user.seq - frame.seq));
-    int offset;
     int length;
+    bytes_t expected;
     if (index >= frame.message_length.size()) begin
       if (!frame.framing_error)
         fail($sformatf("%s: frame %s has no such message", record.describe(), frame.describe()));
+      else if (check_early_end && frame.data.size() < frame.ip_end)
+        fail($sformatf(
+             "%s: frame %s ends at byte %0d, before this message's length field or its end within the IP total length",
+             record.describe(),
+             frame.describe(),
+             frame.data.size()
+             ));
       return;
     end
-    offset = frame.message_offset[index];
     length = frame.message_length[index];
+    expected = model.message_bytes(frame, index);
     if (record.user.length != 16'(length)) begin
       fail($sformatf("%s: length differs from the frame's %0d", record.describe(), length));
       return;
@@ -117,14 +185,10 @@ class jfh_scoreboard;
       return;
     end
     for (int i = 0; i < length; i++) begin
-      if (record.data[i] != frame.data[offset+i]) begin
+      if (record.data[i] != expected[i]) begin
         fail($sformatf(
-             "%s: byte %0d is %02x, expected %02x",
-             record.describe(),
-             i,
-             record.data[i],
-             frame.data[offset+i]
-             ));
+             "%s: byte %0d is %02x, expected %02x", record.describe(), i, record.data[i],
+             expected[i]));
         return;
       end
     end
@@ -147,21 +211,7 @@ class jfh_scoreboard;
       jfh_frame source = find(record.user.timestamp, f, record.user.seq, 1'b1);
       if (source != null && fresh_after[f] > 0 && source.first_cycle < fresh_after[f])
         fail($sformatf("%s: a frame from before the feed was enabled again", record.describe()));
-      if (measure_drain && record.user.buffered && source != null && last_record[p] != null &&
-          source.last_cycle + 64 < last_record[p].last_cycle) begin
-        longint idle = record.first_cycle - last_record[p].last_cycle - 1;
-        drain_count++;
-        if (idle > drain_idle_max) begin
-          drain_idle_max = idle;
-          if (idle > 2)
-            note($sformatf(
-                 "drain: %0d idle cycles before %s, after %s",
-                 idle,
-                 record.describe(),
-                 last_record[p].describe()
-                 ));
-        end
-      end
+      if (measure_drain && record.user.buffered) measure_drained(record);
     end
     last_record[p] = record;
 
@@ -186,7 +236,7 @@ class jfh_scoreboard;
                ));
         end else begin
           // a frame that ended with an FCS error still carries its bytes
-          if (!frame.framing_error) check_message(record, frame);
+          if (!frame.framing_error || check_early_end) check_message(record, frame);
           if (measure_latency && pending[p].size() == 0 && !record.user.buffered) begin
             longint latency = record.first_cycle - frame.word7_cycle;
             latency_count++;
@@ -840,13 +890,45 @@ class jfh_env;
     end
     apb.write(feed_reg(f, FEED_CTRL), feed_ctrl_value(setup, enable), expect_error);
     if (expect_error) return;
-    setup.enable = enable;
+    feed_written(f, enable);
+  endtask
+
+  // the model's side of an accepted FEED_CTRL write, at the end of its access phase
+  function void feed_written(int f, bit enable);
+    model.feed_setup[f].enable = enable;
     if (enable) begin
       model.state[f] = new();
       forget_feed(f);
       board.started[f] = 1'b0;
+    end else begin
+      drop_deferred(f);
     end
-  endtask
+  endfunction
+
+  // A frame of the feed that is still deferred behind another line's frame when the disable's
+  // access phase ends is dropped, though its word 7 came before the disable. Only a frame whose
+  // range overlaps a frame still arriving is taken as deferred here, because the other reasons
+  // for a deferral depend on state that the model does not keep per frame.
+  function void drop_deferred(int f);
+    jfh_frame waiting[$];
+    foreach (in_progress[i]) waiting.push_back(in_progress[i]);
+    foreach (delayed[i]) waiting.push_back(delayed[i]);
+    foreach (deferred[i]) waiting.push_back(deferred[i]);
+    foreach (waiting[i]) begin
+      jfh_frame frame = waiting[i];
+      bit held = 1'b0;
+      if (frame.feed != f || frame.enabled_at_start.size() <= f) continue;
+      foreach (in_progress[j]) begin
+        jfh_frame other = in_progress[j];
+        if (other != frame && blocks(other, frame) && model.earlier(frame.seq, other.end_seq()) &&
+            model.earlier(other.seq, frame.end_seq()))
+          held = 1'b1;
+      end
+      if (!held) continue;
+      frame.enabled_at_start[f] = 1'b0;
+      note($sformatf("model: %s, still deferred at the disable, is dropped", frame.describe()));
+    end
+  endfunction
 
   task automatic feed_status(int f, output logic [31:0] value);
     apb.read(feed_reg(f, FEED_STATUS), value);

@@ -557,15 +557,7 @@ class jfh_tests;
   task automatic test_drain();
     env.board.measure_drain = 1'b1;
     test_recovery("drain", 1'b1, 300, 100, 100);
-    note($sformatf(
-         "drain: %0d drained records measured, maximum idle %0d cycles",
-         env.board.drain_count,
-         env.board.drain_idle_max
-         ));
-    if (env.board.drain_count == 0) fail("drain: no drained record was measured");
-    if (env.board.drain_idle_max > 2)
-      fail($sformatf(
-           "drain: %0d idle cycles between drained records, limit 2", env.board.drain_idle_max));
+    drain_report("drain");
   endtask
 
   // test 9: request latency with no hold
@@ -782,6 +774,9 @@ class jfh_tests;
   `include "jfh_tb_tests_pool.svh"
   `include "jfh_tb_tests_random.svh"
   `include "jfh_tb_tests_recovery.svh"
+  `include "jfh_tb_tests_cut.svh"
+  `include "jfh_tb_tests_faults.svh"
+  `include "jfh_tb_tests_line.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -827,6 +822,9 @@ class jfh_tests;
         if (!handled) run_pool(name, handled);
         if (!handled) run_random(name, handled);
         if (!handled) run_recovery(name, handled);
+        if (!handled) run_cut(name, handled);
+        if (!handled) run_faults(name, handled);
+        if (!handled) run_line(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
