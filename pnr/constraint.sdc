@@ -67,14 +67,15 @@ foreach port {rx_arb_word_valid rx_arb_word rx_arb_hdr} {
 }
 
 # Cut-through start and header are formed from the stage-2 flops of
-# jfh_arb_decide (509 and 619 ps in its synthesis, 521 ps through
-# out_arb_idle). jfh_out turns them into its ready outputs in about 470 ps,
-# and jfh_arb_reader and jfh_gapbuf_emit accept a ready up to 2,197 and
-# 2,210 ps at their flops. out_arb_idle leaves flops of jfh_out at 406 ps.
+# jfh_arb_decide (509 and 619 ps in its synthesis) and from out_arb_idle
+# (115 ps more), which leaves flops of jfh_out at 466 ps. jfh_out turns
+# start and header into its ready outputs in about 470 ps, and
+# jfh_arb_reader and jfh_gapbuf_emit accept a ready up to 2,197 and
+# 2,210 ps at their flops.
 foreach port {arb_out_ct_start arb_out_ct_hdr} {
-  dict set port_arrival $port 800
+  dict set port_arrival $port 850
 }
-dict set port_arrival out_arb_idle 560
+dict set port_arrival out_arb_idle 620
 
 # Cut-through words come from the line buffer RAM (218 ps clock to data) and
 # the skid flops of jfh_arb_reader (341 ps in its synthesis), and jfh_out
