@@ -1,6 +1,6 @@
 # Timing repair after clock tree synthesis, in place of the flow's own.
-# Units whose many input ports end at flops need more hold buffers than the
-# flow's cap of 20 % of the cells, so the cap is raised here.
+# Units whose many input ports end at flops can need more hold buffers than
+# the flow's cap of 20 % of the cells, so the cap is raised here.
 repair_timing_helper -max_buffer_percent 50
 
 set_placement_padding -global \

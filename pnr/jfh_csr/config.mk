@@ -9,7 +9,8 @@ export CORE_AREA = 5 5 105 105
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
-# its configuration inputs end at flops, so hold repair needs more buffers than the default cap
+# hold repair after clock tree synthesis with a raised buffer cap; under the present constraints
+# the unit needed 40 hold buffers, well inside the default cap
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))../cts_repair.tcl
 

@@ -9,7 +9,8 @@ export CORE_AREA = 5 5 95 95
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
-# its view inputs end at flops, so hold repair needs more buffers than the default cap
+# hold repair after clock tree synthesis with a raised buffer cap, which its layout under the
+# earlier minimum delays from the ideal clock edge needed (4,492 buffers)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))../cts_repair.tcl
 
