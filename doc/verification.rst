@@ -689,8 +689,7 @@ large_covered_head     large build, feed 14 on both lines of pair 1 and five oth
                        D over the port
 =====================  ==============================================================  =================
 
-On this design every rule test above passes except ``quota_one``, which is
-in the known-failure list with its reason.
+Every rule test above passes on this design.
 
 The line tests also build their frames in the testbench, for feed 0, and
 place each frame and each ``FEED_CTRL`` access phase at a chosen cycle. They
