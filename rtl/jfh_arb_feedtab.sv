@@ -139,9 +139,12 @@ module jfh_arb_feedtab
   logic [NFEEDS-1:0] decide_busy;
   logic [NFEEDS-1:0] read_busy;
   logic [NFEEDS-1:0] write_busy;
+  logic [NFEEDS-1:0] stage2_busy;
+  logic [NFEEDS-1:0] stage3_busy;
   always_comb begin
-    read_busy  = '0;
-    write_busy = '0;
+    read_busy   = '0;
+    stage2_busy = '0;
+    stage3_busy = '0;
     for (int i = 0; i < NRX; i++) begin
       if (lane_tab_read_valid[i]) begin
         read_busy[lane_tab_read_feed[i]] = 1'b1;
@@ -149,19 +152,16 @@ module jfh_arb_feedtab
     end
     for (int l = 0; l < NLANES; l++) begin
       if (lane_tab_valid_s2[l]) begin
-        write_busy[lane_tab_feed_s2[l]] = 1'b1;
+        stage2_busy[lane_tab_feed_s2[l]] = 1'b1;
       end
       if (lane_tab_valid_s3[l]) begin
-        write_busy[lane_tab_feed_s3[l]] = 1'b1;
-      end
-    end
-    decide_busy = read_busy;
-    for (int l = 0; l < NLANES; l++) begin
-      if (lane_tab_valid_s2[l]) begin
-        decide_busy[lane_tab_feed_s2[l]] = 1'b1;
+        stage3_busy[lane_tab_feed_s3[l]] = 1'b1;
       end
     end
   end
+
+  assign decide_busy = read_busy | stage2_busy;
+  assign write_busy  = stage2_busy | stage3_busy;
 
   // old epoch's head hole, captured until the session change is pending
   // The close carries it as a loss range, so its GAP does not wait for a frame behind the hole
