@@ -341,8 +341,10 @@ frame ends good, and it is declared lost at once when it becomes the head
 gap. N becomes s, because the frame's own range is not accepted, and a later
 frame reveals that range as a hole in its turn. If the frame ends bad, the
 hole and N return to what they were. The hole opens only while no other hole
-is open. Otherwise the frame is dropped with no other effect, and a later
-frame reveals the same range once the open holes have closed.
+is open, and a head gap that the refusal of an earlier frame has declared
+lost no longer counts as open. Otherwise the frame is dropped with no other
+effect, and a later frame reveals the same range once the open holes have
+closed.
 
 Each head gap ends in a fill or a GAP record within
 ``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus the rate limiter's wait,
@@ -363,6 +365,12 @@ each of its holes, an SES record carrying the new session follows, and then
 the new epoch's records. Frames of an older session arriving later, for
 example on a lagging line, are stale. The end-of-session flag only marks the
 END record of its frame.
+
+When the buffer refuses the frame or heartbeat that changes the session, it
+still changes the session at its END good. It is dropped and counted as an
+overflow of its line, N becomes s, and the hole [1, s) is declared lost at
+once, as for any refused frame that reveals a hole. A later frame of the new
+session reveals the refused frame's own range in its turn.
 
 At most two epochs are live. Until the SES record of a change has been
 handed to the output, a frame of a session newer than the current one is
