@@ -249,11 +249,14 @@ response that arrives after its gap was declared lost.
 In-order frames are cut through to the output when the feed has nothing
 buffered and the pair's output is idle. Otherwise the frame is written to
 the gap buffer and drained to the output in sequence order. While the GAP
-record of a declared loss of the feed is on its way to the output with
-nothing of the feed buffered, an in-order frame waits until that record has
-been handed to the output unit and is then decided again, so the GAP record
-comes first. The ``buffered`` bit of a record shows which path it took. The
-choice changes latency, never content or order.
+record of a declared loss of the feed, or the SES record of its session
+change, is on its way to the output with nothing of the feed buffered, an
+in-order frame that would be cut through waits until that record has been
+handed to the output unit and is then decided again, so the GAP or SES
+record comes first. An in-order frame that would be written to the buffer
+is written to it and drains after that record.
+The ``buffered`` bit of a record shows which path it took. The choice
+changes latency, never content or order.
 
 First arrival and replay
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -296,7 +299,9 @@ moves to the later of the fill's end and the start of the next kept hole, or
 to N when no hole is left. A fill that ends inside the next kept hole leaves
 the rest of that hole as the head gap. A hole is kept when fewer than two
 kept holes are open at the decision of the frame that reveals it, a hole
-whose fill has not yet ended counting as open. Otherwise it is not kept, and
+whose fill has not yet ended counting as open, and no hole that was not kept
+is open. Once a hole is not kept, no later hole is kept until the feed has
+no open hole and nothing buffered. Otherwise it is not kept, and
 from then on F moves only as far as the data before it has been handed to
 the output. That is, F is the larger of the end of the last kept hole to
 close and D, where D is one past the last sequence of the last frame or GAP
@@ -335,16 +340,23 @@ that closes by fills is counted in ``RECOVERED``. Each request frame is
 counted in ``REQUESTS``.
 
 A frame or heartbeat whose pages the buffer refuses is dropped and counted
-as an overflow of its line. When it reveals a hole (step 6, or step 10 with s
-after N), the hole opens all the same and is counted in ``GAPS`` when the
-frame ends good, and it is declared lost at once when it becomes the head
-gap. N becomes s, because the frame's own range is not accepted, and a later
-frame reveals that range as a hole in its turn. If the frame ends bad, the
-hole and N return to what they were. The hole opens only while no other hole
-is open, and a head gap that the refusal of an earlier frame has declared
-lost no longer counts as open. Otherwise the frame is dropped with no other
-effect, and a later frame reveals the same range once the open holes have
-closed.
+as an overflow of its line, with the one exception below. When it reveals a
+hole (step 6, or step 10 with s after N), the hole opens all the same and is
+counted in ``GAPS`` when the frame ends good, and it is declared lost at
+once when it becomes the head gap. N becomes s, because the frame's own
+range is not accepted. The hole opens only while no other hole is open, and
+a head gap that the refusal of an earlier frame has declared lost no longer
+counts as open. Otherwise the frame is dropped with no other effect, and a
+later frame reveals the same range once the open holes have closed. If the
+frame ends bad, the hole and N return to what they were.
+
+When such a hole opens while nothing of the feed is buffered and the pair's
+output is idle, a refused frame that is not a heartbeat is neither dropped
+nor counted. It waits, like an in-order frame behind a GAP record, until the
+hole's GAP record has been handed to the output unit, and is then decided
+again as an in-order frame. In every other case, and when it is refused
+again, it is dropped, and a later frame reveals its range as a hole in its
+turn.
 
 Each head gap ends in a fill or a GAP record within
 ``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus the rate limiter's wait,
@@ -369,8 +381,9 @@ END record of its frame.
 When the buffer refuses the frame or heartbeat that changes the session, it
 still changes the session at its END good. It is dropped and counted as an
 overflow of its line, N becomes s, and the hole [1, s) is declared lost at
-once, as for any refused frame that reveals a hole. A later frame of the new
-session reveals the refused frame's own range in its turn.
+once, as for any refused frame that reveals a hole, whatever holes of the
+old epoch are open. A later frame of the new session reveals the refused
+frame's own range in its turn.
 
 At most two epochs are live. Until the SES record of a change has been
 handed to the output, a frame of a session newer than the current one is
