@@ -510,9 +510,11 @@ field               width         MSG / END / GAP / SES
 ==================  ============  ==============================================
 ``kind``            2             0 MSG, 1 END, 2 GAP, 3 SES
 ``feed``            FEED_W        the feed
-``seq``             SEQ_W         MSG: its sequence. END: the first sequence
-                                  delivered by the frame. GAP: the first lost
-                                  sequence. SES: zero
+``seq``             SEQ_W         MSG: its sequence. END: s plus the
+                                  number of messages trimmed from the
+                                  frame's start, also when the frame ends
+                                  before it delivers a message. GAP: the
+                                  first lost sequence. SES: zero
 ``length``          16            MSG: payload bytes. END: the number of MSG
                                   records of this frame. GAP, SES: zero
 ``timestamp``       64            MSG, END: the frame's PTP timestamp.
