@@ -219,3 +219,198 @@ and epoch rules).
        duplicate) until the old epoch has drained. The new session's first
        sequences then come back by recovery.
      - top-level ``hazard_sessions``; unit test ``arb_third_epoch``; Murphi three-session plan (counterexample 8)
+
+Review of the amended decision rules
+------------------------------------
+
+The amended rules of the interface specification were reviewed by a reader
+who had only the requirements, the plan, the specification and the
+microarchitecture manual's rules for the drain's hole report: the refusal
+that reveals a hole and the refused session change, the live head fill that
+ends past N, the drain's report of a hole past the hole FIFO, the in-order
+frame that waits for a GAP record, the enable and pair taken at word 7 with
+the disable that waits for frames decided before it, and the short and cut
+frames. The rows below are open. Each gives the fix proposed for the
+specification and the design, and no test covers it yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - label
+     - failing case
+     - severity
+     - proposed fix
+     - covering test or run
+   * - RR-1
+     - Feed 0 with QUOTA_KIB 0, line B disabled, output idle. Line A sends
+       [1000,1002), loses [1002,1004), then sends [1004,1006),
+       [1006,1008) and so on, 60 cycles apart. [1004,1006) lies past N, is
+       refused, opens [1002,1004) and sets N to 1004. After that loss
+       F = N = 1004, so [1006,1008) again lies past N, is refused and opens
+       [1004,1006). Every later frame does the same, and nothing after 1001
+       is ever delivered although each frame arrives good with the output
+       idle.
+     - data loss
+     - A refused frame that reveals a hole opens it and sets N to s as now,
+       then waits in its line buffer until the GAP record of that hole has
+       been handed to the output unit, and is decided again. It then lies
+       at F = N and is cut through as RR-2 proposes.
+     - to be written: top-level ``refuse_one_line``
+   * - RR-2
+     - The case of RR-1 with both lines, B 10 cycles behind A, and
+       app_fh_tready low for 4 cycles from the handover of GAP first=1002
+       count=2. B's [1004,1006), decided after that loss has been applied,
+       is in order and waits for the GAP. When it is decided again the
+       output unit still holds the GAP, so the output
+       is busy, the frame is appended, and the quota refuses it. It starts
+       at N, so it reveals no hole and is dropped. A's [1006,1008) then
+       reveals [1004,1006) and is refused, and the case repeats at every
+       frame. With app_fh_tready high the outcome depends on whether the
+       GAP beat has left before the grant, which is not stated.
+     - data loss
+     - After the wait the frame is cut through behind the GAP: the output
+       unit grants it as idle when the only segment it holds is that GAP.
+     - to be written: top-level ``refuse_gap_grant``
+   * - RR-3
+     - Feed in session S1 with nothing buffered and no hole, QUOTA_KIB 0.
+       A's S2 frame [1,5) is refused. B's copy, 3 cycles behind, waits for
+       A's END because a newer session is arriving. At A's END good the
+       session changes, N becomes 1 and no hole opens, while the SES record
+       has still to come from the drain. B's copy is then decided in order
+       with nothing buffered, no GAP on its way and the output idle, so it
+       is cut through and its MSG and END records reach the port ahead of
+       the SES record.
+     - records out of order
+     - The in-order frame waits for an SES record on its way as it does
+       for a GAP record: while a GAP or SES record of the feed is on its
+       way to the output with nothing of the feed buffered, an in-order
+       frame waits until it has been handed to the output unit.
+     - to be written: top-level ``refuse_session_copy``
+   * - RR-4
+     - S1 has hole [100,110) open and N = 200. A's S2 frame [50,60) is
+       refused. The refusal rule opens a hole only while no other hole is
+       open and otherwise drops the frame with no other effect, so the
+       session stays S1. The session-change rule says the session changes
+       at the frame's END good, N becomes 50 and [1,50) is declared lost,
+       "as for any refused frame that reveals a hole". The two rules give
+       different records (SES and GAP first=1 count=49, or neither).
+     - rules in conflict
+     - State that at a session change the old epoch's holes do not count
+       as open, because the change declares every one of them lost.
+     - to be written: top-level ``refuse_session_hole``
+   * - RR-5
+     - S1 keeps holes [101,102) and [103,104), [105,106) is past the FIFO,
+       and [102,103), [104,105) and [106,110) are buffered. Fills close
+       both kept holes. A's S2 frame [1,5) is decided in cycle t, and in
+       cycle t+1 D reaches 105 and the drain, whose view does not yet show
+       the head lock, reports [105,106). The report is held until the head
+       lock is free, which is at the S2 frame's END good, after the epoch
+       has changed. It is then pushed against the new epoch's F = 5 as the
+       head hole [105,106), the head gap becomes [5,106) while N is 5, and
+       a request first=5 count=101 goes out. If S2 has not passed 106 when
+       that gap is declared lost, GAP first=F count=106-F goes out and the
+       new session's frames up to 105 are dropped as duplicates.
+     - data loss, request past N
+     - The report carries the epoch of the D it was formed from, and
+       jfh_arb ignores a report whose epoch is no longer the feed's.
+     - to be written: top-level ``report_session``
+   * - RR-6
+     - Holes [101,102) and [103,104) are kept, [105,106) is not, and
+       [102,103), [104,105) and [106,110) are buffered. The output is held,
+       so D stays at 101 while fills close both kept holes. Then [110,111)
+       is appended, [111,112) is lost, and [112,113) reveals [111,112). No
+       kept hole is open, so by the rule "a hole is kept when fewer than
+       two kept holes are open" it is kept, and with the FIFO no longer
+       empty the drain never reports [105,106). D stops at 105, the head
+       gap is [105,112), and its loss sends GAP first=105 count=7 and
+       discards the buffered [106,111). The sentence "the block keeps the
+       two oldest open holes" and the head gap's H, the end of the oldest
+       open hole, give [105,106) instead.
+     - data loss
+     - While a hole past the FIFO has not been reported, a newly revealed
+       hole is not kept either. The drain reports each in its turn.
+     - to be written: top-level ``keep_past_fifo``
+   * - RR-7
+     - Pair 0 carries feed 0 (QUOTA_KIB 0) and feed 1, whose drained
+       frames fill the output unit. Feed 0's heartbeat at 1004 is refused
+       and has [1002,1004) declared lost, and app_fh_tready goes low for
+       2 us just after. That GAP cannot be handed over, so feed 0's
+       in-order [1004,1006) waits at the head of line A and its copy at the
+       head of line B. Every later frame of both lines,
+       feed 1's included, waits behind them, and once the header queues are
+       full (24 headers of 96-byte frames arrive in about 0.9 us) both lines
+       drop frames as overflows. Feed 1 loses the same ranges on both
+       lines, although its quota could have buffered them, as the error
+       case "output held by the application" says.
+     - data loss on another feed
+     - The frame waits only when it would otherwise be cut through, that
+       is while the output is idle. With the output busy it is decided at
+       once, and a buffered frame drains after the GAP.
+     - to be written: top-level ``refuse_gap_stall``
+   * - RR-8
+     - Feed 0 with F = N = 100. B loses [100,110), and B's [110,120) of
+       1,400 bytes is appended at cycle t and opens hole [100,110). A's
+       [100,110) of 100 bytes has its word 7 at t+20 and is deferred. A's
+       [110,120) has its word 7 at t+36 and waits behind it. The disable's
+       access phase is at t+37, and B's frame ends bad at about t+168. A's
+       [100,110) is still deferred and is dropped, while A's [110,120) saw
+       the old enable and is decided with it: N is back at 100, so it opens
+       [100,110) and is appended. The disable's drain sends GAP first=100
+       count=10 and then MSG 110 to 119, so a range that arrived good
+       before the disable is reported lost and a later frame of the same
+       line is delivered.
+     - data loss reported by GAP
+     - A frame deferred by step 2 whose word 7 came before the disable's
+       access cycle is decided with the old enable at its holder's END,
+       like every other frame whose word 7 came first. BUSY already covers
+       a frame still to be decided with the old enable.
+     - to be written: top-level ``disable_deferred``
+   * - RR-9
+     - Feed 1 on pair 0 as feed 0 in RR-8, so A's [100,110) of feed 1 is
+       deferred from t+20 to about t+168. Feed 0 on the same pair is idle,
+       and its heartbeat with s = N has its word 7 on line A at t+36,
+       behind that deferred frame. FEED_CTRL of feed 0 is written with
+       ENABLE clear, access phase at t+37. The heartbeat saw the old enable
+       and keeps feed 0 busy until it is decided at about t+168, yet feed 0
+       has nothing to deliver and the drain has no work, for which the
+       register reference promises an idle status 17 cycles after the
+       write, at t+54.
+     - rules in conflict
+     - Add to the 17-cycle condition that no frame of the feed whose word 7
+       came before the write is still waiting to be decided, or count the
+       17 cycles from the last such decision.
+     - to be written: top-level ``disable_busy_wait``
+   * - RR-10
+     - A frame of feed 0 cut to 50 bytes, so its destination IP and port
+       arrive and it ends in word 6. FEED_CTRL of feed 0, or LINE_CTRL of
+       its line, is written with its access phase at the frame's word 5.
+       The frame has no word 7, so the rule that sets the enable against
+       word 7 does not say whether it is counted as malformed or ignored.
+     - outcome unstated
+     - State the cycle at which a frame that ends before word 7 takes the
+       enable and pair, for example its tlast.
+     - to be written: top-level ``short_enable``
+   * - RR-11
+     - F = N = 105. A's [100,110) straddles F, so messages 100 to 104 are
+       trimmed, and is cut through. Its tlast falls inside message 103,
+       after word 8, so the frame ends with an END bad and no MSG record.
+       The END's seq is "the first sequence delivered by the frame", and
+       the frame delivered none.
+     - outcome unstated
+     - State that an END carries s plus the trim as its seq whether or not
+       a MSG record went out.
+     - to be written: top-level ``cut_trimmed``
+
+The reader also worked these rule texts without finding a fault: the live
+head fill that ends past N (step 9), with the other line's copy and a
+straddling frame decided before or after it, END good and bad, and kept and
+unkept holes behind it; the refused frame's END bad, which returns the hole
+and N; the rule that a refused frame opens a hole only while no other hole
+is open, which never puts more than two holes in the FIFO; the drain's hole
+report, held for the head lock and a decision in flight and trimmed to F,
+against a fill that crosses it; the order of a GAP record and an in-order
+frame that waits for it; the enable and pair taken at word 7 for frames on
+the old and the new pair; the short-frame bound of 60 and 64 bytes against
+the field offsets; and the records of a cut frame, with wire bytes, zero
+fill and no record for a message whose length is not whole.
