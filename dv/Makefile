@@ -35,6 +35,8 @@ CUT_TESTS := cut_frame_bytes
 FAULT_TESTS := quota_zero quota_one fill_past_n hole_overtaken
 LINE_TESTS := line_cut_header line_cut_area line_cut_area_buffered line_pair_move \
               line_disable_decided
+REVIEW2_TESTS := report_session keep_past_fifo disable_deferred_top disable_busy_wait short_enable \
+                 cut_trimmed
 # the constrained-random mix runs in CI at seeds 1 to 5, each as a test of its own, and at the
 # seeds after them that found a fault listed in known_failures.txt
 RANDOM_SEEDS := 1 2 3 4 5 6 22 24 30 40 42 46 50 63 67 76 80 102 148 150 161 171 175 189
@@ -50,6 +52,7 @@ SMALL_TESTS += $(RECOVERY_TESTS)
 SMALL_TESTS += $(CUT_TESTS)
 SMALL_TESTS += $(FAULT_TESTS)
 SMALL_TESTS += $(LINE_TESTS)
+SMALL_TESTS += $(REVIEW2_TESTS)
 SMALL_TESTS += $(RANDOM_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \

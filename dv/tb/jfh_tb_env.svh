@@ -909,25 +909,37 @@ class jfh_env;
   endfunction
 
   // A frame of the feed that is still deferred behind another line's frame when the disable's
-  // access phase ends is dropped, though its word 7 came before the disable. Only a frame whose
-  // range overlaps a frame still arriving is taken as deferred here, because the other reasons
+  // access phase ends is dropped, though its word 7 came before the disable. The later frames of
+  // its line wait behind it and are decided with the old enable. A frame is taken as deferred
+  // when a frame of the feed still arriving on another line overlaps its range, opened a hole
+  // that it reaches into, is the feed's first frame or brings a newer session. The other reasons
   // for a deferral depend on state that the model does not keep per frame.
   function void drop_deferred(int f);
     jfh_frame waiting[$];
+    bit line_held[int];
+    jfh_feed_state st = model.state[f];
     foreach (in_progress[i]) waiting.push_back(in_progress[i]);
     foreach (delayed[i]) waiting.push_back(delayed[i]);
     foreach (deferred[i]) waiting.push_back(deferred[i]);
+    waiting.sort() with (item.word7_cycle * 64 + item.line);
     foreach (waiting[i]) begin
       jfh_frame frame = waiting[i];
       bit held = 1'b0;
-      if (frame.feed != f || frame.enabled_at_start.size() <= f) continue;
+      if (frame.feed != f || frame.enabled_at_start.size() <= f || !frame.enabled_at_start[f] ||
+          line_held.exists(frame.line))
+        continue;
       foreach (in_progress[j]) begin
         jfh_frame other = in_progress[j];
-        if (other != frame && blocks(other, frame) && model.earlier(frame.seq, other.end_seq()) &&
-            model.earlier(other.seq, frame.end_seq()))
+        if (other == frame || !blocks(other, frame)) continue;
+        if (model.earlier(frame.seq, other.end_seq()) && model.earlier(other.seq, frame.end_seq()))
+          held = 1'b1;
+        if (!st.started || other.session > st.session) held = 1'b1;
+        if (model.earlier(st.expected, other.seq) && model.earlier(frame.seq, other.seq) &&
+            model.earlier(st.expected, frame.end_seq()))
           held = 1'b1;
       end
       if (!held) continue;
+      line_held[frame.line] = 1'b1;
       frame.enabled_at_start[f] = 1'b0;
       note($sformatf("model: %s, still deferred at the disable, is dropped", frame.describe()));
     end
