@@ -742,6 +742,79 @@ line_disable_decided    line B carries [s, s+3), and line A's copy (B good, B wi
 
 All of them pass on this design.
 
+The review tests take the cases of the review of the amended decision rules
+(design review, RR-5 to RR-11) to the top level. They build their frames in
+the same way, for feeds 0 and 1 of pair 0, and keep the spacing of each
+case. Except in ``cut_trimmed``, whose rounds follow each other on one feed,
+every round starts from a feed that was disabled until idle and enabled
+again. Each round checks the records of its own frames, and what it added to
+the counters, against values taken from the specification, and every record
+and counter is also scored against the model.
+
+====================  ==============================================================  ==================
+test                  what it checks                                                  covers
+====================  ==============================================================  ==================
+report_session        session S1 keeps the holes [101,102) and [103,104), [105,106)   Session change,
+                      lies past the hole FIFO, and [102,103), [104,105) and           Gaps and recovery
+                      [106,110) are buffered. Line B's head fill [101,105) closes
+                      both kept holes, and line A's frame [1,5) of a newer session
+                      has its word 7 from 4 cycles before to 40 cycles after the
+                      fill's ``tlast`` (45 rounds), a range that holds the cycle
+                      in which the drain reports [105,106). The stream
+                      is 100 to 104, GAP first=105 count=1, 106 to 109, SES, and
+                      1 to 14 of the new session, whose last frame comes after
+                      ``hold_ns + (retries + 1) * RECOV_TIMEOUT``. No request is
+                      sent, ``FEED_GAPS`` adds 3, ``FEED_RECOVERED`` 2 and
+                      ``FEED_LOST`` 1
+keep_past_fifo        the output is held from the start of the round, and line A's    Gaps and recovery
+                      one-message frames [94,95) to [100,101) fill the output unit.
+                      Holes [101,102) and [103,104) are kept and [105,106) is not,
+                      line B fills both kept holes, and line A appends [110,111)
+                      and reveals [111,112) with [112,113). The output is released
+                      300, 500 or 1,500 cycles into the round. With the server
+                      silent the stream is 94 to 104, GAP first=105 count=1, 106
+                      to 110, GAP first=111 count=1 and 112, after the requests
+                      first=105 count=7 and first=111 count=1, and
+                      ``FEED_RECOVERED`` and ``FEED_LOST`` add 2 each
+disable_deferred_top  feed 0 at F = N = 100. Line B's [110,120) of 1,402 bytes has    Events that meet,
+                      its word 7 in cycle t, opens [100,110) and ends with an FCS     Enable and
+                      error at t+168. Line A's [100,110) has its word 7 at t+20 and   disable
+                      is deferred behind it, and A's [110,120) has its word 7 at
+                      t+36. ``FEED_CTRL`` clears ENABLE 1, 2, 3 or 20 cycles after
+                      that. A's [100,110) is still deferred when the access phase
+                      ends and is dropped uncounted, while A's [110,120) saw the old
+                      enable and opens [100,110) at B's END bad. The stream is GAP
+                      first=100 count=10 and 110 to 119, all before ``BUSY`` reads
+                      clear, and ``FEED_GAPS`` and ``FEED_LOST`` add 1 each
+disable_busy_wait     feed 1 takes the shape of ``disable_deferred_top``, and feed 0  Feed enable and
+                      on the same pair, started and idle, has a heartbeat at N with   refusal rules
+                      its word 7 on line A at t+36, behind feed 1's deferred frame.
+                      ``FEED_CTRL`` of feed 0 clears ENABLE 1, 2 or 3 cycles later.
+                      Feed 0 has nothing to deliver and the drain no work, so
+                      ``FEED_STATUS`` read with its setup phase 17 cycles after that
+                      access phase must show feed 0 idle
+short_enable          a frame of feed 0 cut to 50 bytes, so that it ends in word 6    Matching,
+                      after its destination IP and port. ``FEED_CTRL`` or             Events that meet
+                      ``LINE_CTRL`` sets or clears ENABLE with its access phase in
+                      the cycle of word 1 to word 9 of the frame (36 rounds). The
+                      frame reaches no counter but ``LINE_MALFORMED``, at most once,
+                      and leaves no record. Which enable it takes is not specified,
+                      so the log gives the outcome of every round and the model
+                      follows it
+cut_trimmed           F = N = n, and line A's [n-5, n+5) of ten 4-byte messages is    Records
+                      cut through with its first five messages trimmed. It is cut
+                      inside message n-2 (after 81 to 85 bytes), inside message n
+                      (93 to 97) or inside message n+1 (99 to 103), and its good
+                      copy follows. Every cut frame ends with END bad, framing
+                      error and seq n, after the MSG records of the messages whose
+                      length is whole, and adds 5 to ``LINE_TRIMMED``
+====================  ==============================================================  ==================
+
+``disable_busy_wait`` fails on this design, on the fault given in the
+known-failure list, and the other five pass. In ``short_enable`` each frame
+takes the enables as they stand in the cycle of its ``tlast``. A write whose
+access phase comes before word 6 is seen, and one in word 6 or later is not.
+
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
