@@ -636,9 +636,9 @@ counter LO read and an event                the read returns the value before th
                                             the latched HI matches it
 APB write to a feed or line enable, or to   the frame sees the new enable and pair when the
 a feed's pair with its enable, and a frame  write's access cycle comes before the cycle of the
-of that feed or line                        frame's word 7, and the old ones otherwise. A
-                                            frame that ends before word 7 sees those of the
-                                            cycle of its ``tlast``
+of that feed or line                        frame's word 7, and the old ones otherwise. For
+                                            a frame that ends before word 7, the cycle of its
+                                            ``tlast`` takes the place of word 7
 disable during a frame of the feed          the frame in flight completes or aborts normally,
                                             and no later frame is decided. A frame decided
                                             with the old enable is delivered, or counted,
