@@ -797,10 +797,9 @@ short_enable          a frame of feed 0 cut to 50 bytes, so that it ends in word
                       after its destination IP and port. ``FEED_CTRL`` or             Events that meet
                       ``LINE_CTRL`` sets or clears ENABLE with its access phase in
                       the cycle of word 1 to word 9 of the frame (36 rounds). The
-                      frame reaches no counter but ``LINE_MALFORMED``, at most once,
-                      and leaves no record. Which enable it takes is not specified,
-                      so the log gives the outcome of every round and the model
-                      follows it
+                      frame takes the enables of its ``tlast`` cycle: it is counted
+                      in ``LINE_MALFORMED`` when both are set there and ignored
+                      otherwise, reaches no other counter and leaves no record
 cut_trimmed           F = N = n, and line A's [n-5, n+5) of ten 4-byte messages is    Records
                       cut through with its first five messages trimmed. It is cut
                       inside message n-2 (after 81 to 85 bytes), inside message n
@@ -811,9 +810,7 @@ cut_trimmed           F = N = n, and line A's [n-5, n+5) of ten 4-byte messages 
 ====================  ==============================================================  ==================
 
 ``disable_busy_wait`` fails on this design, on the fault given in the
-known-failure list, and the other five pass. In ``short_enable`` each frame
-takes the enables as they stand in the cycle of its ``tlast``. A write whose
-access phase comes before word 6 is seen, and one in word 6 or later is not.
+known-failure list, and the other five pass.
 
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``

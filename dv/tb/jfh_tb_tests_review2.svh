@@ -505,9 +505,9 @@
 
   // A frame of feed 0 on line 0 cut to 50 bytes ends in word 6, after its destination IP and
   // port, before its sequence. The write's access phase falls offset cycles after its first beat,
-  // from word 1 to word 9. The specification leaves open which enable such a frame takes, so the
-  // round only records whether it was counted as malformed or ignored. It must reach no counter
-  // but LINE_MALFORMED, at most once, and leave no record.
+  // from word 1 to word 9. The frame takes the enables of its tlast cycle, so it is malformed
+  // when both are set there and ignored otherwise. It reaches no other counter and leaves no
+  // record.
   task automatic review2_short_round(int kind, int offset, u64_t s, ref string outcome);
     bit feed_on = kind != REVIEW2_FEED_ON;
     bit line_on = kind != REVIEW2_LINE_ON;
@@ -521,6 +521,7 @@
     review2_feed_counts_t counts_end;
     longint overflows[2];
     longint access;
+    bit expect_malformed;
     string round = $sformatf("short enable: %s, access at word %0d of a 50-byte frame",
                              review2_write_name(kind), offset);
 
@@ -558,20 +559,19 @@
       fail($sformatf("%s: line 0 overflows +%0d", round, overflows[1] - overflows[0]));
     review2_feed_compare(round, 0, counts_start, counts_end, review2_feed_counts_t'{0, 0, 0, 0});
     if (review2_frame_records(0, cut, from) != 0) fail($sformatf("%s: records of the frame", round));
+    // the frame ends in word 6, so a write whose access comes before that cycle is seen
+    expect_malformed = (offset < 6) ? !(kind == REVIEW2_FEED_OFF || kind == REVIEW2_LINE_OFF) :
+                                      !(kind == REVIEW2_FEED_ON || kind == REVIEW2_LINE_ON);
     case (end_counts[4] - start_counts[4])
       0: outcome = "ignored";
       1: outcome = "malformed";
-      default: begin
-        outcome = "counted twice";
-        fail($sformatf("%s: line 0 malformed +%0d", round, end_counts[4] - start_counts[4]));
-      end
+      default: outcome = "counted twice";
     endcase
-    note($sformatf("%s: %s, the model %s", round, outcome,
-                   (model_end[4] != model_start[4]) ? "malformed" : "ignored"));
-    // the model follows the outcome seen, which the specification leaves open
-    if (end_counts[4] - start_counts[4] <= 1)
-      env.model.line_malformed[0] += (end_counts[4] - start_counts[4]) -
-          (model_end[4] - model_start[4]);
+    if (end_counts[4] - start_counts[4] != longint'(expect_malformed))
+      fail($sformatf("%s: line 0 malformed +%0d, expected +%0d", round,
+                     end_counts[4] - start_counts[4], expect_malformed));
+    note($sformatf("%s: %s", round, outcome));
+    env.model.line_malformed[0] += longint'(expect_malformed) - (model_end[4] - model_start[4]);
   endtask
 
   task automatic test_short_enable();
