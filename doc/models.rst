@@ -9,8 +9,8 @@ C that rumur generates is compiled with ``gcc -O2 -mcx16``. Idle fields
 (empty queue slots, free locks and their saved values, consumed list entries)
 are undefined so that they do not multiply the states.
 
-``model/run.sh`` builds and runs both models in ``build/model`` and exits
-non-zero when either reports an error. Its second argument is the number of
+``model/run.sh`` builds and runs both models, each once per plan, in
+``build/model`` and exits non-zero when any run reports an error. Its second argument is the number of
 checker threads (2 by default). The models are not part of CI.
 
 Results
@@ -36,15 +36,17 @@ Feed model
 ----------
 
 The model contains one feed, lines A and B of its pair and the recovery line.
-It runs with three publisher plans, chosen by the constant ``PLAN``. In the
+It runs with four publisher plans, chosen by the constant ``PLAN``. In the
 first the publisher sends [1,2), [2,4), a heartbeat that carries 4, [4,5),
 and a frame [1,2) of a second session, and the hole FIFO holds two holes. In
 the second it sends [1,2), [2,3), [3,4), [4,5) and [5,6), and the hole FIFO
 holds one hole, so that two holes already overflow it. In the third it sends
 [1,2) of session 1, [1,2) and [2,3) of session 2 and [1,2) of session 3, so
-that a third session can meet an old epoch that is still draining. Each
-live line delivers the plan in order or loses any frame of it, and every
-frame ends good or bad. The retransmit server answers with any range of one
+that a third session can meet an old epoch that is still draining. In the
+fourth the two lines are framed differently: A carries [1,2), [3,4) and a
+heartbeat that carries 5, and B carries [1,2) and [2,5), so that B's second
+frame can be a live head fill that ends past N. Each live line delivers its
+plan in order or loses any frame of it, and every frame ends good or bad. The retransmit server answers with any range of one
 or two messages of the current session while a committed hole is open, at
 most twice. jfh_recover is reduced to a loss declaration that may come at any
 time while a committed hole is open, even under the head lock, which covers
@@ -53,12 +55,28 @@ carries the epoch and the F of the committed view, and jfh_arb decides it
 when the head lock is free. The output grant is a free choice at every
 decision.
 
+The buffer quota refuses any frame that would be buffered (an append, a
+marker, a fill or a session change) as a free choice, up to ``QMAX`` frames in
+a run, and always while the lists are full. A refusal declares the committed
+head gap lost at once. A refused append or heartbeat that starts after N
+opens hole [N, s) with a lose mark, moves N to s and holds the tail lock until
+its END, when no other hole is open (a hole that a fill in flight closed
+counting as open, and a head gap that an earlier refusal declared lost or
+that carries the lose mark not counting). A refused session change takes
+both locks, changes the session at its END good, moves N to s and opens
+[1, s) with a lose mark. Every other refused frame is dropped. In the fourth
+plan the feed may also be disabled once while traffic runs. No later frame
+is decided, and once no frame holds a lock and any epoch close has finished,
+every hole is declared lost and the drain gives a GAP record for every range
+up to N that no buffered frame covers.
+
 The state holds the feed fields of jfh_arb: N, F_fill, the drain point D with
 its epoch, the hole FIFO and its overflow flag, gap_hi, the session and the
 epoch, the head and tail locks with the values their decisions replaced, and
-the backlog. jfh_recover contributes one pending declaration with its tag. jfh_gapbuf contributes the fill list and the
-buffered list with up to three entries each, the pending loss and the epoch
-close. A consumer at the output keeps the next sequence it expects per
+the backlog. jfh_recover contributes one pending declaration with its tag
+and whether a refusal made it. jfh_gapbuf contributes the fill list and the
+buffered list with up to three entries each, the pending loss, the epoch
+close and the disable close. A consumer at the output keeps the next sequence it expects per
 session.
 
 ======================================  ==========================================
@@ -70,20 +88,25 @@ without a GAP                           leaves its list) and every GAP must star
                                         at the consumer's next sequence
 an SES record closes a complete epoch   at the SES record the consumer has reached
                                         the old epoch's N
+a disable leaves no hole without a GAP  when the disable's drain has finished, the
+                                        consumer has reached the N of the feed
 no lock or buffered frame is orphaned   a held lock belongs to the first frame of
                                         its line, and at the end of traffic both
                                         locks are free, the backlog is zero and
                                         every accepted sequence was delivered
-no deadlock                             deadlock detection in mode ``stuck``, with
-                                        one rule that keeps the finished state
-                                        live
+no deadlock, and every hole ends in a    deadlock detection in mode ``stuck``, with
+fill or a GAP                           one rule that keeps the finished state
+                                        live, and that state requires an empty
+                                        hole FIFO with no overflow
 F stays within the feed                 F is at or before N except while an epoch
                                         closes or the hole FIFO has overflowed
 unexpected messages                     assertions on a lock taken twice, a pop of
                                         an empty hole FIFO, a drained frame that
                                         starts past D, an empty head gap, a hole
-                                        report without a hole, a full list, and an
-                                        aborted fill whose holes no longer fit
+                                        report without a hole, a full list, an
+                                        aborted fill whose holes no longer fit,
+                                        and a refused frame's hole that does not
+                                        fit
 ======================================  ==========================================
 
 Cover points report the cut-through, head fill, recovery fill, marker and
@@ -91,8 +114,13 @@ session-change decisions, aborted cut-through and fill frames, a frame that
 waits behind a lock, both locks held by different lines, a fill decided under
 the tail lock of the other line, hole FIFO overflow, a hole pushed out by an
 aborted fill, a drain hole report, a dropped loss declaration, a third
-session refused while the old epoch drains, GAP and SES records, and a feed
-delivered to the end of its plan. Covers that a plan cannot reach are removed
+session refused while the old epoch drains, GAP and SES records, a feed
+delivered to the end of its plan, a live head fill past N and its abort, a
+refused fill, a refused first frame, a refused frame that opens a hole, one
+that opens it behind a head gap an earlier refusal declared lost and one
+that another open hole keeps closed, a refused session change, an old-epoch
+GAP that no buffered entry ends, and at a disable an undecided frame dropped,
+holes and a refused frame's hole open at the close, and its GAP records. Covers that a plan cannot reach are removed
 from its run.
 
 Decisions made in the model
@@ -140,6 +168,34 @@ Decisions made in the model
   prevents, a loss of a hole that was never requested, is a matter of the
   recovery policy, so the model checks the tagged rule but has no
   counterexample for it.
+* A refused frame is refused at its decision, after the deferrals of step 2.
+  A refused append or heartbeat that may open a hole therefore waits for the
+  tail lock, and a refused session change for both locks, as the frames that
+  the buffer takes do.
+* "A head gap that the refusal of an earlier frame has declared lost" is
+  read literally. The refusal of a frame declares the head gap lost, but the
+  same frame still finds that gap open and opens no hole of its own. A hole
+  opened by a refused frame counts as declared once it is the head gap,
+  because it is declared lost at once.
+* The first frame after enable is started by step 3 before the buffer is
+  asked, so a refused first frame starts the feed with N and F at s and
+  takes the tail lock until its END. Its END bad returns the feed to not
+  started. The Interface specification does not say whether a refused first
+  frame starts the feed.
+* A live head fill that ends past N (step 9) takes both locks, closes every
+  hole in the FIFO and past it, sets F_fill and N to e and goes to the fill
+  list trimmed to F. Its END bad restores the feed fields that the locks
+  saved.
+* An in-order frame (step 8) waits while a GAP record of a declared loss or
+  an epoch close is on its way with nothing of the feed buffered, and is
+  then decided again. The epoch close was added after counterexample 10.
+* An epoch close gives a GAP record for every old-epoch range up to the old
+  N that no buffered entry covers, whether or not a buffered entry ends it.
+  Before the refused frame's hole, every hole other than the head hole ended
+  at a buffered entry.
+* The disable's close waits until no frame holds a lock and any epoch close
+  has finished. A declaration pending at the disable is dropped, because the
+  disable declares every hole lost.
 
 Left out
 ~~~~~~~~
@@ -151,25 +207,47 @@ Left out
 * Only the third plan lets a frame of a later session start the feed. The
   first and second plans start on session 1, because with later starts the
   first plan passed 11 million states and was cut down.
-* The declaration of jfh_recover is formed only while the head lock is free,
-  as the view that jfh_recover reads allows. In the first and second plans
-  it is decided in the same step, as jfh_arb takes an offer in the cycle it
-  sees it. Only the third plan keeps a declaration pending across fills and
-  session changes, because a pending declaration in the first plan took the
-  run past 7 million states.
+* The declaration of jfh_recover on a timeout is formed only while the head
+  lock is free, as the view that jfh_recover reads allows. In the first,
+  second and fourth plans it is decided in the same step, as jfh_arb takes
+  an offer in the cycle it sees it. Only the third plan keeps such a
+  declaration pending across fills and session changes, because a pending
+  declaration in the first plan took the run past 7 million states. The
+  declaration that a refusal makes stays pending in every plan until the
+  head lock is free.
 * The third plan has four frames. With a fifth frame of session 3 the run
   passed 6 million states and seven minutes and was cut down.
-* Feed disable and enable, quota floors, other feeds of the pair, output
-  stalls and line-buffer overflow are not modeled.
+* Quota refusals by free choice run only in the third and fourth plans (one
+  and two refusals). In the first and second plans a frame is refused only
+  while the lists are full, because one free refusal took the first plan
+  past 11 million states after three minutes with 2 million queued, and it
+  was cut down. A refused heartbeat and a refused frame behind a declared
+  head gap are therefore reached only in the fourth plan, and a refused
+  session change only in the third.
+* The disable runs only in the fourth plan, which has no session change, so
+  a disable that meets an epoch close is not explored. Enable after a
+  disable, quota floors, other feeds of the pair, output stalls and
+  line-buffer overflow are not modeled.
 * The hole FIFO overflow is reached only with the second plan, whose FIFO
-  holds one hole. The second plan has no heartbeat and no session change.
+  holds one hole, and in the fourth plan when a refused frame's hole and a
+  second hole meet. A refused frame's hole is opened only when it fits in
+  the FIFO together with the holes that a fill in flight closed, which in
+  the second plan means only when no fill is in flight (case 15). The second
+  plan has no heartbeat and no session change.
+* The model checks safety and the finished state. A hang in which frames go
+  on arriving and every later frame is refused (a quota below every frame
+  on a feed that one line carries) cannot show in a finite plan, because
+  losing every frame is a legal outcome of the model.
 
 Feed table pipeline model
 -------------------------
 
 The model contains the table entry of one feed (N, F_fill, the end of the
-open hole, the head and tail locks with their ranges and the values they
-replaced) and the drain point D, with the stages of ``jfh_arb`` as built: a
+kept hole, the overflow flag, the head and tail locks with their ranges and
+the values they replaced), the drain point D, the buffered sequences not yet
+handed over, the drain's hole report on its way to ``jfh_arb`` and a
+declared loss whose GAP record has not been handed over, with the stages of
+``jfh_arb`` as built: a
 line reads the entry in one cycle, fires in the next (s1), is classified in
 the one after (s2) and writes at the end of the third (s3). There is no
 forwarding. Every cycle is one rule, in this order:
@@ -178,53 +256,103 @@ forwarding. Every cycle is one rule, in this order:
    in the stages may end too, and its END then travels with its write.
 #. Decisions at s3 are resolved and written. A deferred frame returns to its
    line, and a frame that ended bad before its write changes nothing.
-#. Decisions at s1 are classified on the entry they read.
+#. Decisions at s1 are classified on the entry they read, with D, the
+   backlog and the loss as they stood at the read.
+#. A pending hole report waits while the head lock is held. Once it is free,
+   the report holds every new decision of the feed back, and it is pushed
+   as the kept hole from F, or dropped when it ends at or before F, in the
+   first cycle in which no decision is at s1 or s2. The push is a write of
+   the entry.
+#. A loss declaration of the committed head gap may be taken when the head
+   lock is free, no decision is at s1 or s2, no line is ready to fire and no
+   earlier loss is on its way. It pops the hole, moves F_fill as a fill that
+   closes it would, and is a write of the entry.
 #. One ready line fires, unless a decision that writes the entry is at s2 or
-   s3, or the line's read took place in a cycle in which the entry was
-   written. The line is chosen freely, which covers the arrival order that
-   ``jfh_arb`` uses between the recovery lane and the pair.
-#. D may move up to the committed F_fill.
+   s3, a hole report holds the feed, or the line's read took place in a cycle
+   in which the entry was written. The line is chosen freely, which covers
+   the arrival order that ``jfh_arb`` uses between the recovery lane and the
+   pair.
+#. The drain may hand over the loss's GAP record when D is at its start, or
+   the buffered sequence at D. With the overflow flag set, no kept hole and
+   the head lock free in the entry as it stood at the start of the cycle, it
+   may instead report the range from D to the lowest buffered sequence,
+   while no other report is on its way. The overflow flag clears when no
+   hole is kept and nothing is buffered.
 #. New frames arrive or are lost, and every waiting line reads the entry as
    it stood in this cycle.
 
 A decision that drops or defers a frame writes nothing and holds nothing
-back. Lines A and B each carry [1,2), [2,3) and [3,4), and the recovery line
-a response [1,2) while a hole is open, so headers of the three lines reach
-the same feed zero to three cycles apart in every order, ENDs fall between a
-read and its write, and a frame of one line can lie inside the hole that a
-tail-lock frame of the other line opened.
+back. An in-order decision is deferred while a loss is on its way with
+nothing buffered, and is cut through only when nothing was buffered at its
+read. The model runs three plans, chosen by the constant ``PLAN``.
+
+* In the first, lines A and B each carry [1,2), [2,3) and [3,4), and the
+  recovery line a response [1,2) while a hole is open, so headers of the
+  three lines reach the same feed zero to three cycles apart in every order,
+  ENDs fall between a read and its write, and a frame of one line can lie
+  inside the hole that a tail-lock frame of the other line opened.
+* In the second, [1,3) is a hole past the FIFO with [3,4) buffered and N at
+  4. Line A and the recovery line each carry [1,2) and [2,3), so the drain's
+  report of the hole meets head fills in every stage, under the head lock
+  and after the fill has moved F.
+* In the third, [1,2) is the kept hole of a refused frame, nothing is
+  buffered and N is 2. Lines A and B carry [2,3) and the recovery line a
+  response [1,2), so the loss declaration and its GAP record meet in-order
+  frames in every stage.
 
 At every write the model classifies the frame again on the entry as it
-stands and requires the same outcome, and requires the write of the
-snapshot's outcome to equal the atomic decision on that entry. It also checks
-that no two writes land in one cycle, that no sequence is accepted twice by
-decisions that stand, and that a held lock belongs to a frame in flight.
-Each cycle has a step in which nothing happens, so only these safety
-properties are checked and deadlock detection is off.
+stands, with D, the backlog and the loss as they stood at the read, and
+requires the same outcome, and requires the write of the snapshot's outcome
+to equal the atomic decision on that entry. It also checks that no two writes
+land in one cycle, that no sequence is accepted twice by decisions that stand
+while no hole is open past the FIFO, that a cut-through frame starts at D,
+so that every record of the feed before it has been handed over, that F lies
+at or before N and before the end of the kept hole, and that a held lock
+belongs to a frame in flight. Each cycle has a step in which nothing
+happens, so only these safety properties are checked and deadlock detection
+is off.
+
+With a hole past the FIFO, F follows D, so a fill can accept a range that is
+already buffered, or that the drain handed over after the fill's read. The
+drain skips the covered copy, which the feed model checks, so the pipeline
+model allows a second acceptance of such a sequence (case 14).
 
 ==============================================  ====================================
 variant                                         result
 ==============================================  ====================================
-as built                                        passed
+as built, each plan                             passed
 no hold behind a writing decision               decision differs from the current
                                                 entry, case 5
 read in the cycle of a write not held back      decision differs from the current
                                                 entry, case 6
 a duplicate inside a held tail frame's hole     decision differs from the current
 dropped, not deferred                           entry, case 9
+hole report pushed while a decision is at s1    write differs from the atomic
+or s2, second plan                              decision, case 12
+hole report not dropped when it ends at or      F at the end of the kept hole,
+before F, second plan                           case 13
+hole report pushed while the head lock is       passed
+held, second plan
+in-order frame not deferred while a loss is on  cut-through frame overtakes a record
+its way, third plan                             of its feed, case 11
 ==============================================  ====================================
 
 The failing variants are not shipped. The first two are obtained by removing
 the hold or the ``dirty`` test from the firing step, and show that the checks
 catch a missing hold. They were run on the earlier plan, in which each live
 line carried [1,2) and [2,4). The third removes the deferral of step 11's
-drop from the classification and was run on the plan of three frames.
+drop from the classification and was run on the plan of three frames. The
+last four change one condition each and were run on the present model. The
+wait of a hole report for the head lock is not needed in the second plan.
+Without it, a fill's END bad removes a hole that was pushed under its lock,
+and the drain reports the hole again.
 
 Counterexamples
 ---------------
 
-Each case is written as a directed top-level test. Observed is what the model
-showed with the rule as it stood.
+Cases 1 to 9 are each written as a directed top-level test. Cases 10 to 15
+have no test yet. Observed is what the model showed with the rule as it
+stood.
 
 1. **Fill into the hole of a frame that then aborts.** Stimulus: A sends
    [1,2) good and then [4,5) with an FCS error and a long message, so that
@@ -311,3 +439,95 @@ showed with the rule as it stood.
    both lines at B's END bad, against the rule that a winner's END bad never
    loses what the other line delivered. The unit tests ``arb_end_race`` and
    ``arb_random_recovery_s10`` cover it.
+
+10. **In-order frame ahead of the SES record of a refused session change.**
+    Stimulus, with the third plan: A's [1,2) of session 1 cuts through, and B
+    loses it. The quota refuses A's [1,2) of session 2, which changes the
+    session at its END good with N at 1, opens no hole and leaves nothing of
+    the feed buffered. B's [1,2) of session 2 then arrives. Expected: the SES
+    record, then B's frame. Observed with the wait of an in-order frame
+    limited to the GAP record of a declared loss, as the Interface
+    specification states it (Decisions): B's frame was in order with
+    nothing buffered, so it cut through, and a message of session 2 was
+    committed before the SES record. The same holds for the GAP records of
+    the old epoch's holes, which a refused session change also leaves with
+    nothing behind them. The specification is silent here. The model now
+    holds an in-order frame back while an epoch close is on its way with
+    nothing buffered, and the specification needs the same sentence.
+
+11. **In-order frame ahead of the GAP record of a refused frame's hole.**
+    Stimulus, with the fourth plan: A's [1,2) cuts through, and B loses it
+    and delivers [2,5). The quota refuses A's [3,4), which opens hole [2,3)
+    with N at 3. The hole is declared lost at once, F moves to 3 and nothing
+    is buffered. B's [2,5) is then in order with its first message trimmed.
+    Expected: B's frame waits until GAP first=2 count=1 has been handed over,
+    then cuts through [3,5). Observed without that wait: [3,5) was committed
+    ahead of the GAP record. The Interface specification has the rule
+    (Decisions), and the run confirms it is needed. The third plan of the
+    pipeline model shows the same at cycle level when the wait is removed.
+
+12. **Drain hole report pushed while a decision is in flight.** Stimulus,
+    with the second pipeline plan: [1,3) is a hole past the FIFO and [3,4)
+    is buffered. A's [1,2) is a head fill that ends good, F_fill moves to 2
+    and the drain hands the frame over (D 2). A's [2,3) reads the entry, which
+    shows no kept hole, and fires. The drain reports hole [2,3), and
+    ``jfh_arb`` pushes it while A's decision is at s2. Expected: the report
+    waits for A's write and is then dropped, because F is 3. Observed
+    without the hold: A's write, formed from a snapshot without the hole,
+    moved F_fill to 3 and did not pop the kept hole [2,3), so F reached the
+    end of an open hole and the write differed from the atomic decision.
+
+13. **Drain hole report pushed below F.** Stimulus, with the second
+    pipeline plan: A's [1,2) is a head fill that ends good and is handed
+    over (D 2). A's [2,3) is written as a head fill (F_fill 3) in the cycle
+    in which the drain, from the view at the start of that cycle, reports
+    [2,3). The report waits for A's head lock and is pushed at A's END good.
+    Expected: the report ends at F and is dropped. Observed when the report
+    is pushed as it came: the kept hole ended at F, so the head gap [F, H)
+    was empty and a request for it would have a count of zero, or in serial
+    arithmetic one that reaches past N.
+
+14. **Fill of a hole past the FIFO and the range that follows it.** Stimulus,
+    with the third pipeline plan run with [2,3) and [3,4) on each live line:
+    the recovery line's fill [1,2) is written and ends bad in the cycle in
+    which B's append [3,4) is written. B's append, read while no hole was
+    kept, meets the restored hole [1,2), so its hole [2,3) lies past the
+    FIFO. The loss of [1,2) is declared (F_fill 2). A's [2,3) is a head fill
+    and moves F_fill to 3, and A's [3,4) then reads F = 3 and is a head fill
+    of the range that B buffered. Observed: [3,4) was accepted twice. The
+    drain skips the covered copy, so the records are right, but the
+    Interface specification (Gaps and recovery) gives F as the larger of the
+    end of the last kept hole to close and D, which is 2 here, so A's [3,4)
+    lies between F and N and is a duplicate (step 11), counted in
+    ``LINE_DUPLICATES``. The model, like the plan, moves F_fill with a fill of
+    a hole that is not kept. With the specification's F, a second copy of
+    A's [2,3) would itself be a head fill accepted twice, and the
+    specification does not say that such a frame is accepted and skipped.
+    Either the specification or the design must change, and until then the
+    counters of such a frame differ. The same run showed that D can move
+    between a decision's read and its write while a hole is not kept. A
+    frame read as a head fill is then a duplicate on the current entry, so
+    the model takes D at the read, as it takes the entry.
+
+15. **Refused frame's hole behind a fill in flight that aborts.** Stimulus,
+    with the second plan and its one-hole FIFO: A's [1,2) and [3,4) are
+    buffered, with hole [2,3). B's [2,3) is decided as a fill and closes the
+    hole while its frame is still arriving, so the backlog reaches three.
+    The lists are full, so A's [4,5) is refused, which declares the head gap
+    lost, and A's [5,6) is refused too. The FIFO is empty and the head gap
+    has been declared, so A's [5,6) opens hole [4,5) with N at 5. B's frame
+    then ends bad. Expected: hole [2,3) is open again and hole [4,5) ends
+    in a GAP record. Observed: the fill's END bad put [2,3) back at the head,
+    [4,5) no longer fit and fell off the back of the FIFO, and no buffered
+    frame ends it, so the drain never reported it and N stayed one past the
+    last record. The model now counts the holes that a fill in flight closed
+    as open, and opens a refused frame's hole only when those holes and the
+    new one fit. No plan reaches a fill that closes two kept holes while a
+    refused frame follows it, but by the same steps the design's FIFO of two
+    holes overflows when one fill in flight closes both. The Microarchitecture
+    manual (Page reservation) writes the refused frame's hole while the hole
+    FIFO is empty and ``hole_overflow`` is clear, which such a fill allows,
+    and the Interface specification (Gaps and recovery) does not say whether
+    a hole that a fill in flight closed still counts as open for the
+    refused frame.
+

@@ -1,21 +1,27 @@
 -- one feed, lines A and B, the recovery line, and the drain of the gap buffer
 
 const
-  PLAN: 1;        -- 1: heartbeat and session change, 2: five single frames, 3: three sessions
+  PLAN: 1;        -- 1: heartbeat and session change, 2: five single frames, 3: three sessions,
+                  -- 4: lines framed differently
   PLEN: 5;        -- frames the publisher sends
   MAXS: 6;        -- sequence numbers 1 .. MAXS-1 are used
   QD: 1;          -- frames a line holds before decision
   LD: 3;          -- entries per gap-buffer list
   HD: 2;         -- hole FIFO depth, 1 with the second plan to reach its overflow
   RMAX: 2;        -- responses the retransmit server sends
+  QMAX: 1;        -- frames the buffer quota may refuse, besides those refused on full lists
+  DISABLE: 0;     -- 1: the feed may be disabled while traffic runs
 
 type
   seq_t: 0..MAXS;
-  cnt_t: 0..2;
+  cnt_t: 0..3;
   ses_t: 1..3;
   epoch_t: 0..1;
   line_t: enum { LA, LB, LR };
-  act_t: enum { ACT_DROP, ACT_CT, ACT_APPEND, ACT_FILL, ACT_MARKER, ACT_SES };
+  -- ACT_HFILL: live head fill that ends past N; ACT_LOSE: refused frame that opens a hole
+  -- (or starts the feed); ACT_SESR: refused session change
+  act_t: enum { ACT_DROP, ACT_CT, ACT_APPEND, ACT_FILL, ACT_MARKER, ACT_SES, ACT_HFILL, ACT_LOSE,
+                ACT_SESR };
   qidx_t: 0..QD-1;
   qcnt_t: 0..QD;
   lidx_t: 0..LD-1;
@@ -47,6 +53,13 @@ type
     e: seq_t;
   end;
 
+  -- lose: opened by a refused frame, declared lost at once when it is the head gap
+  hole_t: record
+    s: seq_t;
+    e: seq_t;
+    lose: boolean;
+  end;
+
   entry_t: record
     s: seq_t;
     e: seq_t;
@@ -61,7 +74,7 @@ type
   end;
 
   holes_t: record
-    h: array [hidx_t] of range_t;
+    h: array [hidx_t] of hole_t;
     n: hcnt_t;
   end;
 
@@ -116,10 +129,18 @@ var
   close_end: seq_t;
   close_ses: ses_t;
 
-  -- loss declaration of jfh_recover, tagged with the epoch and F it saw
+  -- loss declaration of jfh_recover, tagged with the epoch and F it saw; decl_ref when a
+  -- refusal made it
   decl: boolean;
   decl_epoch: epoch_t;
   decl_first: seq_t;
+  decl_ref: boolean;
+  refusals: 0..QMAX;
+
+  -- disable, its close and the N it drains to
+  disabled: boolean;
+  dis_close: boolean;
+  dis_end: seq_t;
 
   -- what the consumer has committed
   out_next: seq_t;
@@ -128,9 +149,21 @@ var
 
 -- publisher frames: [1,2) [2,4) heartbeat 4, [4,5), then session 2 restarts at 1,
 -- or [1,2) [2,3) [3,4) [4,5) [5,6),
--- or [1,2) of session 1, [1,2) [2,3) of session 2, [1,2) of session 3
-function plan_s(i: 0..PLEN-1): seq_t;
+-- or [1,2) of session 1, [1,2) [2,3) of session 2, [1,2) of session 3,
+-- or [1,2) [3,4) and a heartbeat carrying 5 on A, and [1,2) [2,5) on B
+function plan_len(l: line_t): 0..PLEN;
 begin
+  if PLAN = 4 then
+    if l = LA then return 3; else return 2; endif;
+  endif;
+  return PLEN;
+end;
+
+function plan_s(l: line_t; i: 0..PLEN-1): seq_t;
+begin
+  if PLAN = 4 then
+    if i = 0 then return 1; elsif l = LB then return 2; elsif i = 1 then return 3; else return 5; endif;
+  endif;
   if PLAN = 2 then return i + 1; endif;
   if PLAN = 3 then
     if i = 2 then return 2; else return 1; endif;
@@ -144,8 +177,10 @@ begin
   endswitch;
 end;
 
-function plan_c(i: 0..PLEN-1): cnt_t;
+function plan_c(l: line_t; i: 0..PLEN-1): cnt_t;
 begin
+  if PLAN = 4 & i = 1 & l = LB then return 3; endif;
+  if PLAN = 4 & i = 2 then return 0; endif;
   if PLAN >= 2 then return 1; endif;
   switch i
     case 0: return 1;
@@ -252,6 +287,7 @@ begin
   if holes.n < HD then
     holes.h[holes.n].s := s;
     holes.h[holes.n].e := e;
+    holes.h[holes.n].lose := false;
     holes.n := holes.n + 1;
   else
     ovf := true;
@@ -360,30 +396,102 @@ begin
   if s <= f & f = n then
     if grant & !ct_busy & backlog = 0 then return ACT_CT; else return ACT_APPEND; endif;
   endif;
-  if s <= f then return ACT_FILL; endif;
+  if s <= f then
+    if e > n then return ACT_HFILL; else return ACT_FILL; endif;
+  endif;
   if s >= n then return ACT_APPEND; endif;
   if e > n then return ACT_APPEND; endif;
   return ACT_DROP;
 end;
 
--- a frame that needs the buffer is refused when the lists are full, as on quota pressure
--- a third epoch is refused while the old one still drains, because the epoch bit would alias
-function refused(a: act_t): boolean;
+-- jfh_recover declares the head gap lost, tagged with the epoch and the F of its view
+function view_frontier(): seq_t;
+var f: seq_t;
 begin
-  return ((a = ACT_APPEND | a = ACT_MARKER | a = ACT_FILL | a = ACT_SES) & backlog >= LD) |
-         (a = ACT_SES & closing);
+  if head.held then f := head.saved.ffill; else f := ffill; endif;
+  if d_epoch = epoch then return max_seq(f, d); else return f; endif;
 end;
 
-function must_defer(who: line_t; s: seq_t; c: cnt_t; fses: ses_t; grant: boolean): boolean;
+function buffers(a: act_t): boolean;
+begin
+  return a = ACT_APPEND | a = ACT_MARKER | a = ACT_FILL | a = ACT_HFILL | a = ACT_SES;
+end;
+
+-- the buffer quota refuses a frame on a free choice, and always when the lists are full
+function quota_refused(a: act_t; refuse: boolean): boolean;
+begin
+  return buffers(a) & (refuse | backlog >= LD);
+end;
+
+-- step 8 of a live frame
+function in_order(who: line_t; s: seq_t; c: cnt_t; fses: ses_t): boolean;
+var f: seq_t;
+begin
+  if who = LR | !started | fses != ses | c = 0 then return false; endif;
+  f := frontier();
+  return s <= f & f = n & s + c > f;
+end;
+
+-- a hole that a refusal has declared lost, or that a refused frame opened and that is
+-- declared lost when it is the head gap
+function declared(h: hole_t): boolean;
+begin
+  return h.lose | (decl & decl_ref & decl_epoch = epoch & h.s <= decl_first & decl_first < h.e);
+end;
+
+-- a refused frame opens its hole only while no other hole is open, a hole closed by a fill
+-- in flight counting as open, and a head gap declared lost by an earlier refusal not counting
+function may_open(): boolean;
+begin
+  if ovf then return false; endif;
+  -- the holes also fit when a fill in flight puts back those it closed, which the one-hole
+  -- FIFO of the second plan does not allow
+  if head.held & head.popped > 0 then
+    return head.popped + holes.n = 1 & head.popped + holes.n < HD & declared(head.saved.holes.h[0]);
+  endif;
+  return holes.n = 0 | (holes.n = 1 & holes.n < HD & declared(holes.h[0]));
+end;
+
+-- the head gap of the committed view
+function committed_head(): boolean;
+begin
+  if head.held then return head.saved.holes.n > 0; else return committed_holes() > 0; endif;
+end;
+
+-- a refusal declares the committed head gap lost at once
+procedure refusal_declares();
+begin
+  if started & committed_head() then
+    decl := true;
+    decl_epoch := epoch;
+    decl_first := view_frontier();
+    decl_ref := true;
+  endif;
+end;
+
+function must_defer(who: line_t; s: seq_t; c: cnt_t; fses: ses_t; grant: boolean;
+                    refuse: boolean): boolean;
 var a: act_t;
 begin
+  if disabled then return false; endif;
   if overlaps(s, s + c, head) | overlaps(s, s + c, tail) then return true; endif;
   -- the first frame's END bad returns the feed to not started, so nothing of a live line is judged against it
   if who != LR & tail.held & !tail.saved.started then return true; endif;
   a := classify(who, s, c, fses, grant);
-  if refused(a) then return false; endif;
+  -- a third epoch is refused while the old one still drains, because the epoch bit would alias
+  if a = ACT_SES & closing then return false; endif;
+  -- an in-order frame waits while a GAP or SES record is on its way with nothing buffered
+  if in_order(who, s, c, fses) & (loss_pending | closing) & backlog = 0 then return true; endif;
+  if quota_refused(a, refuse) then
+    -- a refused frame that may open a hole or change the session still takes its locks
+    switch a
+      case ACT_SES: return head.held | tail.held;
+      case ACT_APPEND, ACT_MARKER: return tail.held;
+      else return false;
+    endswitch;
+  endif;
   switch a
-    case ACT_CT, ACT_SES: return head.held | tail.held;
+    case ACT_CT, ACT_SES, ACT_HFILL: return head.held | tail.held;
     case ACT_APPEND, ACT_MARKER: return tail.held;
     -- a fill may pass the tail lock only below the N that lock saved, never into the hole it opened
     case ACT_FILL: return head.held | (tail.held & s + c > tail.saved.n);
@@ -394,18 +502,52 @@ begin
   endswitch;
 end;
 
-procedure decide(who: line_t; grant: boolean);
+function can_refuse(who: line_t; grant: boolean): boolean;
+var a: act_t;
+begin
+  if disabled | refusals = QMAX then return false; endif;
+  alias fr: line[who].q[0] do
+    a := classify(who, fr.s, fr.c, fr.ses, grant);
+  endalias;
+  return buffers(a) & !(a = ACT_SES & closing);
+end;
+
+procedure decide(who: line_t; grant: boolean; refuse: boolean);
 var s: seq_t;
 var e: seq_t;
 var a: act_t;
 var f: seq_t;
+var opens: boolean;
+var reveals: boolean;
+var behind: boolean;
 begin
   alias fr: line[who].q[0] do
     s := fr.s;
     e := fr.s + fr.c;
     a := classify(who, s, fr.c, fr.ses, grant);
     cover "third: epoch refused while the old one drains" a = ACT_SES & closing;
-    if refused(a) then a := ACT_DROP; endif;
+    if disabled then
+      cover "disable: undecided frame dropped" true;
+      a := ACT_DROP;
+    elsif a = ACT_SES & closing then
+      a := ACT_DROP;
+    elsif quota_refused(a, refuse) then
+      if refuse then refusals := refusals + 1; endif;
+      reveals := (a = ACT_APPEND | a = ACT_MARKER) & started & s > n;
+      opens := (a = ACT_APPEND | a = ACT_MARKER) & (!started | (s > n & may_open()));
+      behind := holes.n > 0 | (head.held & head.popped > 0);
+      cover "refusal: hole kept closed by another open hole" reveals & !opens;
+      cover "refusal: hole opened behind a declared head gap" reveals & opens & behind;
+      cover "refusal: fill refused" a = ACT_FILL | a = ACT_HFILL;
+      refusal_declares();
+      if opens then
+        a := ACT_LOSE;
+      elsif a = ACT_SES then
+        a := ACT_SESR;
+      else
+        a := ACT_DROP;
+      endif;
+    endif;
     fr.decided := true;
     fr.act := a;
     fr.first := s;
@@ -430,8 +572,10 @@ begin
       take(tail, who, s, e);
     elsif a = ACT_FILL then
       take(head, who, s, e);
-    elsif a = ACT_SES then
+    elsif a = ACT_SES | a = ACT_SESR | a = ACT_HFILL then
       take(head, who, s, e);
+      take(tail, who, s, e);
+    elsif a = ACT_LOSE then
       take(tail, who, s, e);
     endif;
 
@@ -440,6 +584,10 @@ begin
     cover "recovery fill decided" a = ACT_FILL & who = LR;
     cover "heartbeat: marker appended" a = ACT_MARKER;
     cover "session: session change decided" a = ACT_SES;
+    cover "session: refused session change" a = ACT_SESR;
+    cover "live head fill past N decided" a = ACT_HFILL;
+    cover "refusal: refused frame opens a hole" a = ACT_LOSE & started & s > n;
+    cover "refusal: refused first frame starts the feed" a = ACT_LOSE & s = n;
 
     f := frontier();
     switch a
@@ -468,7 +616,7 @@ begin
         if e < n then ffill := max_seq(ffill, e); else ffill := max_seq(ffill, n); endif;
         advance_ffill();
         backlog := backlog + 1;
-      case ACT_SES:
+      case ACT_SES, ACT_SESR:
         ses := fr.ses;
         epoch := 1 - epoch;
         undefine holes;
@@ -479,10 +627,33 @@ begin
         gap_hi := 1;
         if s > 1 then
           push_hole(1, s);
+          holes.h[0].lose := a = ACT_SESR;
           gap_hi := s;
         endif;
+        if a = ACT_SES then
+          n := e;
+          backlog := backlog + 1;
+        else
+          n := s;
+        endif;
+      -- a live head fill past N closes every hole, including those past the FIFO
+      case ACT_HFILL:
+        fr.first := f;
+        undefine holes;
+        holes.n := 0;
+        ovf := false;
         n := e;
+        ffill := e;
         backlog := backlog + 1;
+      -- the refused frame's own range is not accepted
+      case ACT_LOSE:
+        if s > n then
+          assert holes.n < HD "refused frame's hole does not fit";
+          push_hole(n, s);
+          holes.h[holes.n-1].lose := true;
+          gap_hi := s;
+        endif;
+        n := s;
       else
     endswitch;
   endalias;
@@ -524,8 +695,16 @@ begin
         case ACT_FILL:
           list_push(fill_list, fr.first, e, false, epoch, fr.ses);
           release(head);
-        case ACT_SES:
-          list_push(buf_list, fr.first, e, false, epoch, fr.ses);
+        case ACT_HFILL:
+          list_push(fill_list, fr.first, e, false, epoch, fr.ses);
+          release(head);
+          release(tail);
+        case ACT_LOSE:
+          release(tail);
+        case ACT_SES, ACT_SESR:
+          if fr.act = ACT_SES then
+            list_push(buf_list, fr.first, e, false, epoch, fr.ses);
+          endif;
           if holes.n = 0 then
             ffill := max_seq(ffill, n);
           endif;
@@ -544,7 +723,7 @@ begin
           ct_busy := false;
           release(head);
           release(tail);
-        case ACT_APPEND, ACT_MARKER:
+        case ACT_APPEND, ACT_MARKER, ACT_LOSE:
           n := tail.saved.n;
           gap_hi := tail.saved.gap_hi;
           started := tail.saved.started;
@@ -558,7 +737,7 @@ begin
           if tail.ovf_set then
             ovf := false;
           endif;
-          backlog := backlog - 1;
+          if fr.act != ACT_LOSE then backlog := backlog - 1; endif;
           release(tail);
         case ACT_FILL:
           cover "fill aborted" true;
@@ -566,9 +745,10 @@ begin
           restore_popped();
           backlog := backlog - 1;
           release(head);
-        case ACT_SES:
+        case ACT_SES, ACT_SESR, ACT_HFILL:
+          cover "head fill past N aborted" fr.act = ACT_HFILL;
           restore(tail.saved);
-          backlog := backlog - 1;
+          if fr.act != ACT_SESR then backlog := backlog - 1; endif;
           release(head);
           release(tail);
         else
@@ -649,6 +829,11 @@ begin
   decl := false;
   undefine decl_epoch;
   undefine decl_first;
+  undefine decl_ref;
+  refusals := 0;
+  disabled := false;
+  dis_close := false;
+  undefine dis_end;
   out_started := false;
   out_next := 0;
   out_ses := 1;
@@ -657,12 +842,12 @@ end;
 -- live lines deliver the publisher's frames in order, or lose them
 ruleset l: line_t do
   rule "line delivers a frame"
-    l != LR & !line[l].open & line[l].pos < PLEN & line[l].n < QD
+    l != LR & !disabled & !line[l].open & line[l].pos < plan_len(l) & line[l].n < QD
   ==>
   begin
     alias fr: line[l].q[line[l].n] do
-      fr.s := plan_s(line[l].pos);
-      fr.c := plan_c(line[l].pos);
+      fr.s := plan_s(l, line[l].pos);
+      fr.c := plan_c(l, line[l].pos);
       fr.ses := plan_ses(line[l].pos);
       fr.ended := false;
       fr.decided := false;
@@ -673,7 +858,7 @@ ruleset l: line_t do
   endrule;
 
   rule "line loses a frame"
-    l != LR & !line[l].open & line[l].pos < PLEN
+    l != LR & !disabled & !line[l].open & line[l].pos < plan_len(l)
   ==>
   begin
     line[l].pos := line[l].pos + 1;
@@ -690,13 +875,13 @@ ruleset l: line_t do
     endrule;
   endruleset;
 
-  ruleset grant: boolean do
+  ruleset grant: boolean; refuse: boolean do
     rule "decision"
-      line[l].n > 0 & !line[l].q[0].decided &
-      !must_defer(l, line[l].q[0].s, line[l].q[0].c, line[l].q[0].ses, grant)
+      line[l].n > 0 & !line[l].q[0].decided & (!refuse | can_refuse(l, grant)) &
+      !must_defer(l, line[l].q[0].s, line[l].q[0].c, line[l].q[0].ses, grant, refuse)
     ==>
     begin
-      decide(l, grant);
+      decide(l, grant, refuse);
     endrule;
   endruleset;
 
@@ -712,7 +897,8 @@ endruleset;
 ruleset s: 1..MAXS-2 do
   ruleset c: 1..2 do
     rule "recovery frame"
-      !line[LR].open & line[LR].n < QD & line[LR].sent < RMAX & committed_holes() > 0 & s + c < MAXS
+      !disabled & !line[LR].open & line[LR].n < QD & line[LR].sent < RMAX & committed_holes() > 0 &
+      s + c < MAXS
     ==>
     begin
       alias fr: line[LR].q[line[LR].n] do
@@ -728,14 +914,6 @@ ruleset s: 1..MAXS-2 do
     endrule;
   endruleset;
 endruleset;
-
--- jfh_recover declares the head gap lost, tagged with the epoch and the F of its view
-function view_frontier(): seq_t;
-var f: seq_t;
-begin
-  if head.held then f := head.saved.ffill; else f := ffill; endif;
-  if d_epoch = epoch then return max_seq(f, d); else return f; endif;
-end;
 
 -- jfh_arb decides a declaration once the head lock is free and the old epoch has drained
 procedure decide_loss();
@@ -765,24 +943,26 @@ begin
   decl := false;
   undefine decl_epoch;
   undefine decl_first;
+  undefine decl_ref;
 end;
 
 -- as in jfh_recover, the declaration is formed only while the view shows the head lock free;
 -- the first and second plans decide it in the same step, as jfh_arb takes an offer in the
 -- cycle it sees it, and only the third plan keeps it pending across fills and session changes
 rule "loss declared"
-  started & committed_holes() > 0 & !decl & !head.held &
+  started & !disabled & committed_holes() > 0 & !decl & !head.held &
   (PLAN = 3 | (!loss_pending & !closing))
 ==>
 begin
   decl := true;
   decl_epoch := epoch;
   decl_first := view_frontier();
+  decl_ref := false;
   if PLAN != 3 then decide_loss(); endif;
 end;
 
 rule "loss decided"
-  decl & !head.held & !loss_pending & !closing
+  decl & !disabled & !head.held & !loss_pending & !closing
 ==>
 begin
   decide_loss();
@@ -817,21 +997,30 @@ begin
   undefine loss;
 end;
 
--- old epoch: discontinuities become GAP records, then SES
+-- old epoch: every hole up to the old N becomes a GAP record, then SES
+function old_gap_end(): seq_t;
+var s: seq_t;
+begin
+  s := close_end;
+  if fill_list.n > 0 & fill_list.x[0].ep != epoch & fill_list.x[0].s < s then s := fill_list.x[0].s; endif;
+  if buf_list.n > 0 & buf_list.x[0].ep != epoch & buf_list.x[0].s < s then s := buf_list.x[0].s; endif;
+  return s;
+end;
+
 rule "old epoch gap"
-  !ct_busy & closing & !loss_pending & !head_ready(fill_list) & !head_ready(buf_list) & old_entries()
+  !ct_busy & closing & !loss_pending & !head_ready(fill_list) & !head_ready(buf_list) &
+  (old_entries() | d < close_end)
 ==>
 var s: seq_t;
 begin
-  s := MAXS;
-  if fill_list.n > 0 & fill_list.x[0].ep != epoch then s := fill_list.x[0].s; endif;
-  if buf_list.n > 0 & buf_list.x[0].ep != epoch & buf_list.x[0].s < s then s := buf_list.x[0].s; endif;
+  s := old_gap_end();
+  cover "session: gap of a hole that no buffered entry ends" !old_entries();
   commit(d, s, close_ses);
   d := s;
 end;
 
 rule "session record"
-  !ct_busy & closing & !loss_pending & !old_entries()
+  !ct_busy & closing & !loss_pending & !old_entries() & d >= close_end
 ==>
 begin
   assert out_next = close_end | !out_started "old epoch closed before all of it was delivered";
@@ -848,7 +1037,7 @@ end;
 
 -- a hole past the FIFO depth, reported by the drain
 rule "drain reports a hole"
-  started & ovf & holes.n = 0 & !head.held & !loss_pending & !closing & !ct_busy &
+  started & !dis_close & ovf & holes.n = 0 & !head.held & !loss_pending & !closing & !ct_busy &
   !head_ready(fill_list) & !head_ready(buf_list) & (fill_list.n > 0 | buf_list.n > 0)
 ==>
 var s: seq_t;
@@ -868,14 +1057,65 @@ begin
   ovf := false;
 end;
 
+-- disable: no later decision, and once no frame holds a lock and the old epoch has closed,
+-- every hole is declared lost and the buffered data drains with a GAP for every hole;
+-- allowed only while traffic runs, so that the end of traffic stays a deadlock check
+rule "disable"
+  DISABLE = 1 & started & !disabled &
+  (line[LA].pos < plan_len(LA) | line[LB].pos < plan_len(LB) | line[LA].n > 0 | line[LB].n > 0)
+==>
+begin
+  disabled := true;
+  decl := false;
+  undefine decl_epoch;
+  undefine decl_first;
+  undefine decl_ref;
+end;
+
+rule "disable close"
+  disabled & !dis_close & !head.held & !tail.held & !closing
+==>
+begin
+  cover "disable: refused frame's hole open at the close" holes.n > 0 & holes.h[0].lose;
+  cover "disable: holes open at the close" holes.n > 0 | ovf;
+  dis_close := true;
+  dis_end := n;
+  undefine holes;
+  holes.n := 0;
+  ovf := false;
+end;
+
+function dis_gap_end(): seq_t;
+var s: seq_t;
+begin
+  s := dis_end;
+  if fill_list.n > 0 & fill_list.x[0].s < s then s := fill_list.x[0].s; endif;
+  if buf_list.n > 0 & buf_list.x[0].s < s then s := buf_list.x[0].s; endif;
+  return s;
+end;
+
+rule "disable gap"
+  dis_close & !ct_busy & !loss_pending & !head_ready(fill_list) & !head_ready(buf_list) &
+  d < dis_gap_end()
+==>
+var s: seq_t;
+begin
+  s := dis_gap_end();
+  cover "disable: gap record" true;
+  commit(d, s, ses);
+  d := s;
+end;
+
 rule "quiescent"
-  line[LA].pos = PLEN & line[LB].pos = PLEN & line[LA].n = 0 & line[LB].n = 0 & line[LR].n = 0 &
+  ((line[LA].pos = plan_len(LA) & line[LB].pos = plan_len(LB)) | disabled) &
+  line[LA].n = 0 & line[LB].n = 0 & line[LR].n = 0 &
   !line[LA].open & !line[LB].open & !line[LR].open & holes.n = 0 & !loss_pending & !closing &
-  fill_list.n = 0 & buf_list.n = 0 & !ovf
+  fill_list.n = 0 & buf_list.n = 0 & !ovf & (!disabled | (dis_close & d >= dis_end))
 ==>
 begin
   assert !head.held & !tail.held & backlog = 0 "lock or backlog left at the end";
   assert !started | !out_started | out_next = n "accepted data never delivered";
+  assert !disabled | !out_started | out_next = dis_end "disable left a hole without a GAP";
 end;
 
 invariant "locks belong to frames in flight"
@@ -894,5 +1134,7 @@ cover "locks: both held by different lines" head.held & tail.held & head.line !=
 cover "locks: fill under another line's tail lock" head.held & tail.held & head.line != tail.line & head.r.e <= tail.saved.n;
 cover "frame waits behind a lock"
   line[LB].n > 0 & !line[LB].q[0].decided &
-  must_defer(LB, line[LB].q[0].s, line[LB].q[0].c, line[LB].q[0].ses, false);
-cover "feed delivered to the end of the plan" out_started & line[LA].pos = PLEN & line[LB].pos = PLEN & out_next = n & n = plan_end();
+  must_defer(LB, line[LB].q[0].s, line[LB].q[0].c, line[LB].q[0].ses, false, false);
+cover "feed delivered to the end of the plan"
+  out_started & line[LA].pos = plan_len(LA) & line[LB].pos = plan_len(LB) & out_next = n &
+  n = plan_end();

@@ -2,8 +2,10 @@
 -- with the holds of jfh_arb_lane and no forwarding
 
 const
+  PLAN: 1;          -- 1: three frames per line, 2: drain hole report, 3: loss with nothing buffered
   MAXS: 5;
-  PL: 3;            -- frames per live line
+  PL: 3;            -- frames per line at most
+  DXN: 1;           -- 2 with the second and third plans, for the hole report or the loss
 
 type
   seq_t: 0..MAXS;
@@ -21,7 +23,8 @@ type
   rec_t: record
     n: seq_t;
     ffill: seq_t;
-    hole_e: seq_t;     -- end of the open hole, 0 when none
+    hole_e: seq_t;     -- end of the kept hole, 0 when none
+    ovf: boolean;      -- a hole is open past the hole FIFO
     head: owner_t;
     tail: owner_t;
     head_r: range_t;   -- ranges of the lock holders
@@ -37,6 +40,9 @@ type
     st: stage_t;
     fresh: boolean;    -- snap holds the entry read in the previous cycle
     snap: rec_t;
+    dread: seq_t;      -- D at the read
+    empty: boolean;    -- at the read, nothing of the feed was buffered
+    unsent: boolean;   -- at the read, a GAP record of a declared loss was on its way
     grant: boolean;
     act: act_t;
     first: seq_t;
@@ -46,27 +52,46 @@ type
 
 var
   table: rec_t;
-  dirty: boolean;      -- a decision wrote the entry in the previous cycle
+  dirty: boolean;      -- the entry was written in the previous cycle
   line: array [line_t] of line_state_t;
   d: seq_t;
   accepted: array [seq_t] of boolean;
+  buffered: array [seq_t] of boolean;   -- on a list of the gap buffer, not yet handed over
 
--- A and B carry [1,2), [2,3) and [3,4), the recovery line a response for [1,2)
+  -- the drain's hole report, on its way to jfh_arb
+  report: boolean;
+  report_r: range_t;
+
+  -- a declared loss whose GAP record has not been handed to the output unit
+  loss: boolean;
+  loss_r: range_t;
+
+-- plan 1: A and B carry [1,2), [2,3) and [3,4), the recovery line a response for [1,2)
+-- plan 2: [1,3) is a hole past the FIFO with [3,4) buffered; A and the recovery line carry
+--         [1,2) and [2,3)
+-- plan 3: [1,2) is the kept hole of a refused frame with nothing buffered; A and B carry
+--         [2,3), the recovery line a response for [1,2)
+function plan_len(l: line_t): 0..PL;
+begin
+  switch PLAN
+    case 1: if l = LR then return 1; else return 3; endif;
+    case 2: if l = LB then return 0; else return 2; endif;
+    else return 1;
+  endswitch;
+end;
+
 function frame_s(l: line_t; i: 0..PL-1): seq_t;
 begin
-  if l = LR then return 1; endif;
-  return i + 1;
+  switch PLAN
+    case 1: if l = LR then return 1; else return i + 1; endif;
+    case 2: return i + 1;
+    else if l = LR then return 1; else return i + 2; endif;
+  endswitch;
 end;
 
 function frame_e(l: line_t; i: 0..PL-1): seq_t;
 begin
-  if l = LR then return 2; endif;
-  return i + 2;
-end;
-
-function plan_len(l: line_t): 0..PL;
-begin
-  if l = LR then return 1; else return PL; endif;
+  return frame_s(l, i) + 1;
 end;
 
 function owner(l: line_t): owner_t;
@@ -94,7 +119,8 @@ end;
 
 function same(a: rec_t; b: rec_t): boolean;
 begin
-  return a.n = b.n & a.ffill = b.ffill & a.hole_e = b.hole_e & a.head = b.head & a.tail = b.tail &
+  return a.n = b.n & a.ffill = b.ffill & a.hole_e = b.hole_e & a.ovf = b.ovf & a.head = b.head &
+         a.tail = b.tail &
          (a.head = NOBODY | (a.head_ffill = b.head_ffill & a.head_hole = b.head_hole &
                              a.head_r.s = b.head_r.s & a.head_r.e = b.head_r.e)) &
          (a.tail = NOBODY | (a.tail_n = b.tail_n & a.tail_hole = b.tail_hole &
@@ -111,7 +137,7 @@ begin
   return max_seq(x.ffill, d);
 end;
 
--- the decision table with its lock rules, on one view of the entry
+-- the decision table with its lock rules, on one view of the entry and the line's flags
 function classify(x: rec_t; l: line_t; grant: boolean): act_t;
 var s: seq_t;
 var e: seq_t;
@@ -119,7 +145,7 @@ var f: seq_t;
 begin
   s := frame_s(l, line[l].pos);
   e := frame_e(l, line[l].pos);
-  f := frontier(x);
+  f := max_seq(x.ffill, line[l].dread);
   if locked_range(x.head, x.head_r, s, e) | locked_range(x.tail, x.tail_r, s, e) then
     return ACT_DEFER;
   endif;
@@ -133,7 +159,9 @@ begin
   if e <= f then return ACT_DROP; endif;
   if s <= f & f = x.n then
     if x.head != NOBODY | x.tail != NOBODY then return ACT_DEFER; endif;
-    if grant then return ACT_CT; else return ACT_APPEND; endif;
+    -- the GAP record of a loss goes ahead of an in-order frame when nothing is buffered
+    if line[l].unsent & line[l].empty then return ACT_DEFER; endif;
+    if grant & line[l].empty then return ACT_CT; else return ACT_APPEND; endif;
   endif;
   if s <= f then
     if x.head != NOBODY | (x.tail != NOBODY & e > x.tail_n) then return ACT_DEFER; endif;
@@ -151,6 +179,14 @@ end;
 function writes(a: act_t): boolean;
 begin
   return a = ACT_CT | a = ACT_APPEND | a = ACT_FILL;
+end;
+
+-- F_fill when the last kept hole closes: N, or the N the tail lock saved, unless a hole is
+-- open past the FIFO, in which case F follows D
+function past_hole(x: rec_t; fill: seq_t): seq_t;
+begin
+  if x.ovf then return fill; endif;
+  if x.tail != NOBODY then return max_seq(fill, x.tail_n); else return max_seq(fill, x.n); endif;
 end;
 
 -- the atomic decision on the entry as it stands
@@ -181,7 +217,8 @@ begin
       y.tail_r.e := e;
       y.tail_n := x.n;
       y.tail_hole := x.hole_e;
-      if s > x.n & x.hole_e = 0 then y.hole_e := s; endif;
+      if s > x.n & x.hole_e = 0 & !x.ovf then y.hole_e := s; endif;
+      if s > x.n & (x.hole_e != 0 | x.ovf) then y.ovf := true; endif;
       y.n := e;
     case ACT_FILL:
       y.head := owner(l);
@@ -192,7 +229,7 @@ begin
       y.ffill := max_seq(x.ffill, e);
       if x.hole_e != 0 & y.ffill >= x.hole_e then
         y.hole_e := 0;
-        if x.tail != NOBODY then y.ffill := max_seq(y.ffill, x.tail_n); else y.ffill := max_seq(y.ffill, x.n); endif;
+        y.ffill := past_hole(x, y.ffill);
       endif;
     else
   endswitch;
@@ -229,7 +266,8 @@ begin
       y.tail_r.e := e;
       y.tail_n := x.n;
       y.tail_hole := x.hole_e;
-      if s > v.n & x.hole_e = 0 then y.hole_e := s; endif;
+      if s > v.n & x.hole_e = 0 & !x.ovf then y.hole_e := s; endif;
+      if s > v.n & (x.hole_e != 0 | x.ovf) then y.ovf := true; endif;
       y.n := e;
     case ACT_FILL:
       y.head := owner(l);
@@ -240,7 +278,7 @@ begin
       fill := max_seq(v.ffill, e);
       if v.hole_e != 0 & fill >= v.hole_e then
         y.hole_e := 0;
-        if x.tail != NOBODY then fill := max_seq(fill, x.tail_n); else fill := max_seq(fill, x.n); endif;
+        fill := past_hole(x, fill);
       endif;
       y.ffill := fill;
     else
@@ -266,7 +304,7 @@ begin
       if !good then
         y.n := x.tail_n;
         if x.hole_e != 0 & x.tail_hole = 0 then y.hole_e := 0; endif;
-      elsif x.hole_e = 0 & x.ffill >= x.tail_n then
+      elsif x.hole_e = 0 & !x.ovf & x.ffill >= x.tail_n then
         y.ffill := max_seq(x.ffill, x.n);
       endif;
       y.tail := NOBODY;
@@ -283,18 +321,49 @@ begin
   return y;
 end;
 
+-- with a hole past the FIFO, F follows D, so a fill can accept a range that is already
+-- buffered or that the drain handed over after the fill's read, and the drain skips the
+-- covered copy
 procedure accept(first: seq_t; e: seq_t; set: boolean);
 begin
   for i: seq_t do
     if i >= first & i < e then
       if set then
-        assert !accepted[i] "sequence accepted twice";
+        assert !accepted[i] | table.ovf | i < d "sequence accepted twice";
       endif;
       accepted[i] := set;
     endif;
   endfor;
 end;
 
+-- nothing of the feed is buffered or on its way into the buffer
+function nothing_buffered(): boolean;
+begin
+  for i: seq_t do
+    if buffered[i] then return false; endif;
+  endfor;
+  for l: line_t do
+    if line[l].st = WAIT & (line[l].act = ACT_APPEND | line[l].act = ACT_FILL) then return false; endif;
+  endfor;
+  return true;
+end;
+
+-- the lowest buffered sequence after D, MAXS when none
+function next_buffered(): seq_t;
+begin
+  for i: seq_t do
+    if i > d & buffered[i] then return i; endif;
+  endfor;
+  return MAXS;
+end;
+
+function in_flight(): boolean;
+begin
+  for l: line_t do
+    if line[l].st = S1 | line[l].st = S2 then return true; endif;
+  endfor;
+  return false;
+end;
 
 function ends(l: line_t): boolean;
 begin
@@ -307,15 +376,26 @@ begin
 end;
 
 procedure end_line(l: line_t; good: boolean);
+var e: seq_t;
 begin
-  if !good then accept(line[l].first, frame_e(l, line[l].pos), false); endif;
-  if line[l].act = ACT_CT & good then d := max_seq(d, frame_e(l, line[l].pos)); endif;
+  e := frame_e(l, line[l].pos);
+  if !good then accept(line[l].first, e, false); endif;
+  if line[l].act = ACT_CT & good then
+    d := max_seq(d, e);
+  elsif good then
+    for i: seq_t do
+      if i >= line[l].first & i < e & i >= d then buffered[i] := true; endif;
+    endfor;
+  endif;
   table := ended(table, l, line[l].act, good);
   line[l].st := IDLE;
   line[l].pos := line[l].pos + 1;
   undefine line[l].act;
   undefine line[l].first;
   undefine line[l].snap;
+  undefine line[l].dread;
+  undefine line[l].empty;
+  undefine line[l].unsent;
 end;
 
 procedure finish(l: line_t; good: boolean);
@@ -328,6 +408,20 @@ begin
   endif;
 end;
 
+procedure to_idle(l: line_t);
+begin
+  line[l].st := IDLE;
+  line[l].pos := line[l].pos + 1;
+  undefine line[l].act;
+  undefine line[l].grant;
+  undefine line[l].snap;
+  undefine line[l].dread;
+  undefine line[l].empty;
+  undefine line[l].unsent;
+  line[l].ended := false;
+  undefine line[l].good;
+end;
+
 -- the write stage resolves a decision against the entry as it stands after this cycle's ENDs
 procedure resolve(l: line_t);
 var g: act_t;
@@ -338,12 +432,7 @@ begin
   -- a frame that ended bad before its write changes nothing
   if line[l].ended & !line[l].good then
     cover "frame ended bad before its write" true;
-    line[l].st := IDLE;
-    line[l].pos := line[l].pos + 1;
-    undefine line[l].act;
-    undefine line[l].grant;
-    line[l].ended := false;
-    undefine line[l].good;
+    to_idle(l);
     return;
   endif;
   if a = ACT_DEFER then
@@ -357,16 +446,17 @@ begin
   assert g = a "decision differs from the one on the current entry";
   if a = ACT_DROP then
     cover "duplicate resolved" true;
-    line[l].st := IDLE;
-    line[l].pos := line[l].pos + 1;
-    undefine line[l].act;
-    undefine line[l].grant;
+    to_idle(l);
     return;
   endif;
   y := written(table, line[l].snap, l, a);
   assert same(y, decided(table, l, a)) "write differs from the atomic decision";
-  line[l].first := max_seq(frame_s(l, line[l].pos), frontier(line[l].snap));
+  line[l].first := max_seq(frame_s(l, line[l].pos), max_seq(line[l].snap.ffill, line[l].dread));
   if a = ACT_APPEND & frame_s(l, line[l].pos) < line[l].snap.n then line[l].first := line[l].snap.n; endif;
+  if a = ACT_CT then
+    cover "cut-through after a GAP record handed over" PLAN = 3 & !loss & d > 1;
+    assert d = line[l].first "cut-through frame overtakes a record of its feed";
+  endif;
   accept(line[l].first, frame_e(l, line[l].pos), true);
   table := y;
   line[l].st := WAIT;
@@ -384,13 +474,34 @@ end;
 startstate
 begin
   undefine table;
-  table.n := 1;
-  table.ffill := 1;
-  table.hole_e := 0;
+  table.ovf := false;
   table.head := NOBODY;
   table.tail := NOBODY;
+  for i: seq_t do
+    accepted[i] := false;
+    buffered[i] := false;
+  endfor;
+  switch PLAN
+    case 1:
+      table.n := 1;
+      table.ffill := 1;
+      table.hole_e := 0;
+      d := 1;
+    case 2:
+      table.n := 4;
+      table.ffill := 1;
+      table.hole_e := 0;
+      table.ovf := true;
+      accepted[3] := true;
+      buffered[3] := true;
+      d := 1;
+    else
+      table.n := 2;
+      table.ffill := 1;
+      table.hole_e := 2;
+      d := 1;
+  endswitch;
   dirty := false;
-  d := 1;
   for l: line_t do
     undefine line[l];
     line[l].pos := 0;
@@ -398,30 +509,51 @@ begin
     line[l].fresh := false;
     line[l].ended := false;
   endfor;
-  for i: seq_t do
-    accepted[i] := false;
-  endfor;
+  report := false;
+  undefine report_r;
+  loss := false;
+  undefine loss_r;
 end;
 
--- one clock cycle: ENDs, writes, classification, firing, then the reads of the next cycle
-ruleset ea: 0..2; eb: 0..2; er: 0..1; xa: 0..2; xb: 0..2; xr: 0..2; grant: boolean; dx: boolean;
+-- one clock cycle: ENDs, writes, classification, firing, the table's own writes, the drain,
+-- then the reads of the next cycle
+-- dx: 1 the drain hands over a record, 2 the drain forms a hole report (second plan) or
+-- jfh_recover declares the head gap lost (third plan)
+ruleset ea: 0..2; eb: 0..2; er: 0..1; xa: 0..2; xb: 0..2; xr: 0..2; grant: boolean; dx: 0..DXN;
         pick: line_t do
   rule "cycle"
     (ea = 0 | (line[LA].st = IDLE & line[LA].pos < plan_len(LA))) &
     (eb = 0 | (line[LB].st = IDLE & line[LB].pos < plan_len(LB))) &
-    (er = 0 | (line[LR].st = IDLE & line[LR].pos < plan_len(LR) & table.hole_e != 0)) &
+    (er = 0 | (line[LR].st = IDLE & line[LR].pos < plan_len(LR) &
+               (table.hole_e != 0 | table.ovf))) &
     (xa = 0 | ends(LA)) &
     (xb = 0 | ends(LB)) &
     (xr = 0 | ends(LR)) &
-    (pick = LR | ready(pick))
+    (pick = LR | ready(pick)) &
+    (dx != 2 | PLAN != 1)
   ==>
   var wrote: boolean;
   var held: boolean;
+  var inflight: boolean;
+  var busy: boolean;
   var dup: boolean;
   var before: rec_t;
+  var f: seq_t;
+  var nb: seq_t;
+  var had_report: boolean;
+  var dbefore: seq_t;
   begin
     before := table;
+    dbefore := d;
+    had_report := report;
     wrote := false;
+    -- decisions between their read and their write at the start of the cycle, and for a loss
+    -- declaration also a read stage that holds a frame
+    inflight := in_flight();
+    busy := inflight;
+    for l: line_t do
+      if ready(l) then busy := true; endif;
+    endfor;
 
     -- lock holders end first, as in the next-state logic of the entry; a frame still in the
     -- stages ends with its write
@@ -453,8 +585,43 @@ ruleset ea: 0..2; eb: 0..2; er: 0..1; xa: 0..2; xb: 0..2; xr: 0..2; grant: boole
         line[l].st := S2;
         if writes(line[l].act) then held := true; endif;
         if line[l].act = ACT_DROP then dup := true; endif;
+        cover "in-order frame waits for the GAP record" line[l].act = ACT_DEFER & line[l].unsent & line[l].empty;
       endif;
     endfor;
+
+    -- the drain's hole report waits for the head lock, then holds new decisions back until
+    -- every decision between its read and its write has passed, and is pushed from F or dropped
+    if report then
+      cover "hole report waits for the head lock" table.head != NOBODY;
+      cover "hole report waits for a decision in flight" table.head = NOBODY & inflight;
+      if table.head = NOBODY then held := true; endif;
+      if table.head = NOBODY & !inflight & !wrote then
+        f := frontier(table);
+        if report_r.e > f then
+          cover "hole report trimmed to F" report_r.s < f;
+          assert table.hole_e = 0 "hole report with a kept hole";
+          table.hole_e := report_r.e;
+        else
+          cover "hole report dropped" true;
+        endif;
+        report := false;
+        undefine report_r;
+        wrote := true;
+        held := true;
+      endif;
+    endif;
+
+    -- a loss declaration of the committed head gap, taken like a decision that writes
+    if dx = 2 & PLAN = 3 & !wrote & !busy & !loss & table.head = NOBODY & table.hole_e != 0 &
+       (table.tail = NOBODY | table.tail_hole != 0) then
+      loss := true;
+      loss_r.s := frontier(table);
+      loss_r.e := table.hole_e;
+      table.hole_e := 0;
+      table.ffill := past_hole(table, max_seq(table.ffill, loss_r.e));
+      wrote := true;
+      held := true;
+    endif;
 
     -- one line fires, and the pick stands for the arrival order, so the recovery lane may go
     -- ahead of a pair line that is ready in the same cycle
@@ -469,10 +636,32 @@ ruleset ea: 0..2; eb: 0..2; er: 0..1; xa: 0..2; xb: 0..2; xr: 0..2; grant: boole
       endif;
     endif;
 
-    -- the drain point moves up to the committed F_fill
-    if dx then
-      if table.head = NOBODY then d := max_seq(d, table.ffill); else d := max_seq(d, table.head_ffill); endif;
+    -- the drain hands over the next record, or reports the hole before the lowest buffered
+    -- frame when the committed view shows no kept hole and the head lock free
+    if dx = 1 then
+      if loss & d = loss_r.s then
+        cover "GAP record handed over" true;
+        d := loss_r.e;
+        loss := false;
+        undefine loss_r;
+      elsif buffered[d] then
+        buffered[d] := false;
+        d := d + 1;
+      endif;
     endif;
+    nb := next_buffered();
+    if dx = 2 & PLAN = 2 & !had_report & !report & !loss & before.ovf & before.hole_e = 0 & before.head = NOBODY &
+       !buffered[d] & nb < MAXS then
+      report := true;
+      report_r.s := d;
+      report_r.e := nb;
+    endif;
+    if table.ovf & table.hole_e = 0 & nothing_buffered() then
+      table.ovf := false;
+    endif;
+    for i: seq_t do
+      if i < d then buffered[i] := false; endif;
+    endfor;
 
     -- new frames, or a line loses its next one
     if ea = 1 then line[LA].st := CAND; endif;
@@ -485,10 +674,14 @@ ruleset ea: 0..2; eb: 0..2; er: 0..1; xa: 0..2; xb: 0..2; xr: 0..2; grant: boole
     for l: line_t do
       if line[l].st = CAND then
         line[l].snap := before;
+        line[l].dread := dbefore;
+        line[l].empty := nothing_buffered();
+        line[l].unsent := loss;
         line[l].fresh := true;
       elsif line[l].st = IDLE then
         line[l].fresh := false;
         undefine line[l].snap;
+        undefine line[l].dread;
       endif;
     endfor;
     dirty := wrote;
@@ -496,7 +689,7 @@ ruleset ea: 0..2; eb: 0..2; er: 0..1; xa: 0..2; xb: 0..2; xr: 0..2; grant: boole
 endruleset;
 
 rule "quiescent"
-  line[LA].pos = PL & line[LB].pos = PL & line[LR].st = IDLE
+  line[LA].pos = plan_len(LA) & line[LB].pos = plan_len(LB) & line[LR].st = IDLE
 ==>
 begin
   assert table.head = NOBODY & table.tail = NOBODY "lock left at the end";
@@ -506,8 +699,9 @@ invariant "locks held only by frames in flight"
   (table.head = NOBODY | line[owner_line(table.head)].st = WAIT) &
   (table.tail = NOBODY | line[owner_line(table.tail)].st = WAIT);
 
-cover "both lines decided within two cycles"
-  (line[LA].st = S1 | line[LA].st = S2) & (line[LB].st = S1 | line[LB].st = S2);
+invariant "F within the feed and before the kept hole's end"
+  frontier(table) <= table.n & (table.hole_e = 0 | frontier(table) < table.hole_e);
+
+cover "both lines decided within two cycles" (line[LA].st = S1 | line[LA].st = S2) & (line[LB].st = S1 | line[LB].st = S2);
 cover "recovery fill written" line[LR].st = WAIT & line[LR].act = ACT_FILL;
-cover "fill of the tail frame's own hole deferred"
-  line[LR].st = S2 & line[LR].act = ACT_DEFER & table.tail != NOBODY;
+cover "fill of the tail frame's own hole deferred" line[LR].st = S2 & line[LR].act = ACT_DEFER & table.tail != NOBODY;

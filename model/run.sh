@@ -8,17 +8,39 @@ mkdir -p "$out"
 command -v rumur >/dev/null || { echo "rumur not found (Debian package rumur)"; exit 1; }
 
 # the feed model runs once per publisher plan, each with its own cover points
-sed -e '/^ *cover "holes:/d' -e '/^ *cover "third:/d' model/jfh_feed.m > "$out/jfh_feed_session.m"
-sed -e 's/^  PLAN: 1; /  PLAN: 2; /' -e 's/^  HD: 2; /  HD: 1; /' -e '/^ *cover "session:/d' \
-  -e '/^ *cover "heartbeat:/d' -e '/^ *cover "third:/d' model/jfh_feed.m > "$out/jfh_feed_holes.m"
+feed=model/jfh_feed.m
+sed -e 's/^  QMAX: 1; /  QMAX: 0; /' -e '/^ *cover "holes:/d' -e '/^ *cover "third:/d' \
+  -e '/^ *cover "refusal:/d' -e '/^ *cover "disable:/d' -e '/^ *cover "session: refused/d' \
+  -e '/^ *cover "session: gap of a hole/d' -e '/^ *cover "live head fill/d' \
+  -e '/^ *cover "head fill past N/d' "$feed" > "$out/jfh_feed_session.m"
+sed -e 's/^  PLAN: 1; /  PLAN: 2; /' -e 's/^  HD: 2; /  HD: 1; /' -e 's/^  QMAX: 1; /  QMAX: 0; /' \
+  -e '/^ *cover "session:/d' -e '/^ *cover "heartbeat:/d' -e '/^ *cover "third:/d' \
+  -e '/^ *cover "refusal:/d' -e '/^ *cover "disable:/d' -e '/^ *cover "live head fill/d' \
+  -e '/^ *cover "head fill past N/d' "$feed" > "$out/jfh_feed_holes.m"
 sed -e 's/^  PLAN: 1; /  PLAN: 3; /' -e 's/^  PLEN: 5; /  PLEN: 4; /' -e '/^ *cover "holes:/d' \
-  -e '/^ *cover "heartbeat:/d' -e '/^ *cover "locks:/d' model/jfh_feed.m > "$out/jfh_feed_epochs.m"
-cp model/jfh_feedtab_pipe.m "$out/jfh_feedtab_pipe.m"
+  -e '/^ *cover "heartbeat:/d' -e '/^ *cover "locks:/d' -e '/^ *cover "disable:/d' \
+  -e '/^ *cover "refusal: hole/d' -e '/^ *cover "refusal: refused frame opens/d' \
+  -e '/^ *cover "live head fill/d' -e '/^ *cover "head fill past N/d' "$feed" > "$out/jfh_feed_epochs.m"
+sed -e 's/^  PLAN: 1; /  PLAN: 4; /' -e 's/^  PLEN: 5; /  PLEN: 3; /' -e 's/^  QMAX: 1; /  QMAX: 2; /' \
+  -e 's/^  DISABLE: 0; /  DISABLE: 1; /' -e '/^ *cover "session:/d' -e '/^ *cover "third:/d' \
+  "$feed" > "$out/jfh_feed_framing.m"
+
+# the pipeline model runs once per plan
+pipe=model/jfh_feedtab_pipe.m
+sed -e '/^ *cover "hole report/d' -e '/^ *cover "in-order frame waits/d' \
+  -e '/^ *cover "cut-through after a GAP/d' -e '/^ *cover "GAP record handed/d' \
+  "$pipe" > "$out/jfh_feedtab_pipe.m"
+sed -e 's/^  PLAN: 1; /  PLAN: 2; /' -e 's/^  DXN: 1; /  DXN: 2; /' \
+  -e '/^ *cover "in-order frame waits/d' -e '/^ *cover "cut-through after a GAP/d' \
+  -e '/^ *cover "GAP record handed/d' -e '/^ *cover "both lines decided/d' \
+  -e '/^ *cover "fill of the tail frame/d' "$pipe" > "$out/jfh_feedtab_report.m"
+sed -e 's/^  PLAN: 1; /  PLAN: 3; /' -e 's/^  DXN: 1; /  DXN: 2; /' -e '/^ *cover "hole report/d' \
+  -e '/^ *cover "fill of the tail frame/d' "$pipe" > "$out/jfh_feedtab_loss.m"
 
 status=0
 # the pipeline model has a step in which nothing happens, so only its safety properties are checked
 for spec in "jfh_feed_session:stuck" "jfh_feed_holes:stuck" "jfh_feed_epochs:stuck" \
-  "jfh_feedtab_pipe:off"; do
+  "jfh_feed_framing:stuck" "jfh_feedtab_pipe:off" "jfh_feedtab_report:off" "jfh_feedtab_loss:off"; do
   name="${spec%%:*}"
   deadlock="${spec##*:}"
   rumur --quiet --threads "$threads" --deadlock-detection "$deadlock" --output "$out/$name.c" \
