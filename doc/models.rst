@@ -1,8 +1,9 @@
 Protocol models
 ===============
 
-The ordering and replay rules of the feed state are checked in two Murphi
-models. The feed model follows the messages of one feed at the smallest size
+The ordering and replay rules of the feed state, with the quota refusal, the
+live head fill past N, the disable and the drain's hole report of the
+present design, are checked in two Murphi models. The feed model follows the messages of one feed at the smallest size
 where requests collide, and the pipeline model follows the feed table's read,
 decision and write stages cycle by cycle. Both are checked with rumur, and the
 C that rumur generates is compiled with ``gcc -O2 -mcx16``. Idle fields
@@ -10,8 +11,9 @@ C that rumur generates is compiled with ``gcc -O2 -mcx16``. Idle fields
 are undefined so that they do not multiply the states.
 
 ``model/run.sh`` builds and runs both models, each once per plan, in
-``build/model`` and exits non-zero when any run reports an error. Its second argument is the number of
-checker threads (2 by default). The models are not part of CI.
+``build/model`` and exits non-zero when any run reports an error. Its second
+argument is the number of checker threads (2 by default). The models are not
+part of CI.
 
 Results
 -------
@@ -48,7 +50,7 @@ heartbeat that carries 5, and B carries [1,2) and [2,5), so that B's second
 frame can be a live head fill that ends past N. Each live line delivers its
 plan in order or loses any frame of it, and every frame ends good or bad. The retransmit server answers with any range of one
 or two messages of the current session while a committed hole is open, at
-most twice. jfh_recover is reduced to a loss declaration that may come at any
+most twice (once in the second plan). jfh_recover is reduced to a loss declaration that may come at any
 time while a committed hole is open, even under the head lock, which covers
 the hold time, the timeout, the retries and quota pressure. The declaration
 carries the epoch and the F of the committed view, and jfh_arb decides it
@@ -217,6 +219,10 @@ Left out
   head lock is free.
 * The third plan has four frames. With a fifth frame of session 3 the run
   passed 6 million states and seven minutes and was cut down.
+* In the second plan the retransmit server sends one response. With two, as
+  in the other plans, the run took 12,839,827 states and 312 s, past five
+  minutes, because a refusal on full lists now declares the head gap lost
+  and may open a hole, so it was cut down.
 * Quota refusals by free choice run only in the third and fourth plans (one
   and two refusals). In the first and second plans a frame is refused only
   while the lists are full, because one free refusal took the first plan

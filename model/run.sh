@@ -14,6 +14,7 @@ sed -e 's/^  QMAX: 1; /  QMAX: 0; /' -e '/^ *cover "holes:/d' -e '/^ *cover "thi
   -e '/^ *cover "session: gap of a hole/d' -e '/^ *cover "live head fill/d' \
   -e '/^ *cover "head fill past N/d' "$feed" > "$out/jfh_feed_session.m"
 sed -e 's/^  PLAN: 1; /  PLAN: 2; /' -e 's/^  HD: 2; /  HD: 1; /' -e 's/^  QMAX: 1; /  QMAX: 0; /' \
+  -e 's/^  RMAX: 2; /  RMAX: 1; /' \
   -e '/^ *cover "session:/d' -e '/^ *cover "heartbeat:/d' -e '/^ *cover "third:/d' \
   -e '/^ *cover "refusal:/d' -e '/^ *cover "disable:/d' -e '/^ *cover "live head fill/d' \
   -e '/^ *cover "head fill past N/d' "$feed" > "$out/jfh_feed_holes.m"
