@@ -2,13 +2,14 @@ Protocol models
 ===============
 
 The ordering and replay rules of the feed state, with the quota refusal, the
-live head fill past N, the disable and the drain's hole report of the
-present design, are checked in two Murphi models. The feed model follows the messages of one feed at the smallest size
-where requests collide, and the pipeline model follows the feed table's read,
-decision and write stages cycle by cycle. Both are checked with rumur, and the
-C that rumur generates is compiled with ``gcc -O2 -mcx16``. Idle fields
-(empty queue slots, free locks and their saved values, consumed list entries)
-are undefined so that they do not multiply the states.
+live head fill past N, the disable and the drain's hole report of the present
+design, are checked in two Murphi models. The feed model follows the messages
+of one feed at the smallest size where requests collide, and the pipeline
+model follows the feed table's read, decision and write stages cycle by cycle.
+Both are checked with rumur, and the C that rumur generates is compiled with
+``gcc -O2 -mcx16``. Idle fields (empty queue slots, free locks and their saved
+values, consumed list entries) are undefined so that they do not multiply the
+states.
 
 ``model/run.sh`` builds and runs both models, each once per plan, in
 ``build/model`` and exits non-zero when any run reports an error. Its second
@@ -18,44 +19,47 @@ part of CI.
 Results
 -------
 
-========================================  ==========  ============  ==========  ========
-run                                       states      rules fired   check time  result
-========================================  ==========  ============  ==========  ========
-feed model, heartbeat and session plan    7,118,177   46,439,184    116 s       passed
-feed model, plan of single frames         9,372,904   59,256,271    231 s       passed
-feed model, plan of three sessions        1,107,663   6,939,273     27 s        passed
-feed table pipeline model                 74,130      1,531,592     85 s        passed
-========================================  ==========  ============  ==========  ========
+==========================================  ==========  ============  ==========  ========
+run                                         states      rules fired   check time  result
+==========================================  ==========  ============  ==========  ========
+feed model, heartbeat and session plan      9,659,622   61,340,182    185 s       passed
+feed model, plan of single frames           5,555,249   34,738,836    102 s       passed
+feed model, plan of three sessions          4,571,813   28,779,880    96 s        passed
+feed model, lines framed differently        4,531,013   26,651,126    76 s        passed
+feed table pipeline model, first plan       126,064     2,616,176     104 s       passed
+feed table pipeline model, hole report      6,160       112,430       7 s         passed
+feed table pipeline model, declared loss    11,882      304,106       12 s        passed
+==========================================  ==========  ============  ==========  ========
 
-These runs are of the model in which every frame of the other line waits
-while the first frame after enable is arriving. They used two checker
-threads on a machine shared with other builds. The plans took 208 s, 316 s
-and 40 s of CPU time, and the pipeline model 124 s. The times exclude compiling the generated C, which
-takes about a minute for each feed run. A cover point that is never
-reached counts as an error.
+These runs are of the models with this release's rules and the cut plans
+given below. They used two checker threads on a machine shared with other
+builds, at a load of about 18 on 8 cores. The feed plans took 268 s, 149 s,
+123 s and 110 s of CPU time, and the pipeline plans 169 s, 12 s and 22 s.
+The times exclude compiling the generated C, which takes about a minute for
+each feed run. A cover point that is never reached counts as an error.
 
 Feed model
 ----------
 
 The model contains one feed, lines A and B of its pair and the recovery line.
 It runs with four publisher plans, chosen by the constant ``PLAN``. In the
-first the publisher sends [1,2), [2,4), a heartbeat that carries 4, [4,5),
-and a frame [1,2) of a second session, and the hole FIFO holds two holes. In
-the second it sends [1,2), [2,3), [3,4), [4,5) and [5,6), and the hole FIFO
-holds one hole, so that two holes already overflow it. In the third it sends
-[1,2) of session 1, [1,2) and [2,3) of session 2 and [1,2) of session 3, so
-that a third session can meet an old epoch that is still draining. In the
-fourth the two lines are framed differently: A carries [1,2), [3,4) and a
-heartbeat that carries 5, and B carries [1,2) and [2,5), so that B's second
-frame can be a live head fill that ends past N. Each live line delivers its
-plan in order or loses any frame of it, and every frame ends good or bad. The retransmit server answers with any range of one
-or two messages of the current session while a committed hole is open, at
-most twice (once in the second plan). jfh_recover is reduced to a loss declaration that may come at any
-time while a committed hole is open, even under the head lock, which covers
-the hold time, the timeout, the retries and quota pressure. The declaration
-carries the epoch and the F of the committed view, and jfh_arb decides it
-when the head lock is free. The output grant is a free choice at every
-decision.
+first the publisher sends [1,2), [2,4), a heartbeat that carries 4, [4,5), and
+a frame [1,2) of a second session, and the hole FIFO holds two holes. In the
+second it sends [1,2), [2,3), [3,4), [4,5) and [5,6), and the hole FIFO holds
+one hole, so that two holes already overflow it. In the third it sends [1,2)
+of session 1, [1,2) and [2,3) of session 2 and [1,2) of session 3, so that a
+third session can meet an old epoch that is still draining. In the fourth the
+two lines are framed differently: A carries [1,2), [3,4) and a heartbeat that
+carries 5, and B carries [1,2) and [2,5), so that B's second frame can be a
+live head fill that ends past N. Each live line delivers its plan in order or
+loses any frame of it, and every frame ends good or bad. The retransmit server
+answers with any range of one or two messages of the current session while a
+committed hole is open, at most twice (once in the second plan). jfh_recover
+is reduced to a loss declaration that may come at any time while a committed
+hole is open, even under the head lock, which covers the hold time, the
+timeout, the retries and quota pressure. The declaration carries the epoch and
+the F of the committed view, and jfh_arb decides it when the head lock is
+free. The output grant is a free choice at every decision.
 
 The buffer quota refuses any frame that would be buffered (an append, a
 marker, a fill or a session change) as a free choice, up to ``QMAX`` frames in
@@ -75,11 +79,11 @@ up to N that no buffered frame covers.
 The state holds the feed fields of jfh_arb: N, F_fill, the drain point D with
 its epoch, the hole FIFO and its overflow flag, gap_hi, the session and the
 epoch, the head and tail locks with the values their decisions replaced, and
-the backlog. jfh_recover contributes one pending declaration with its tag
-and whether a refusal made it. jfh_gapbuf contributes the fill list and the
-buffered list with up to three entries each, the pending loss, the epoch
-close and the disable close. A consumer at the output keeps the next sequence it expects per
-session.
+the backlog. jfh_recover contributes one pending declaration with its tag and
+whether a refusal made it. jfh_gapbuf contributes the fill list and the
+buffered list with up to three entries each, the pending loss, the epoch close
+and the disable close. A consumer at the output keeps the next sequence it
+expects per session.
 
 ======================================  ==========================================
 property                                how it is checked
@@ -96,7 +100,7 @@ no lock or buffered frame is orphaned   a held lock belongs to the first frame o
                                         its line, and at the end of traffic both
                                         locks are free, the backlog is zero and
                                         every accepted sequence was delivered
-no deadlock, and every hole ends in a    deadlock detection in mode ``stuck``, with
+no deadlock, and every hole ends in a   deadlock detection in mode ``stuck``, with
 fill or a GAP                           one rule that keeps the finished state
                                         live, and that state requires an empty
                                         hole FIFO with no overflow
@@ -115,15 +119,15 @@ Cover points report the cut-through, head fill, recovery fill, marker and
 session-change decisions, aborted cut-through and fill frames, a frame that
 waits behind a lock, both locks held by different lines, a fill decided under
 the tail lock of the other line, hole FIFO overflow, a hole pushed out by an
-aborted fill, a drain hole report, a dropped loss declaration, a third
-session refused while the old epoch drains, GAP and SES records, a feed
-delivered to the end of its plan, a live head fill past N and its abort, a
-refused fill, a refused first frame, a refused frame that opens a hole, one
-that opens it behind a head gap an earlier refusal declared lost and one
-that another open hole keeps closed, a refused session change, an old-epoch
-GAP that no buffered entry ends, and at a disable an undecided frame dropped,
-holes and a refused frame's hole open at the close, and its GAP records. Covers that a plan cannot reach are removed
-from its run.
+aborted fill, a drain hole report, a dropped loss declaration, a third session
+refused while the old epoch drains, GAP and SES records, a feed delivered to
+the end of its plan, a live head fill past N and its abort, a refused fill, a
+refused first frame, a refused frame that opens a hole, one that opens it
+behind a head gap an earlier refusal declared lost and one that another open
+hole keeps closed, a refused session change, an old-epoch GAP that no buffered
+entry ends, and at a disable an undecided frame dropped, holes and a refused
+frame's hole open at the close, and its GAP records. Covers that a plan cannot
+reach are removed from its run.
 
 Decisions made in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -253,10 +257,9 @@ kept hole, the overflow flag, the head and tail locks with their ranges and
 the values they replaced), the drain point D, the buffered sequences not yet
 handed over, the drain's hole report on its way to ``jfh_arb`` and a
 declared loss whose GAP record has not been handed over, with the stages of
-``jfh_arb`` as built: a
-line reads the entry in one cycle, fires in the next (s1), is classified in
-the one after (s2) and writes at the end of the third (s3). There is no
-forwarding. Every cycle is one rule, in this order:
+``jfh_arb`` as built: a line reads the entry in one cycle, fires in the next
+(s1), is classified in the one after (s2) and writes at the end of the third
+(s3). There is no forwarding. Every cycle is one rule, in this order:
 
 #. Lock holders reach their END and update the entry directly. A frame still
    in the stages may end too, and its END then travels with its write.
@@ -311,7 +314,8 @@ stands, with D, the backlog and the loss as they stood at the read, and
 requires the same outcome, and requires the write of the snapshot's outcome
 to equal the atomic decision on that entry. It also checks that no two writes
 land in one cycle, that no sequence is accepted twice by decisions that stand
-while no hole is open past the FIFO, that a cut-through frame starts at D,
+(a sequence may be accepted again while a hole is open past the FIFO, or
+once the drain has handed it over), that a cut-through frame starts at D,
 so that every record of the feed before it has been handed over, that F lies
 at or before N and before the end of the kept hole, and that a held lock
 belongs to a frame in flight. Each cycle has a step in which nothing
@@ -321,7 +325,7 @@ is off.
 With a hole past the FIFO, F follows D, so a fill can accept a range that is
 already buffered, or that the drain handed over after the fill's read. The
 drain skips the covered copy, which the feed model checks, so the pipeline
-model allows a second acceptance of such a sequence (case 14).
+model allows these second acceptances (case 14).
 
 ==============================================  ====================================
 variant                                         result
@@ -457,8 +461,9 @@ stood.
     nothing buffered, so it cut through, and a message of session 2 was
     committed before the SES record. The same holds for the GAP records of
     the old epoch's holes, which a refused session change also leaves with
-    nothing behind them. The specification is silent here. The model now
-    holds an in-order frame back while an epoch close is on its way with
+    nothing behind them. The specification gives this order (Session
+    change) but the wait that keeps it only for a declared loss. The model
+    now holds an in-order frame back while an epoch close is on its way with
     nothing buffered, and the specification needs the same sentence.
 
 11. **In-order frame ahead of the GAP record of a refused frame's hole.**

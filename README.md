@@ -164,16 +164,22 @@ rows marked by hand were taken on earlier states of the design.
 | `order_prove`, k-induction at the top | 1, 2 | prove, smtbmc yices | k = 4 | undecided, step fails `a_commit_next`; not part of `make formal` | by hand |
 | `frame_prove`, k-induction at the top | 1 within a frame | prove, smtbmc yices | k = 4 | undecided, step fails `a_walk_count` | by hand |
 
-The Murphi models of `model/` were run with `make model` before this
-release's changes to the decision rules. They do not contain the hole that a
-refused frame reveals or the live head fill that ends past N.
+The Murphi models of `model/` contain this release's decision rules: the
+quota refusal and the hole that a refused frame opens, the refused session
+change, the live head fill that ends past N, the disable with open holes,
+the drain's hole report held while a decision of its feed is in flight, and
+the in-order frame that waits for the GAP record of a declared loss. What
+each run leaves out is given in the protocol models document.
 
 | Murphi model | states | result | make target |
 |---|---|---|---|
-| feed rules, heartbeat and session plan | 7,118,177 | passed | `make model` |
-| feed rules, plan of single frames | 9,372,904 | passed | `make model` |
-| feed rules, three sessions (third session refused while the old epoch drains) | 1,107,663 | passed | `make model` |
-| feed table pipeline, holds as built | 74,130 | passed | `make model` |
+| feed rules, heartbeat and session plan | 9,659,622 | passed | `make model` |
+| feed rules, plan of single frames | 5,555,249 | passed | `make model` |
+| feed rules, three sessions, one quota refusal | 4,571,813 | passed | `make model` |
+| feed rules, lines framed differently, two quota refusals and a disable | 4,531,013 | passed | `make model` |
+| feed table pipeline, holds as built | 126,064 | passed | `make model` |
+| feed table pipeline, drain hole report | 6,160 | passed | `make model` |
+| feed table pipeline, loss with nothing buffered | 11,882 | passed | `make model` |
 
 ## Synthesis
 
@@ -385,12 +391,19 @@ failing.
   of a drain (`a_stream_list`), and at the top on `a_commit_next`, whose
   monitor is not yet tied to the frontier and drain point of each feed, and
   within a frame on `a_walk_count` of the output walker.
-- The Murphi models were not extended with this release's decision rules
-  (the hole that a refused frame reveals, the live head fill past N, the
-  drain hole report held while a decision of its feed is in flight, and
-  the enable of a frame's word 7), and these rule changes have not had the
-  design review that the requirements ask for when the architecture
-  changes.
+- The Murphi models do not contain the enable and pair that a frame sees at
+  its word 7, and this release's rule changes have not had the design
+  review that the requirements ask for when the architecture changes.
+  Three counterexamples of the models (Protocol models, cases 10, 14 and 15)
+  are open and have no test. An in-order frame of a new session can cut
+  through ahead of the SES record of a session change that the quota
+  refused, because the interface specification holds an in-order frame back
+  only for the GAP record of a declared loss. A fill of a hole past the hole
+  FIFO moves F, so a later copy of a buffered range is accepted and skipped
+  where the interface specification counts it as a duplicate. A refused
+  frame's hole that is written while a fill in flight has emptied the hole
+  FIFO can fall off the FIFO at that fill's END bad and never reach a GAP
+  record.
 - Mutant M08 (`||` to `&&` in the lock-overlap test of `jfh_arb_decide`)
   survives every top-level test that was tried. Only the unit test
   `arb_response_under_fill` kills it, which is its catching test. M05
