@@ -344,9 +344,9 @@ as an overflow of its line, with the one exception below. When it reveals a
 hole (step 6, or step 10 with s after N), the hole opens all the same and is
 counted in ``GAPS`` when the frame ends good, and it is declared lost at
 once when it becomes the head gap. N becomes s, because the frame's own
-range is not accepted. The hole opens only while no other hole is open, and
-a head gap that the refusal of an earlier frame has declared lost no longer
-counts as open. Otherwise the frame is dropped with no other effect, and a
+range is not accepted. The hole opens only while no other hole is open, a
+hole whose fill has not yet ended counting as open, and a head gap that the
+refusal of an earlier frame has declared lost no longer counts as open. Otherwise the frame is dropped with no other effect, and a
 later frame reveals the same range once the open holes have closed. If the
 frame ends bad, the hole and N return to what they were.
 
