@@ -97,6 +97,9 @@ package jfh_model_pkg;
 
     decision_e    decision;
     int           trim;
+    bit           committed;
+    // its own refusal declared a head gap lost before the frame was committed
+    bit           declared_early;
     // the hole that this frame opened, when it opened one
     bit           revealed;
     u64_t         reveal_first;
@@ -168,7 +171,10 @@ package jfh_model_pkg;
     int request_count;
     longint loss_due[$];
     int loss_hole[$];
+    jfh_frame loss_frame[$];
     longint loss_applied;
+    // holes opened by a refused frame, declared lost when they become the head gap
+    int refused_hole[$];
   endclass
 
   class jfh_model;
@@ -430,6 +436,7 @@ package jfh_model_pkg;
           st.hole_open_valid = 1'b1;
           st.hole_open_cycle = now;
         end
+        if (refused(st, st.hole_id[0])) due_loss(f, now, st.hole_id[0]);
       end
       if (st.hole_start.size() == 0 && reached == st.expected) begin
         st.frontier = reached;
@@ -682,6 +689,60 @@ package jfh_model_pkg;
       frame.reveal_end = last_end;
     endfunction
 
+    function bit refused(jfh_feed_state st, int hole);
+      foreach (st.refused_hole[i]) if (st.refused_hole[i] == hole) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The hole that a refused frame opened is declared lost by the refusal when it is the head gap
+    // at once, and otherwise when D reaches it.
+    function void refused_opened(jfh_frame frame);
+      jfh_feed_state st = state[frame.feed];
+      st.refused_hole.push_back(st.hole_id[$]);
+      while (st.refused_hole.size() > 8) void'(st.refused_hole.pop_front());
+      if (st.hole_in_fifo[$] && st.hole_start.size() == 1)
+        due_loss(frame.feed, frame.word7_cycle > 0 ? frame.word7_cycle : now, st.hole_id[$]);
+    endfunction
+
+    // a newer session that the feed takes, refused by the buffer or not
+    function bit changes_session(jfh_frame frame);
+      if (!state[frame.feed].started || frame.line == nlines) return 1'b0;
+      return preview(frame) == DECIDE_SESSION;
+    endfunction
+
+    // The session changes at the END good of its frame. Every hole of the old epoch is lost, and
+    // the new epoch expects sequence 1.
+    function void change_session(jfh_frame frame);
+      jfh_feed_state st = state[frame.feed];
+      foreach (st.hole_start[i]) begin
+        u64_t first = st.hole_start[i];
+        // a partial fill leaves F inside the first hole, while past the FIFO's depth F can
+        // still trail the hole's start
+        if (i == 0 && earlier(first, frontier_at(frame.feed, now)))
+          first = frontier_at(frame.feed, now);
+        feed_lost[frame.feed]++;
+        st.lost_first.push_back(first);
+        st.lost_end.push_back(st.hole_end[i]);
+      end
+      st.hole_start.delete();
+      st.hole_end.delete();
+      st.hole_in_fifo.delete();
+      st.hole_id.delete();
+      st.refused_hole.delete();
+      st.loss_due.delete();
+      st.loss_hole.delete();
+      st.loss_frame.delete();
+      st.hole_overflow = 1'b0;
+      st.drain_cycle.delete();
+      st.drain_point.delete();
+      st.hole_open_valid = 1'b0;
+      st.epoch_draining = 1'b1;
+      st.session = frame.session;
+      st.epoch = !st.epoch;
+      st.expected = 1;
+      st.frontier = 1;
+    endfunction
+
     // commit a frame that ended, in decision order
     function void commit(jfh_frame frame);
       jfh_feed_state st;
@@ -689,6 +750,7 @@ package jfh_model_pkg;
       u64_t e;
       int pair_line;
       if (frame.kind != FRAME_COUNTED || frame.detached) return;
+      frame.committed = 1'b1;
       st = state[frame.feed];
       s = frame.seq;
       e = wrap(frame.end_seq());
@@ -709,9 +771,20 @@ package jfh_model_pkg;
           st.session  = frame.session;
           st.expected = s;
           st.frontier = s;
-        end else if (frame.good() && reveals_hole(frame) && !has_hole(frame.feed)) begin
+        end else if (frame.good() && changes_session(frame)) begin
+          // the session changes all the same, and N becomes s
+          change_session(frame);
+          if (earlier(1, s)) begin
+            mark_reveal(frame, 1, s);
+            open_hole(frame.feed, 1, s);
+            refused_opened(frame);
+          end
+          st.expected = s;
+        end else if (frame.good() && reveals_hole(frame) && !has_hole(frame.feed) &&
+                     !frame.declared_early) begin
           mark_reveal(frame, st.expected, s);
           open_hole(frame.feed, st.expected, s);
+          refused_opened(frame);
           st.expected = s;
         end
         apply_losses(frame.feed, frame.word7_cycle > 0 ? frame.word7_cycle : now);
@@ -762,31 +835,7 @@ package jfh_model_pkg;
           advance_frontier(frame.feed, 1'b0);
         end
         DECIDE_SESSION: begin
-          foreach (st.hole_start[i]) begin
-            u64_t first = st.hole_start[i];
-            // a partial fill leaves F inside the first hole, while past the FIFO's depth F can
-            // still trail the hole's start
-            if (i == 0 && earlier(first, frontier_at(frame.feed, now)))
-              first = frontier_at(frame.feed, now);
-            feed_lost[frame.feed]++;
-            st.lost_first.push_back(first);
-            st.lost_end.push_back(st.hole_end[i]);
-          end
-          st.hole_start.delete();
-          st.hole_end.delete();
-          st.hole_in_fifo.delete();
-          st.hole_id.delete();
-          st.loss_due.delete();
-          st.loss_hole.delete();
-          st.hole_overflow = 1'b0;
-          st.drain_cycle.delete();
-          st.drain_point.delete();
-          st.hole_open_valid = 1'b0;
-          st.epoch_draining = 1'b1;
-          st.session = frame.session;
-          st.epoch = !st.epoch;
-          st.expected = 1;
-          st.frontier = 1;
+          change_session(frame);
           if (earlier(1, s)) begin
             mark_reveal(frame, 1, s);
             open_hole(frame.feed, 1, s);
@@ -858,6 +907,8 @@ package jfh_model_pkg;
       bit revealed[2] = '{first.revealed, second.revealed};
       u64_t reveal_first[2] = '{first.reveal_first, second.reveal_first};
       u64_t reveal_end[2] = '{first.reveal_end, second.reveal_end};
+      bit committed[2] = '{first.committed, second.committed};
+      bit early[2] = '{first.declared_early, second.declared_early};
       commit(first);
       commit(second);
       first.alt_valid = 1'b1;
@@ -886,6 +937,10 @@ package jfh_model_pkg;
       second.reveal_first = reveal_first[1];
       first.reveal_end = reveal_end[0];
       second.reveal_end = reveal_end[1];
+      first.committed = committed[0];
+      second.committed = committed[1];
+      first.declared_early = early[0];
+      second.declared_early = early[1];
     endfunction
 
     function bit has_hole(int f);
@@ -896,20 +951,21 @@ package jfh_model_pkg;
     // runs out. The declaration moves F at once, and its GAP record follows the data before it.
     // A hole of -1 stands for the head gap as it is when the declaration falls due, seen without
     // the declarations of the DECLARE_LAG cycles before, which the block has not yet applied.
-    function void due_loss(int f, longint at, int hole);
+    function void due_loss(int f, longint at, int hole, jfh_frame refused_frame = null);
       jfh_feed_state st = state[f];
       int i = st.loss_due.size();
       if (!time_losses) return;
       while (i > 0 && st.loss_due[i-1] > at) i--;
       st.loss_due.insert(i, at);
       st.loss_hole.insert(i, hole);
+      st.loss_frame.insert(i, refused_frame);
     endfunction
 
     // a frame refused at its header for lack of pages, known from the overflow counter
     function void refusal_seen(jfh_frame frame);
       if (frame.kind != FRAME_COUNTED || frame.detached || frame.feed < 0) return;
       if (!enabled(frame, frame.feed)) return;
-      due_loss(frame.feed, frame.word7_cycle, -1);
+      due_loss(frame.feed, frame.word7_cycle, -1, frame);
     endfunction
 
     // A request offered in cycle at_cycle counts for the head gap it starts in. One that starts
@@ -937,6 +993,7 @@ package jfh_model_pkg;
       while (st.loss_due.size() > 0 && st.loss_due[0] <= at) begin
         longint due = st.loss_due.pop_front();
         int hole = st.loss_hole.pop_front();
+        jfh_frame refused_frame = st.loss_frame.pop_front();
         if (!has_hole(f) || (hole >= 0 && st.hole_id[0] != hole)) continue;
         if (hole < 0 && st.loss_applied > 0 && due - st.loss_applied < DECLARE_LAG) continue;
         // A hole past the FIFO's depth is no head gap until D reaches it, so a refusal before
@@ -947,6 +1004,9 @@ package jfh_model_pkg;
         st.loss_applied = due;
         start = st.hole_start[0];
         declare_loss(f, first, last_end, due);
+        // A record at the port can bring a refusal's declaration ahead of its frame's commit, and
+        // the frame was then decided while the gap it declared was open.
+        if (refused_frame != null && !refused_frame.committed) refused_frame.declared_early = 1'b1;
         // The GAP starts where D stands when it is handed over. F, taken from the port's D past
         // the FIFO's depth, can still trail the hole then, and a partial fill leaves it inside.
         if (earlier(first, start)) first = start;
