@@ -172,7 +172,6 @@ package jfh_model_pkg;
     longint loss_due[$];
     int loss_hole[$];
     jfh_frame loss_frame[$];
-    longint loss_applied;
     // holes opened by a refused frame, declared lost when they become the head gap
     int refused_hole[$];
   endclass
@@ -188,7 +187,6 @@ package jfh_model_pkg;
     longint               timeout_cycles;
     // with time_losses a loss is declared when it falls due, otherwise when its GAP record is seen
     bit                   time_losses;
-    localparam longint DECLARE_LAG = 8;
     jfh_loss_listener     loss_listener;
 
     jfh_feed_state        state           [];
@@ -949,8 +947,8 @@ package jfh_model_pkg;
 
     // The head gap is declared lost at a quota refusal, or when the timeout of its last request
     // runs out. The declaration moves F at once, and its GAP record follows the data before it.
-    // A hole of -1 stands for the head gap as it is when the declaration falls due, seen without
-    // the declarations of the DECLARE_LAG cycles before, which the block has not yet applied.
+    // A hole of -1 stands for the head gap as it is when the declaration falls due, after every
+    // declaration due before it, so a refusal just after another names the next hole.
     function void due_loss(int f, longint at, int hole, jfh_frame refused_frame = null);
       jfh_feed_state st = state[f];
       int i = st.loss_due.size();
@@ -995,13 +993,11 @@ package jfh_model_pkg;
         int hole = st.loss_hole.pop_front();
         jfh_frame refused_frame = st.loss_frame.pop_front();
         if (!has_hole(f) || (hole >= 0 && st.hole_id[0] != hole)) continue;
-        if (hole < 0 && st.loss_applied > 0 && due - st.loss_applied < DECLARE_LAG) continue;
         // A hole past the FIFO's depth is no head gap until D reaches it, so a refusal before
         // then declares nothing. The port shows D late, and a GAP record that the block sent on
         // its earlier D is applied when it is seen.
         if (hole < 0 && (!st.hole_in_fifo[0] || earlier(frontier_at(f, due), st.hole_start[0])))
           continue;
-        st.loss_applied = due;
         start = st.hole_start[0];
         declare_loss(f, first, last_end, due);
         // A record at the port can bring a refusal's declaration ahead of its frame's commit, and
