@@ -101,11 +101,11 @@ count to the design, each from the observation point named.
   those records and fails at the end of the test if they never come.
 * A frame dropped at its header for lack of pages or line-buffer space is
   known to the model only in ``buffer_full``, the quota tests
-  (``quota_zero``, ``quota_one`` and ``proof_quota_zero``) and the random
-  mix, which read the overflow counters of their lines throughout the test. An increase
-  belongs to the line's latest frame whose word 7 came before the read, and
-  every frame is committed 24 cycles after its end so that the read comes
-  first. The random mix counts only frames of its feeds under quota
+  (``quota_zero``, ``quota_one`` and ``proof_quota_zero``), the refusal
+  tests and the random mix, which read the overflow counters of their lines
+  throughout the test. An increase belongs to the line's latest frame whose
+  word 7 came before the read, and every frame is committed 24 cycles (48 in
+  the refusal tests) after its end so that the read comes first. The random mix counts only frames of its feeds under quota
   pressure, which keep 300 cycles apart on each line, and commits frames and
   scores records 300 cycles after they end, so that a frame deferred behind
   the other line's copy is also known in time. Elsewhere a pair whose lines
@@ -114,19 +114,24 @@ count to the design, each from the observation point named.
   refusal for lack of pages declares the head gap lost at the refused
   frame's word 7. A refused frame that ends good and starts after N still
   reveals the hole [N, s) when the feed has no other hole open at its
-  decision. That hole is counted in ``GAPS``, N becomes s, and the refusal
-  then declares the hole lost when it is the head gap, so that no quota can
-  stop a feed. While another hole is open the refused frame leaves no trace
-  but its overflow, and a later frame reveals the same range. The request
+  decision, and a head gap that an earlier refusal has declared lost is not
+  open then. That hole is counted in ``GAPS``, N becomes s, and the refusal
+  declares the hole lost at once, or when D reaches it past the hole FIFO,
+  so that no quota can stop a feed. While another hole is open the refused
+  frame leaves no trace but its overflow, and a later frame reveals the same
+  range. A refused frame or heartbeat of a newer session still changes the
+  session at its END good: the old epoch's holes are lost as at any session
+  change, N becomes s, and the refusal declares [1, s) lost. The request
   that brings the head gap's requests to ``retries + 1`` declares it lost
   ``RECOV_TIMEOUT`` after its first beat, rounded up to whole cycles, and a
   request counts for the head gap it starts in. The model times the retries
   from the first beat, at most 6 cycles after the issue, so a frame decided
   in those cycles is one that tests avoid. A declaration applies to the head
-  gap as it stands when it falls due, and is dropped when a fill has closed
-  the gap it was made for or the session has changed. A refusal within 8
-  cycles of a declaration that the model has applied declares nothing more,
-  because the block makes it for the gap just declared. A refusal while the
+  gap as it stands when it falls due, after every declaration due before
+  it, and is dropped when a fill has closed the gap it was made for or the
+  session has changed. A GAP record at the port can bring a refusal's
+  declaration into the model before its frame is committed, and the frame
+  is then taken as decided while that gap was open. A refusal while the
   oldest hole lies past the FIFO and D, as the record stream shows it by the
   refusal's cycle, has not reached its start declares nothing either,
   because that hole is not yet the head gap. The block's D leads the port,
@@ -742,6 +747,70 @@ line_disable_decided    line B carries [s, s+3), and line A's copy (B good, B wi
 
 All of them pass on this design.
 
+The refusal tests build their frames in the same way and read the overflow
+counters of their lines throughout. Each round enables its feed afresh,
+places every frame at a chosen cycle, and checks the feed's records of the
+round, the increase of ``FEED_GAPS``, ``FEED_LOST``, ``FEED_RECOVERED``,
+``FEED_REQUESTS``, the overflows of both lines and the recovery line's
+duplicates, and ``FEED_EXPECTED``, each against the rules as the test states
+them, besides the model. A GAP that a refusal declares must leave within
+``hold_ns`` of the refused frame's ``tlast``, sooner than the requests could
+end its hole. The feed is then disabled until idle, and the log names every
+round that differs. ``hold_ns`` is 1,000, ``RECOV_TIMEOUT`` 1,000 ns,
+``retries`` 1 and the server is silent.
+
+======================  ==============================================================  ==================
+test                    what it checks                                                  covers
+======================  ==============================================================  ==================
+refuse_twice            ``quota_kib`` 1; both lines carry [b, b+2), lose [b+2, b+4),      quota refusal,
+                        carry [b+4, b+6), buffered behind the head gap, lose [b+6,        Gaps and recovery
+                        b+10), and carry a frame X past N that the quota refuses on
+                        both lines. The first refusal declares the head gap lost and
+                        opens no hole. The second copy, decided after it, finds no
+                        hole open, opens [b+6, b+10) and declares it lost, so two GAP
+                        records leave, and a later frame reveals X's range, lost after
+                        two requests. X is a 1,514-byte frame whose second copy starts
+                        0 to 12 cycles after the first or has its word 7 0 to 12
+                        cycles after the first copy's ``tlast``, or one 8-byte
+                        message refused because a frame of four pages holds the quota,
+                        with the copies' word 7 0 to 12 cycles apart; B behind A and A
+                        behind B, the head gap's response never sent or sent after its
+                        loss (78 rounds). In 8 further rounds a response is in flight
+                        at the first refusal and fills the whole head gap, or its
+                        first sequence, whose rest the refusal then declares lost
+proof_refuse_twice      the first two shapes of ``refuse_twice`` on the proof build,    quota refusal
+                        with frames of 298 IP bytes (52 rounds)
+refuse_pairs            the first two shapes of ``refuse_twice`` on feed 0 of pair 0    quota refusal
+                        and feed 1 of pair 1 in the same cycles, copies 0 to 12 cycles
+                        apart in steps of 3 (10 rounds)
+refuse_disable          ``quota_kib`` 0; line A carries [b, b+2), loses [b+2, b+4) and   Enable and
+                        carries X, a heartbeat at b+4 or a frame [b+4, b+6) of two       disable, quota
+                        20-byte or two 361-byte messages, which the quota refuses and    refusal
+                        which reveals [b+2, b+4). ``FEED_CTRL`` clears ENABLE with its
+                        access phase 12 cycles before to 30 cycles after X's ``tlast``
+                        (129 rounds). X decided with the old enable counts its hole
+                        once in ``FEED_GAPS`` and ``FEED_LOST`` and leaves one GAP
+                        record, which transfers before ``BUSY`` reads clear, whichever
+                        of the refusal and the disable declares it; an X whose word 7
+                        comes after the access phase leaves nothing
+refuse_session          the old session carries [b, b+2) on both lines; line A then     Session change,
+                        carries Z of a newer session, refused: under ``quota_kib`` 0 a   quota refusal
+                        heartbeat, a frame of two 20-byte messages or a 1,514-byte
+                        frame, under ``quota_kib`` 1 a 1,514-byte frame with and
+                        without an old hole and buffered old data, each at s = 1 and
+                        s = 5 (10 rounds). Z changes the session at its END:
+                        ``FEED_SESSION`` reads the new session 300 cycles later, the
+                        old hole's GAP, the old data and the SES record leave within
+                        ``hold_ns``, then the GAP [1, s) at once. The first frame of
+                        the new session, 600 cycles after Z, reveals Z's range, lost
+                        at once under ``quota_kib`` 0 and after two requests under
+                        ``quota_kib`` 1, and in-order frames on both lines follow for
+                        4,000 cycles and are delivered
+======================  ==============================================================  ==================
+
+Every refusal test fails on this design, on the faults given in the
+known-failure list.
+
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
@@ -866,11 +935,9 @@ test. ``make -C dv gen`` rebuilds the case files with scapy.
 Not yet covered
 ---------------
 
-Only ``proof_wrap``, ``proof_dr2`` and ``proof_switch`` run the proof
-build at the top level.
-
-Only ``proof_wrap``, ``proof_dr2``, ``proof_quota_zero`` and ``proof_hole_overtaken`` run
-the proof build at the top level.
+Only ``proof_wrap``, ``proof_dr2``, ``proof_switch``, ``proof_quota_zero``,
+``proof_hole_overtaken`` and ``proof_refuse_twice`` run the proof build at
+the top level.
 Every top-level test except the random mix runs with one seed. The random
 tests of the ``jfh_gapbuf`` and ``jfh_arb`` unit testbenches run at a few
 fixed seeds in CI, and ``make unit-seeds`` runs them at seeds 1 to 200 outside

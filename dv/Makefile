@@ -35,13 +35,15 @@ CUT_TESTS := cut_frame_bytes
 FAULT_TESTS := quota_zero quota_one fill_past_n hole_overtaken
 LINE_TESTS := line_cut_header line_cut_area line_cut_area_buffered line_pair_move \
               line_disable_decided
+REFUSE_TESTS := refuse_twice refuse_pairs refuse_disable refuse_session
 # the constrained-random mix runs in CI at seeds 1 to 5, each as a test of its own, and at the
 # seeds after them that found a fault listed in known_failures.txt
 RANDOM_SEEDS := 1 2 3 4 5 6 22 24 30 40 42 46 50 63 67 76 80 102 148 150 161 171 175 189
 RANDOM_TESTS := $(addprefix random_s,$(RANDOM_SEEDS))
 COVER_TESTS += cover_report cover_retry cover_losstail
 # the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
-PROOF_TESTS := proof_dr2 proof_wrap proof_switch proof_quota_zero proof_hole_overtaken
+PROOF_TESTS := proof_dr2 proof_wrap proof_switch proof_quota_zero proof_hole_overtaken \
+               proof_refuse_twice
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
                $(COVER_TESTS) $(EDGE_TESTS) $(SURVIVOR_TESTS)
 SMALL_TESTS += $(SESSION_TESTS)
@@ -50,6 +52,7 @@ SMALL_TESTS += $(RECOVERY_TESTS)
 SMALL_TESTS += $(CUT_TESTS)
 SMALL_TESTS += $(FAULT_TESTS)
 SMALL_TESTS += $(LINE_TESTS)
+SMALL_TESTS += $(REFUSE_TESTS)
 SMALL_TESTS += $(RANDOM_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \

@@ -777,6 +777,7 @@ class jfh_tests;
   `include "jfh_tb_tests_cut.svh"
   `include "jfh_tb_tests_faults.svh"
   `include "jfh_tb_tests_line.svh"
+  `include "jfh_tb_tests_refuse.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -825,6 +826,7 @@ class jfh_tests;
         if (!handled) run_cut(name, handled);
         if (!handled) run_faults(name, handled);
         if (!handled) run_line(name, handled);
+        if (!handled) run_refuse(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
