@@ -330,8 +330,9 @@ so a retry can fall due before its predecessor has left, and it is then
 issued once that frame has left. A response that fills part of the gap does not restore
 retries. When retries are exhausted, or at once when the feed's buffer quota
 refuses a frame, the head gap is declared lost: a GAP record for it follows
-every buffered message before it, and the loss is counted in ``LOST``. A
-declaration names the epoch and the head gap it was made for. It waits while
+every buffered message before it, and the loss is counted in ``LOST``. For
+a refusal, a hole already declared lost is no longer the head gap, so each
+refusal declares the oldest open hole not yet declared. A declaration names the epoch and the head gap it was made for. It waits while
 a fill of the feed is in flight and then applies to the head gap [F, H) as
 it stands, or is dropped without a record when a fill has closed that gap or
 the session has changed. A declaration therefore never reaches a later hole
