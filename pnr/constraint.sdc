@@ -60,11 +60,50 @@ foreach port {csr_cfg csr_feed_cfg csr_feed_clear csr_line_enable} {
   dict set port_arrival $port [expr {$clk_period / 4}]
 }
 
-# The words and headers of a line leave flops of jfh_line_rx (118 to 148 ps
-# in its synthesis), so the line buffers of jfh_arb get the rest.
-foreach port {rx_arb_word_valid rx_arb_word rx_arb_hdr} {
+# The words and headers of a line and their valids leave flops of
+# jfh_line_rx (118 to 148 ps in its synthesis), so the line buffers of
+# jfh_arb get the rest.
+foreach port {rx_arb_word_valid rx_arb_word rx_arb_hdr_valid rx_arb_hdr} {
   dict set port_arrival $port 400
 }
+
+# The reservation answers, retires, drain reports, drain points, loss and
+# hole state and quota pressure of jfh_gapbuf leave its flops (109 to 190 ps
+# in its synthesis), so the feed table of jfh_arb gets the rest.
+foreach port {
+  gb_arb_rsv_ok gb_arb_retire_valid gb_arb_retire gb_arb_drained_valid gb_arb_drained_feed
+  gb_arb_drain_seq gb_arb_drain_epoch gb_arb_loss_pending gb_arb_hole_valid gb_arb_hole
+  gb_rec_pressure
+} {
+  dict set port_arrival $port 400
+}
+
+# The write ports of jfh_gapbuf decode their readies from their state and
+# staging count (303 to 319 ps in its synthesis).
+foreach port {gb_arb_wr_hdr_ready gb_arb_wr_word_ready} {
+  dict set port_arrival $port [expr {$clk_period / 4}]
+}
+
+# The drain point updates leave the queue flops of jfh_arb_feedtab through
+# its read selector (231 to 354 ps in its synthesis), and jfh_gapbuf takes
+# them into its run points.
+foreach port {arb_gb_dset_valid arb_gb_dset} {
+  dict set port_arrival $port 600
+}
+
+# A buffered frame's header leaves the buffer queue of jfh_arb_lane through
+# the line buffer's header selector (670 to 767 ps in its synthesis), and
+# the write port of jfh_gapbuf takes it through its page request into the
+# page manager.
+foreach port {arb_gb_wr_hdr_valid arb_gb_wr_hdr} {
+  dict set port_arrival $port 950
+}
+
+# The loss declaration leaves the offer registers of jfh_recover (about
+# 150 ps), so the feed table of jfh_arb gets nearly the whole period for its
+# loss compares. Its valid is not named, because it is still gated by the
+# feed's loss request after those registers.
+dict set port_arrival rec_arb_loss 150
 
 # Cut-through start and header are formed from the stage-2 flops of
 # jfh_arb_decide (509 and 619 ps in its synthesis) and from out_arb_idle

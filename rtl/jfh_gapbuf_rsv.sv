@@ -377,10 +377,17 @@ module jfh_gapbuf_rsv
     end
   end
 
-  // an idle feed stays busy until the pool sum no longer counts its floor
-  assign gb_csr_floor_held = ~feed_active & (active_q | active_s2_q | active_s3_q);
+  // A disabled feed stays busy until the pool sum no longer counts its floor.
+  // The view's busy is left out to keep arb_feed_view off the path to
+  // gb_csr_feed_busy, because jfh_csr adds it to the feed's busy on its own.
+  always_comb begin
+    for (int f = 0; f < NFEEDS; f++) begin
+      gb_csr_floor_held[f] = !csr_feed_cfg[f].enable &&
+          (active_q[f] || active_s2_q[f] || active_s3_q[f]);
+    end
+  end
 
-  assign gb_arb_rsv_ok = ok_q;
+  assign gb_arb_rsv_ok   = ok_q;
   assign gb_rec_pressure = pressure_q;
 
   always_comb begin
