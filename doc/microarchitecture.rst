@@ -394,6 +394,14 @@ travel outside the table, so it holds nothing back. Decisions that write a
 feed are therefore at least four cycles apart, and two lines of a pair are
 decided in consecutive cycles when the first of them only drops.
 
+s2 sees a frame's end and status as its line buffer entry held them at the
+start of the cycle, from a register that follows the line's candidate, so
+neither the ingress word nor the receiving entry reaches the cut-through
+start. s3 also sees an end that arrives in its own cycle. A heartbeat, also
+one of a new session, whose ``tlast`` comes in the cycle of its s2 is
+therefore deferred and decided again, and a frame that ends bad in that
+cycle is classified as not yet ended and written at s3 as ended bad.
+
 A line whose read stage holds a frame of a feed, with no decision of that
 line in flight and no backoff, counts as a decision of the feed between its
 read and its write for a loss declaration and a disable, whether or not it

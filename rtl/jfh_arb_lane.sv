@@ -91,6 +91,8 @@ module jfh_arb_lane
   jfh_frame_hdr_t [NL-1:0] cand_hdr;
   logic [NL-1:0] cand_ended;
   logic [NL-1:0] cand_good;
+  logic [NL-1:0] cand_ended_now;
+  logic [NL-1:0] cand_good_now;
   logic [NL-1:0] cand_retry;
   arrival_t [NL-1:0] cand_arrival;
   // head entry fields serve only the output engine, absent from the recovery lane
@@ -166,6 +168,8 @@ module jfh_arb_lane
         .cand_hdr(cand_hdr[i]),
         .cand_ended(cand_ended[i]),
         .cand_good(cand_good[i]),
+        .cand_ended_now(cand_ended_now[i]),
+        .cand_good_now(cand_good_now[i]),
         .cand_retry(cand_retry[i]),
         .cand_entry(cand_entry[i]),
         .cand_arrival(cand_arrival[i]),
@@ -455,8 +459,8 @@ module jfh_arb_lane
       .arb_out_ct_hdr(arb_out_ct_hdr),
       .arb_gb_rsv_valid(arb_gb_rsv_valid),
       .arb_gb_rsv(arb_gb_rsv),
-      .lane_decide_ended_s3(cand_ended[line_s3]),
-      .lane_decide_good_s3(cand_good[line_s3]),
+      .lane_decide_ended_s3(cand_ended_now[line_s3]),
+      .lane_decide_good_s3(cand_good_now[line_s3]),
       .gb_arb_rsv_ok(gb_arb_rsv_ok),
       .decide_lane_valid_s3(valid_s3),
       .decide_lane_feed_s3(feed_s3),

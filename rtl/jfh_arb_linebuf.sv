@@ -20,6 +20,8 @@ module jfh_arb_linebuf
     output jfh_frame_hdr_t              cand_hdr,
     output logic                        cand_ended,
     output logic                        cand_good,
+    output logic                        cand_ended_now,
+    output logic                        cand_good_now,
     output logic                        cand_retry,
     output logic           [HDRQ_W-1:0] cand_entry,
     output arrival_t                    cand_arrival,
@@ -140,6 +142,11 @@ module jfh_arb_linebuf
   logic cand_end_now;
   logic cand_fcs_error;
   logic cand_framing_error;
+  logic cand_ended_q;
+  logic cand_good_q;
+  logic [HDRQ_W-1:0] next_index;
+  logic next_ended;
+  logic next_bad;
   logic word_write;
   logic word_last;
   logic [AREA_WORDS_W-1:0] word_count;
@@ -218,8 +225,8 @@ module jfh_arb_linebuf
   always_comb begin
     cand_valid = 1'b0;
     cand_hdr = rx_arb_hdr;
-    cand_ended = 1'b0;
-    cand_good = 1'b0;
+    cand_ended_now = 1'b0;
+    cand_good_now = 1'b0;
     cand_retry = 1'b0;
     cand_end_now = 1'b0;
     cand_fcs_error = rx_arb_word.status.fcs_error;
@@ -234,16 +241,48 @@ module jfh_arb_linebuf
       cand_hdr.timestamp = cand_wide_q.timestamp;
       cand_retry = retry_q[decide_index];
       cand_end_now = word_old && rx_arb_word.last && (recv_entry_q == decide_index);
-      cand_ended = ended_q[decide_index] || cand_end_now;
+      cand_ended_now = ended_q[decide_index] || cand_end_now;
       if (!cand_end_now) begin
         cand_fcs_error = status_q[decide_index].fcs_error;
         cand_framing_error = status_q[decide_index].framing_error;
       end
-      cand_good = !cand_fcs_error && !cand_framing_error;
+      cand_good_now = !cand_fcs_error && !cand_framing_error;
     end else if (accept) begin
       cand_valid = 1'b1;
     end
   end
+
+  // The end state that s2 sees is registered, as it stands at the start of the cycle, to keep the
+  // ingress and the receive entry off the cut-through start. An END in the cycle of s2 is seen at
+  // s3. The register follows the entry that is the candidate in the next cycle.
+  always_comb begin
+    next_index = decide_next[HDRQ_W-1:0];
+    next_ended = ended_q[next_index];
+    next_bad   = status_q[next_index].fcs_error || status_q[next_index].framing_error;
+    if (word_old && (recv_entry_q == next_index)) begin
+      next_ended = next_ended || word_last;
+      next_bad   = rx_arb_word.status.fcs_error || rx_arb_word.status.framing_error;
+    end
+    // Only a header taken in this cycle can become the next candidate of an empty queue, so its
+    // word is used without the admission, which stays off this register.
+    if (decide_next == tail_q) begin
+      next_ended = rx_arb_word_valid && !recv_active_q && !recv_drop_q && rx_arb_word.last;
+      next_bad   = rx_arb_word.status.fcs_error || rx_arb_word.status.framing_error;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_ended_q <= 1'b0;
+      cand_good_q  <= 1'b0;
+    end else begin
+      cand_ended_q <= next_ended;
+      cand_good_q  <= !next_bad;
+    end
+  end
+
+  assign cand_ended  = cand_ended_q;
+  assign cand_good   = cand_good_q;
 
   // feed to read ahead for the next candidate
   assign decide_next = decide_q + PTR_W'(decide_done);

@@ -29,6 +29,10 @@ module jfh_arb_linebuf_chk
     input logic           [HDRQ_DEPTH-1:0] sent_q,
     input logic                            cand_valid,
     input jfh_frame_hdr_t                  cand_hdr,
+    input logic                            cand_ended,
+    input logic                            cand_good,
+    input logic                            queued_ended,
+    input jfh_status_t                     queued_status,
     input jfh_wr_hdr_t                     buf_wr_hdr,
     input jfh_frame_hdr_t                  rx_arb_hdr
 );
@@ -70,6 +74,12 @@ module jfh_arb_linebuf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (cand_valid && (decide_q != tail_q)) |->
       (cand_hdr == shadow_q[decide_q[HDRQ_W-1:0]]));
+
+  // the registered end state equals the candidate's queue entry
+  a_candidate_end_from_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (decide_q != tail_q) |-> (cand_ended == queued_ended) &&
+      (cand_good == (!queued_status.fcs_error && !queued_status.framing_error)));
 
   a_write_header_from_ram :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -126,6 +136,10 @@ bind jfh_arb_linebuf jfh_arb_linebuf_chk u_linebuf_chk (
     .sent_q(sent_q),
     .cand_valid(cand_valid),
     .cand_hdr(cand_hdr),
+    .cand_ended(cand_ended),
+    .cand_good(cand_good),
+    .queued_ended(ended_q[decide_index]),
+    .queued_status(status_q[decide_index]),
     .buf_wr_hdr(buf_wr_hdr),
     .rx_arb_hdr(rx_arb_hdr)
 );
