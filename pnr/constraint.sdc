@@ -79,7 +79,7 @@ foreach port {
 }
 
 # The write ports of jfh_gapbuf decode their readies from their state and
-# staging count (303 to 319 ps in its synthesis).
+# staging count (317 to 324 ps in its synthesis).
 foreach port {gb_arb_wr_hdr_ready gb_arb_wr_word_ready} {
   dict set port_arrival $port [expr {$clk_period / 4}]
 }
@@ -92,18 +92,18 @@ foreach port {arb_gb_dset_valid arb_gb_dset} {
 }
 
 # A buffered frame's header leaves the buffer queue of jfh_arb_lane through
-# the line buffer's header selector (670 to 767 ps in its synthesis), and
+# the line buffer's header selector (717 to 811 ps in its synthesis), and
 # the write port of jfh_gapbuf takes it through its page request into the
 # page manager.
 foreach port {arb_gb_wr_hdr_valid arb_gb_wr_hdr} {
   dict set port_arrival $port 950
 }
 
-# The loss declaration leaves the offer registers of jfh_recover (about
-# 150 ps), so the feed table of jfh_arb gets nearly the whole period for its
-# loss compares. Its valid is not named, because it is still gated by the
-# feed's loss request after those registers.
-dict set port_arrival rec_arb_loss 150
+# The loss declaration leaves the offer registers of jfh_recover (177 ps in
+# its synthesis), and the feed table of jfh_arb needs most of the period for
+# its loss compares. Its valid is not named, because it is still gated by
+# the feed's loss request after those registers.
+dict set port_arrival rec_arb_loss 320
 
 # Cut-through start and header are formed from the stage-2 flops of
 # jfh_arb_decide (509 and 619 ps in its synthesis) and from out_arb_idle

@@ -209,37 +209,42 @@ Liberty files.
 | `jfh_csr` | small | 24,709 | 4,259 | 3,718.8 | +330.0 ps | `make synth UNIT=jfh_csr BUILD_SIZE=small` |
 | `jfh_line_rx` (one line) | small | 6,681 | 791 | 876.1 | +210.3 ps | `make synth UNIT=jfh_line_rx BUILD_SIZE=small` |
 | `jfh_out` (one pair) | small | 13,338 | 1,435 | 1,668.7 | +103.4 ps | `make synth UNIT=jfh_out BUILD_SIZE=small` |
-| `jfh_recover`, before the lose mark of a refused frame's hole | small | 16,475 | 1,561 | 2,083.0 | -670.3 ps (missed) | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
+| `jfh_recover` | small | 16,605 | 1,561 | 2,077.1 | -654.6 ps (missed) | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
+| `jfh_arb` | small | 437,652 | 40,837 | 58,454.4 | -1.2 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_gapbuf` | small | 308,799 | 38,336 | 132,092.7 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 
 `jfh_recover` misses on a path from `arb_feed_view` at its 1,280 ps input
-delay to `rec_arb_loss_valid` at its output delay, about 620 ps of logic
+delay to `rec_arb_loss_valid` at its output delay, about 600 ps of logic
 between two ports. The view bits on that path leave `jfh_arb_feed` by
 646 ps, but other bits of the same bus arrive as late as 1,121 ps and end
 at flops, so one arrival for the bus cannot express the path. A register
 on the loss valid in `jfh_recover` would take it off. It has not been
 made.
 
-`jfh_arb` and `jfh_gapbuf` were not synthesized under this constraint
-file as units or in the whole build. Its budgets at the `jfh_out` boundary
-come from module runs of `jfh_arb_decide`, `jfh_arb_reader`,
+`jfh_arb` misses by 1.2 ps on a path from `rx_arb_hdr` at 400 ps through
+a line buffer's admission and candidate header, the lane's candidate choice
+and its buffer tree into the decision's registered serial compares
+(`cmp_s2_q`). Every port of `jfh_arb` meets, the cut-through start by
+39.6 ps from `out_arb_idle`. In `jfh_gapbuf` the worst path is the drained
+header into `jfh_out` (`gb_out_hdr`, +48.4 ps), and every path that ends
+at one of its flops keeps +180 ps or more. The budgets at the `jfh_out`
+boundary come from module runs of `jfh_arb_decide`, `jfh_arb_reader`,
 `jfh_arb_feed`, `jfh_arb_feedtab` (with black-box feed entries),
-`jfh_gapbuf_emit`, `jfh_gapbuf_drain` and `jfh_out`, and
-`jfh_arb_decide` keeps about +65 ps through `out_arb_idle`.
+`jfh_gapbuf_emit`, `jfh_gapbuf_drain` and `jfh_out`. The whole block has
+not been synthesized under this constraint file.
 
 The runs below used the earlier constraints (every port at 640 ps maximum
 and 128 ps minimum delay from the ideal edge, no uncertainty, driving cell
 or load) and the design before this release's mends. They are the latest
-figures for `jfh_arb`, `jfh_gapbuf` and the whole build.
+figures for the whole build and for the modules at the large build.
 
 | unit | build | cells | flops | area (um2) | worst setup slack | make target |
 |---|---|---|---|---|---|---|
-| `jfh_arb` | small | 428,516 | 39,685 | 57,267.9 | -72.4 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_arb_lane`, pair lane 7 with its two line buffers and decision stages | large | 234,440 | 10,219 | 26,516.0 | -177.3 ps (missed) | `make synth UNIT=jfh_arb_lane VERILOG_TOP_PARAMS="LANE 7 RECOVERY 0"` |
 | `jfh_arb_lane`, recovery lane | large | 127,650 | 5,292 | 13,836.7 | +365.6 ps | `make synth UNIT=jfh_arb_lane VERILOG_TOP_PARAMS="LANE 8 RECOVERY 1"` |
 | `jfh_arb_feedtab`, its 32 feed entries as black boxes | large | 304,124 | 6,852 | 32,876.6 | +596.3 ps | `make synth UNIT=jfh_arb_feedtab SYNTH_BLACKBOXES="jfh_arb_feed"` |
 | `jfh_arb_feed`, one feed entry | large | 17,054 | 1,379 | 1,962.8 | +404.1 ps | `make synth UNIT=jfh_arb_feed VERILOG_TOP_PARAMS="FEED 0"` |
 | `jfh_arb_linebuf`, one line buffer | large | 21,298 | 2,881 | 4,080.2 | +642.0 ps | `make synth UNIT=jfh_arb_linebuf` |
-| `jfh_gapbuf` | small | 308,775 | 38,264 | 132,026.7 | +455.0 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_gapbuf_drain` with its issuer and emitter | large | 125,308 | 11,852 | 14,449.1 | +336.6 ps | `make synth UNIT=jfh_gapbuf_drain` |
 | `jfh_gapbuf_write`, one write port | large | 10,656 | 1,995 | 1,490.5 | +1,000.5 ps | `make synth UNIT=jfh_gapbuf_write` |
 | `jfh_gapbuf_link`, 16 readers | large | 5,932 | 61 | 9,422.9 | +243.7 ps | `make synth UNIT=jfh_gapbuf_link VERILOG_TOP_PARAMS="NREAD 16"` |
@@ -354,27 +359,24 @@ failing.
   arrived as all ones, so it would expect an END with the end-of-session
   bit set where the design gives 0. Such frames end by word 7 and leave no
   record, so the difference does not show in any test.
-- The clock is missed. Under the present constraint file `jfh_recover`
-  misses by 670.3 ps on a path from `arb_feed_view` to `rec_arb_loss_valid`
-  between two ports (see Synthesis), and `jfh_arb` and `jfh_gapbuf` have
-  not been synthesized under it. Under the earlier constraints, on the
-  design before this release's mends, the whole small build missed by
-  9.2 ps from line B's receive entry pointer in a pair lane's line buffer
-  through the candidate's END compare and the decision into line A's line
-  buffer read enable, `jfh_arb` alone at the small build by 72.4 ps from
-  `rx_arb_word_valid` into the feed table's drain point queue, and pair
-  lane 7 alone at the large build by 177.3 ps from `rx_arb_hdr` through the
-  line buffer's admission, the candidate choice and its buffer tree into
-  the decision's registered serial compares (`cmp_s2_q`), and by 51.0 ps
-  from `rx_arb_word_valid` through the candidate's END status into the line
-  buffer's read enable. Forming each line's serial compares from its own
-  candidate and table read, and taking the decision's END status from a
-  register, would take the candidate choice and the ingress off these
-  paths. Neither was made. The whole large build has not been synthesized:
+- The clock is missed. Under the present constraint file at the small
+  build, `jfh_recover` misses by 654.6 ps on a path from `arb_feed_view` to
+  `rec_arb_loss_valid` between two ports, and `jfh_arb` by 1.2 ps from
+  `rx_arb_hdr` through a line buffer's admission, the candidate choice and
+  its buffer tree into the decision's registered serial compares
+  (`cmp_s2_q`) (see Synthesis). The arrival of `rec_arb_loss` in the
+  constraint file is that of the offer registers of `jfh_recover`, so a
+  change that gates the declaration again after them must move it. Under
+  the earlier constraints, on the design before this release's mends, pair
+  lane 7 alone at the large build missed by 177.3 ps on the `cmp_s2_q` path
+  above. Forming each line's serial compares from its own candidate and
+  table read would take the candidate choice off it. It was not made. The
+  whole build has not been synthesized under the present constraint file,
+  and the whole large build not at all:
   `jfh_arb` as a whole stopped unfinished at 75 minutes and `jfh_gapbuf`
   does not fit in memory.
 - Layout (`make pnr`) was not run for `jfh_arb` and `jfh_gapbuf`, at about
-  428,000 and 309,000 cells at the small build, past what a machine of
+  438,000 and 309,000 cells at the small build, past what a machine of
   23 GB places and routes here. By the module runs, a build reduced to one
   pair would still be past 100,000 cells. `jfh_recover` was not laid out
   again after its change for the refused frame's hole and under the
