@@ -39,7 +39,7 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
 | APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable`, `line_disable_decided` |
 | reset in mid-traffic, and the first frame after reset | `reset`, `reset_first`, `edge_reset` |
-| all of the above at once on both pairs: skew, losses, aborts after cut-through, straddles, heartbeats, early, late and lost responses, a session change with a gap open, output stalls, quota refusals and a feed disabled and enabled again, drawn from the seed | `random_s1` to `random_s6` and the 18 further seeds of `RANDOM_SEEDS` in `dv/Makefile` |
+| all of the above at once on both pairs: skew, losses, aborts after cut-through, straddles, heartbeats, early, late and lost responses, a session change with a gap open, output stalls, quota refusals and a feed disabled and enabled again, drawn from the seed | `random_s1` to `random_s6` and the 19 further seeds of `RANDOM_SEEDS` in `dv/Makefile` |
 
 Builds: large (16 lines, 32 feeds, 1 MiB), small (4 lines, 8 feeds,
 256 KiB) and proof (2 lines, 2 feeds, 8 pages, 8-bit sequence), selected by
@@ -114,7 +114,9 @@ taken on.
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | missed: 4 cycles in `drain`, 3 in `drain_trim` and `drain_backlog`, and 5 in the unit stress test `gapbuf_dr12`; met: 2 cycles in `loss_behind_backlog` and `proof_switch`, 1 in `buffer_alldrain`, `drain_alternate` and `drain_lists`, 0 in `edge_dr1` and `edge_dr2`. The idle cycles before a record count from 20 cycles after its frame's tlast at the latest, the fewest cycles from a tlast to its first drained record that any test shows | `make test`, each test named |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | see Synthesis and Layout, and the known issues | `make synth`, `make pnr` |
-| random mix, small build | every record and counter as the model | 20 of the 24 seeds of `RANDOM_SEEDS` passed; `random_s3`, `random_s24`, `random_s161` and `random_s171` fail (see the known issues); the run over seeds 1 to 200 was not repeated on this design | `make test`, `random_s<n>` |
+| random mix, small build | every record and counter as the model | 20 of the 25 seeds of `RANDOM_SEEDS` passed; `random_s3`, `random_s24`, `random_s119`, `random_s161` and `random_s171` fail (see the known issues) | `make test`, `random_s<n>` |
+| random mix over seeds 1 to 200, small build | every record and counter as the model | 175 passed and 25 failed. Seeds 3, 15, 24, 26, 44, 53, 56, 59, 82, 93, 100, 104, 109, 119, 121, 125, 127, 130, 137, 155, 161, 171 and 200 fail on a refused frame's hole (see the known issues), and seeds 62 and 163 on the reference model's refusal rule, where the block follows the interface specification | `make random-seeds SEEDS=200` |
+| random unit tests, seeds 1 to 200 | every check and assertion passes | `gapbuf_random` 200 of 200 at the small build and 200 of 200 at the proof build, `arb_random` and `arb_random_recovery` 200 of 200 each at the small build | `make unit-seeds` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.8 % (both met); 98 of 99 cover bins hit, and the one unreachable bin excluded with its reason | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI on an earlier design | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed, 2 waived (M05 and M20, see the known issues) | `make mutants` |
@@ -304,15 +306,26 @@ failing.
   and not their ranges, so `FEED_RECOVERED` and `FEED_LOST` are exact at a
   disable or a session change only when every such hole has been reported
   by the drain or passed by fills up to gap_hi.
-- `random_s3`, `random_s24` and `random_s161` fail. Both copies of a frame
-  are refused a few cycles apart, and the first copy's refusal declares the
-  only open hole lost. The design still holds that hole open when the
+- 23 of the seeds 1 to 200 of the random mix fail on a refused frame's
+  hole, among them `random_s3`, `random_s24`, `random_s161` and
+  `random_s171` of `RANDOM_SEEDS`. Both copies of a frame are refused 0 to
+  5 cycles apart (word 7 to word 7), and the first copy's refusal declares
+  the only open hole lost. The design still holds that hole open when the
   second copy is decided, so the second copy opens no hole, and a later
   frame reveals its range. The same sequences are reported lost, but in
   one GAP record where the interface specification gives two, and later
-  than "at once". `random_s171` fails on a refused frame's hole
-  [73698,73702) that comes out as a GAP of 9 from 73698, which has not been
-  traced.
+  than "at once". With the copies 6 or 7 cycles apart the hole opens as
+  specified. In `random_s119` the declared hole is one that was not kept,
+  and the second copy still opens no hole 29 cycles after the first, when
+  the declared hole's GAP record has already left the port.
+- The reference model commits a refused frame after its end, and can by
+  then have applied a loss that the frame's own refusal, or a later
+  refusal of the feed, declared, because that loss's GAP record reached the
+  scoreboard first. It then finds no hole open and opens the frame's hole,
+  where the interface specification gives none, since the declared head
+  gap still counted as open at the frame's decision. Seeds 62 and 163 of
+  the random mix fail on it, and the block gives the GAP records that the
+  specification gives.
 - A disable that comes after a refused frame's hole has committed and
   before its loss is taken drops the hole: it is counted in `FEED_LOST`
   with no GAP record, because the disable's close carries no range. Closing
