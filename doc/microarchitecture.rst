@@ -298,10 +298,14 @@ hole's start in the FIFO to H. It takes the range [F, H), pops the hole,
 moves F_fill to the next hole's start, or to the tail lock's saved N or N
 when none remains, and sends ``CLOSE_LOSS``. The feed's ``loss_unsent`` is
 set from then until neither that close nor ``gb_arb_loss_pending`` is high.
-While it is set and the backlog is zero, an in-order decision of the feed is
-deferred, because a loss with nothing buffered behind it (a hole opened by a
-refused frame) is kept ahead of later data only by its GAP record, which a
-cut-through frame would overtake. A declaration that does not
+While it is set, or while ``gb_arb_drain_epoch`` differs from the feed's
+epoch because an SES record has not yet been handed over, an in-order
+decision that would be cut through is deferred, because a GAP or SES record
+with nothing buffered behind it (a hole opened by a refused frame, or a
+session change whose frame was not buffered) is kept ahead of later data only
+by its place in the drain, which a cut-through frame would overtake. An
+in-order decision that would be buffered goes to the buffer as usual and
+drains after the record. A declaration that does not
 apply is taken and dropped, with no close event. A later recovery frame for
 a range declared lost is a duplicate.
 

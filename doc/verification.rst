@@ -982,6 +982,15 @@ quota_reveal         every reservation of the feed refused; both lines lose two
                      messages, then carry ten frames 60 cycles apart with B 10
                      cycles behind; each refused frame's hole is marked, declared
                      lost, and its GAP goes out before any later cut-through frame
+record_stall         feeds 0 and 1 on pair 0, feed 0's reservations refused; a
+                     refused heartbeat's hole is declared lost while the output
+                     stalls, and feed 0's in-order frames on both lines are
+                     refused instead of waiting, so none of feed 1's frames behind
+                     them is lost
+refused_session      a refused frame [1,3) of a newer session with nothing buffered,
+                     and its copy on line B 20 cycles later, ahead of the session's
+                     next frames; [1,3) is delivered with no GAP, and no frame of
+                     the new session goes out before the SES
 stale_report         the drain's report of a hole past the FIFO arrives 1 to 16
                      cycles after the first of two back-to-back responses for it;
                      F never passes the head hole and both responses fill it

@@ -126,6 +126,9 @@ module jfh_arb_decide
   logic cut;
   logic [COUNT_W-1:0] trim;
   seq_t new_fill;
+  logic would_cut;
+  logic record_open;
+  logic record_wait;
 
   logic valid_s3_q;
   logic line_s3_q;
@@ -275,11 +278,8 @@ module jfh_arb_decide
           klass = CLASS_DUP;
         end
       end
-      // An in-order frame waits while the GAP of a declared loss is on its way to the output with
-      // nothing buffered behind it, because a cut-through frame would overtake that GAP.
       CLASS_IN_ORDER: begin
-        if (cmp_s2_q.head_held || cmp_s2_q.tail_held ||
-            (cmp_s2_q.loss_unsent && cmp_s2_q.backlog_zero)) begin
+        if (cmp_s2_q.head_held || cmp_s2_q.tail_held) begin
           klass = CLASS_DEFER;
         end
       end
@@ -313,8 +313,15 @@ module jfh_arb_decide
     end else if (klass_counted == CLASS_APPEND && !cmp_s2_q.start_ge_expected) begin
       trim = val_s2_q.trim_expected;
     end
-    cut = !RECOVERY && (klass == CLASS_IN_ORDER) && cmp_s2_q.backlog_zero && out_arb_idle &&
+    would_cut = !RECOVERY && (klass == CLASS_IN_ORDER) && cmp_s2_q.backlog_zero && out_arb_idle &&
         !lane_decide_cut_busy;
+
+    // A frame that would be cut through waits while the GAP of a declared loss or the SES of a
+    // session change is on its way to the output with nothing buffered, so it cannot overtake that
+    // record. A buffered frame drains after the record anyway.
+    record_open = cmp_s2_q.started && (cmp_s2_q.loss_unsent || !cmp_s2_q.drain_current);
+    record_wait = would_cut && record_open;
+    cut = would_cut && !record_open;
 
     // a fill closes every kept hole whose end it reaches, and stops at the later of its end and
     // the start of the next hole left open
@@ -357,7 +364,7 @@ module jfh_arb_decide
   // page reservation for every buffered frame or marker
   logic buffer_decision;
   logic marker;
-  assign buffer_decision = ((klass == CLASS_IN_ORDER) && !cut) || (klass == CLASS_FILL) ||
+  assign buffer_decision = ((klass == CLASS_IN_ORDER) && !would_cut) || (klass == CLASS_FILL) ||
       (klass == CLASS_APPEND) || (klass == CLASS_BEAT) || (klass == CLASS_SESSION);
   assign arb_gb_rsv_valid = valid_s2_q && buffer_decision;
   assign arb_gb_rsv.feed = val_s2_q.hdr.feed;
@@ -376,11 +383,11 @@ module jfh_arb_decide
   always_ff @(posedge clk) begin
     if (valid_s2_q) begin
       line_s3_q <= line_s2_q;
-      klass_s3_q <= klass;
+      klass_s3_q <= record_wait ? CLASS_DEFER : klass;
       duplicate_s3_q <= klass_counted == CLASS_DUP;
       cut_s3_q <= cut;
       rsv_s3_q <= buffer_decision;
-      trim_s3_q <= trim;
+      trim_s3_q <= record_wait ? '0 : trim;
       new_fill_s3_q <= new_fill;
       cmp_s3_q <= cmp_s2_q;
       val_s3_q <= val_s2_q;

@@ -150,6 +150,12 @@ module jfh_arb_chk
         arb_out_ct_start[p] |-> !state[arb_out_ct_hdr[p].feed].loss_unsent &&
         !gb_arb_loss_pending[arb_out_ct_hdr[p].feed]);
 
+    // nor the SES of a session change
+    ct_start_not_before_ses :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_out_ct_start[p] |-> !state[arb_out_ct_hdr[p].feed].started ||
+        (gb_arb_drain_epoch[arb_out_ct_hdr[p].feed] == state[arb_out_ct_hdr[p].feed].epoch));
+
     cut_through_seen :
     cover property (@(posedge clk) disable iff (!rst_n) arb_out_ct_start[p]);
   end

@@ -1326,6 +1326,135 @@ task automatic test_stale_report();
   checkpoint("stale report");
 endtask
 
+// the recovery unit declares a head gap lost once no declaration of the feed is pending
+task automatic declare_head_gap(int f);
+  if (arb_feed_view[f].hole_valid && !arb_feed_view[f].head_locked && !loss_active &&
+      loss_queue.size() == 0 && !gb_loss[f]) begin
+    declare_loss(f);
+  end
+endtask
+
+// Feeds 0 and 1 on pair 0, every reservation of feed 0 refused. A refused heartbeat reveals feed
+// 0's hole [1002,1004), which is declared lost while the output is stalled, so its GAP cannot be
+// handed over. Both lines then carry in-order frames of feed 0 between frames of feed 1. Feed 0's
+// frames would be buffered, so they are refused instead of waiting for the GAP, and feed 1's
+// frames behind them are buffered with no header lost.
+task automatic test_record_stall();
+  localparam int ROUNDS = 45;
+  seq_t s0;
+  seq_t s1;
+  int refused_before;
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  enable_feed(1, 0);
+  begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, 1000, 2);
+    send(frame);
+    send(copy_frame(frame, LINE_B), 3);
+    frame = make_frame(LINE_A, 1, 5000, 4);
+    send(frame);
+    send(copy_frame(frame, LINE_B), 3);
+  end
+  settle();
+
+  out_hold[0] = 1'b1;
+  refuse_feed[0] = 1'b1;
+  refused_before = refusals;
+  send_new(LINE_A, 0, 1004, 0);
+  for (int t = 0; t < 2000 && closes_seen[0][int'(CLOSE_LOSS)] == 0; t++) begin
+    tick();
+    declare_head_gap(0);
+  end
+  if (closes_seen[0][int'(CLOSE_LOSS)] != 1) fail("the hole revealed by the heartbeat was not lost");
+
+  s0 = 1004;
+  s1 = 5004;
+  for (int i = 0; i < ROUNDS; i++) begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, s0, 2);
+    send(frame);
+    send(copy_frame(frame, LINE_B), 2);
+    frame = make_frame(LINE_A, 1, s1, 4);
+    send(frame);
+    send(copy_frame(frame, LINE_B), 2);
+    s0 += 2;
+    s1 += 4;
+  end
+  wait_rx(200);
+  if (stream_gaps[0] != 0) fail("a GAP record left the stalled output");
+  refuse_feed[0] = 1'b0;
+  out_hold[0] = 1'b0;
+  send_new(LINE_A, 0, s0, 2);
+  for (int t = 0; t < 20000 && !(rx_idle() && buffer_idle()); t++) begin
+    tick();
+    declare_head_gap(0);
+  end
+  settle();
+  expect_delivered(0, s0 + 2, "record stall, feed 0");
+  expect_delivered(1, s1, "record stall, feed 1");
+  if (seen_overflows[LINE_A] + seen_overflows[LINE_B] != refusals - refused_before) begin
+    fail($sformatf("%0d overflows counted for %0d refusals",
+                   seen_overflows[LINE_A] + seen_overflows[LINE_B], refusals - refused_before));
+  end
+  seen_overflows[LINE_A] = 0;
+  seen_overflows[LINE_B] = 0;
+  checkpoint("record stall");
+endtask
+
+// Line A's frame [1, 3) of a newer session is refused with nothing of the feed buffered, and
+// line B's copy follows 20 cycles later, ahead of the next frames of the session. Whichever
+// frame changes the session, [1, 3) is delivered and no frame of the new session reaches the
+// output ahead of its SES record.
+task automatic test_refused_session();
+  jfh_arb_frame change;
+  int refused_before;
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, 1000, 2);
+    send(frame);
+    send(copy_frame(frame, LINE_B), 3);
+  end
+  settle();
+  refuse_feed[0] = 1'b1;
+  refused_before = refusals;
+  change = make_frame(LINE_A, 0, 1, 2, SESSION_TWO);
+  send(change);
+  send(copy_frame(change, LINE_B), 20);
+  for (int t = 0; t < 200 && refusals == refused_before; t++) tick();
+  refuse_feed[0] = 1'b0;
+  if (refusals == refused_before) fail("the session change was not refused");
+  wait_rx(60);
+  for (int i = 0; i < 4; i++) begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, 3 + seq_t'(2 * i), 2, SESSION_TWO);
+    send(frame, 20);
+    send(copy_frame(frame, LINE_B), 20);
+  end
+  for (int t = 0; t < 5000 && !(rx_idle() && buffer_idle()); t++) begin
+    tick();
+    declare_head_gap(0);
+  end
+  settle();
+  expect_delivered(0, 11, "refused session change");
+  if (stream_sessions[0] != 1 || stream_gaps[0] != 0 || arb_feed_view[0].session != SESSION_TWO)
+  begin
+    fail($sformatf("%0d SES and %0d GAP records, session %h", stream_sessions[0], stream_gaps[0],
+                   arb_feed_view[0].session));
+  end
+  if (seen_overflows[LINE_A] + seen_overflows[LINE_B] != 1) begin
+    fail($sformatf("%0d overflows for the one refused frame",
+                   seen_overflows[LINE_A] + seen_overflows[LINE_B]));
+  end
+  seen_overflows[LINE_A] = 0;
+  seen_overflows[LINE_B] = 0;
+  checkpoint("refused session change");
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
     "end_race": test_end_race();
@@ -1343,6 +1472,8 @@ task automatic run_decide_test(string name);
     "fill_past_expected": test_fill_past_expected();
     "quota_reveal": test_quota_reveal();
     "stale_report": test_stale_report();
+    "record_stall": test_record_stall();
+    "refused_session": test_refused_session();
     default: fail({"unknown test ", name});
   endcase
 endtask
