@@ -123,7 +123,16 @@ tail lock until its END as it would have. The write is made only while the
 hole FIFO is empty and ``hole_overflow`` is clear, so the hole is the head
 hole when it commits. No buffered frame or marker ends such a hole, and it
 reaches the drain only as an explicit range: its own ``CLOSE_LOSS``, or the
-head hole of a ``CLOSE_EPOCH``. Every granted
+head hole of a ``CLOSE_EPOCH``. When such a refused append was decided with
+the feed's backlog zero and the pair's output idle, the lane defers it
+instead of dropping it, counts no overflow, and marks its line's candidate.
+A marked candidate is deferred again while its start lies after F or
+``loss_unsent`` is set, so it is decided again once the hole's GAP has been
+handed to ``jfh_out``, normally in order. A marked candidate is never held
+back a second time. The line buffer steers its next table read as if every
+decision that was not deferred at stage 2 had completed, because
+``gb_arb_rsv_ok`` arrives too late for that path, and a held candidate is
+read again during its backoff. Every granted
 reservation is followed, in order, by the frame on the lane's write port
 carrying the same page count in ``pages``. ``jfh_gapbuf`` returns the unused
 part of a reservation when the frame retires.

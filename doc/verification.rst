@@ -981,7 +981,12 @@ fill_past_expected   line A loses one message and sends the rest of the range, a
 quota_reveal         every reservation of the feed refused; both lines lose two
                      messages, then carry ten frames 60 cycles apart with B 10
                      cycles behind; each refused frame's hole is marked, declared
-                     lost, and its GAP goes out before any later cut-through frame
+                     lost, and its GAP goes out before any later cut-through frame;
+                     a refusal that waits for its hole's GAP is not an overflow
+refused_wait         line A alone, every reservation of the feed refused and the
+                     output idle; the first frame after a lost range opens its
+                     hole, waits for the GAP and is cut through, and every later
+                     frame follows in order with no overflow
 record_stall         feeds 0 and 1 on pair 0, feed 0's reservations refused; a
                      refused heartbeat's hole is declared lost while the output
                      stalls, and feed 0's in-order frames on both lines are

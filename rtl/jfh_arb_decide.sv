@@ -18,6 +18,7 @@ module jfh_arb_decide
     input seq_t           lane_decide_frontier_s1,
     input logic           lane_decide_drain_epoch_s1,
     input logic           lane_decide_close_s1,
+    input logic           lane_decide_wait_s1,
 
     // decision stage
     input  logic         lane_decide_ended_s2,
@@ -41,6 +42,8 @@ module jfh_arb_decide
     output logic                        decide_lane_line_s3,
     output logic                        decide_lane_done_s3,
     output logic                        decide_lane_defer_s3,
+    output logic                        decide_lane_wait_s3,
+    output logic                        decide_lane_advance_s3,
     output jfh_arb_kind_e               decide_lane_kind_s3,
     output jfh_list_e                   decide_lane_list_s3,
     output logic                        decide_lane_epoch_s3,
@@ -86,6 +89,7 @@ module jfh_arb_decide
     logic overflow;
     logic hole_room;
     logic start_gt_one;
+    logic refused_wait;
   } compare_t;
 
   typedef struct packed {
@@ -139,6 +143,7 @@ module jfh_arb_decide
   logic [COUNT_W-1:0] trim_s3_q;
   seq_t new_fill_s3_q;
   logic [RSV_W-1:0] pages_s3_q;
+  logic idle_s3_q;
 
   // state seen by the compare stage
   assign st = lane_decide_state_s1;
@@ -184,6 +189,7 @@ module jfh_arb_decide
     cmp.overflow = st.overflow;
     cmp.hole_room = (st.hole_count == '0) && !st.overflow;
     cmp.start_gt_one = seq_before(SEQ_ONE, lane_decide_hdr_s1.seq);
+    cmp.refused_wait = lane_decide_wait_s1;
   end
 
   assign val.hdr = lane_decide_hdr_s1;
@@ -239,6 +245,11 @@ module jfh_arb_decide
       klass = CLASS_DEFER;
     end else if (!cmp_s2_q.started) begin
       klass = cmp_s2_q.beat ? CLASS_ADOPT_BEAT : CLASS_IN_ORDER;
+    end else if (cmp_s2_q.refused_wait && cmp_s2_q.session_current &&
+                 !(lane_decide_ended_s2 && !lane_decide_good_s2) &&
+                 (!cmp_s2_q.start_le_frontier || cmp_s2_q.loss_unsent)) begin
+      // a refused frame that opened its hole waits until that hole's GAP has been handed over
+      klass = CLASS_DEFER;
     end else if (cmp_s2_q.session_older) begin
       klass = CLASS_DUP;
     end else if (!cmp_s2_q.session_current) begin
@@ -388,6 +399,7 @@ module jfh_arb_decide
       cut_s3_q <= cut;
       rsv_s3_q <= buffer_decision;
       trim_s3_q <= record_wait ? '0 : trim;
+      idle_s3_q <= cmp_s2_q.backlog_zero && out_arb_idle && !lane_decide_cut_busy;
       new_fill_s3_q <= new_fill;
       cmp_s3_q <= cmp_s2_q;
       val_s3_q <= val_s2_q;
@@ -403,9 +415,17 @@ module jfh_arb_decide
   logic reveal;
   logic commit_now;
   logic taking;
+  logic hold_refused;
   assign refused = rsv_s3_q && !gb_arb_rsv_ok;
   assign reveal = refused && cmp_s3_q.hole_room &&
       (((klass_s3_q == CLASS_APPEND) && cmp_s3_q.start_gt_expected) || (klass_s3_q == CLASS_BEAT));
+
+  // A refused frame whose hole opens with nothing of the feed buffered and the output idle is
+  // kept in its line buffer, uncounted, and decided again once the hole's GAP is out. The line
+  // buffer steers its next table read as if the frame were done, to keep the reservation answer
+  // off that path.
+  assign hold_refused = reveal && (klass_s3_q == CLASS_APPEND) && idle_s3_q &&
+      !cmp_s3_q.refused_wait && !(lane_decide_ended_s3 && !lane_decide_good_s3);
   assign commit_now = lane_decide_ended_s3;
   assign taking = !refused && ((klass_s3_q == CLASS_IN_ORDER) || (klass_s3_q == CLASS_FILL) ||
                                (klass_s3_q == CLASS_APPEND) || (klass_s3_q == CLASS_SESSION));
@@ -413,8 +433,10 @@ module jfh_arb_decide
   assign decide_lane_valid_s3 = valid_s3_q;
   assign decide_lane_feed_s3 = val_s3_q.hdr.feed;
   assign decide_lane_line_s3 = line_s3_q;
-  assign decide_lane_defer_s3 = valid_s3_q && (klass_s3_q == CLASS_DEFER);
-  assign decide_lane_done_s3 = valid_s3_q && (klass_s3_q != CLASS_DEFER);
+  assign decide_lane_defer_s3 = valid_s3_q && ((klass_s3_q == CLASS_DEFER) || hold_refused);
+  assign decide_lane_done_s3 = valid_s3_q && (klass_s3_q != CLASS_DEFER) && !hold_refused;
+  assign decide_lane_wait_s3 = valid_s3_q && hold_refused;
+  assign decide_lane_advance_s3 = valid_s3_q && (klass_s3_q != CLASS_DEFER);
   assign decide_lane_kind_s3 = refused ? KIND_DROP :
       cut_s3_q ? KIND_CUT : rsv_s3_q ? KIND_BUF : KIND_DROP;
   assign decide_lane_list_s3 = (klass_s3_q == CLASS_FILL) ? LIST_FILL : LIST_BUF;
@@ -502,7 +524,7 @@ module jfh_arb_decide
     decide_csr_evt_s3 = '0;
     if (valid_s3_q) begin
       decide_csr_evt_s3.duplicate = duplicate_s3_q;
-      decide_csr_evt_s3.overflow  = refused;
+      decide_csr_evt_s3.overflow  = refused && !hold_refused;
       decide_csr_evt_s3.trimmed   = refused ? '0 : trim_s3_q;
     end
   end

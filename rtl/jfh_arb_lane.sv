@@ -105,6 +105,7 @@ module jfh_arb_lane
   logic [NL-1:0] early_read;
   logic [NL-1:0] undecided;
   logic [NL-1:0] lb_done;
+  logic [NL-1:0] lb_advance;
   logic [NL-1:0] lb_defer;
   logic [NL-1:0] head_valid;
   jfh_arb_kind_e [NL-1:0] head_kind;
@@ -137,7 +138,9 @@ module jfh_arb_lane
   feed_t feed_s3;
   logic line_s3;
   logic done_s3;
+  logic advance_s3;
   logic defer_s3;
+  logic wait_s3;
   jfh_arb_kind_e kind_s3;
   jfh_list_e list_s3;
   logic epoch_s3;
@@ -175,6 +178,7 @@ module jfh_arb_lane
         .barrier_set(arb_lane_barrier_set),
         .barrier_pending(lane_arb_barrier_pending[i]),
         .decide_done(lb_done[i]),
+        .decide_advance(lb_advance[i]),
         .decide_defer(lb_defer[i]),
         .decide_kind(kind_s3),
         .decide_list(list_s3),
@@ -249,6 +253,7 @@ module jfh_arb_lane
   logic [NL-1:0][1:0] backoff_q;
   logic [NL-1:0] ready;
   logic [NL-1:0] held;
+  logic [NL-1:0] refused_wait_q;
   logic retry_turn_q;
   logic pick;
   logic try_valid;
@@ -444,6 +449,7 @@ module jfh_arb_lane
       .lane_decide_frontier_s1(read_frontier_q[pick]),
       .lane_decide_drain_epoch_s1(read_drain_epoch_q[pick]),
       .lane_decide_close_s1(read_close_q[pick]),
+      .lane_decide_wait_s1(refused_wait_q[pick]),
       .lane_decide_ended_s2(cand_ended[line_s2]),
       .lane_decide_good_s2(cand_good[line_s2]),
       .out_arb_idle(out_arb_idle),
@@ -463,6 +469,8 @@ module jfh_arb_lane
       .decide_lane_line_s3(line_s3),
       .decide_lane_done_s3(done_s3),
       .decide_lane_defer_s3(defer_s3),
+      .decide_lane_wait_s3(wait_s3),
+      .decide_lane_advance_s3(advance_s3),
       .decide_lane_kind_s3(kind_s3),
       .decide_lane_list_s3(list_s3),
       .decide_lane_epoch_s3(epoch_s3),
@@ -490,18 +498,20 @@ module jfh_arb_lane
   // resolution back to the line buffers
   always_comb begin
     for (int i = 0; i < NL; i++) begin
-      lb_done[i]  = done_s3 && (line_s3 == 1'(i));
+      lb_done[i] = done_s3 && (line_s3 == 1'(i));
+      lb_advance[i] = advance_s3 && (line_s3 == 1'(i));
       lb_defer[i] = defer_s3 && (line_s3 == 1'(i));
     end
   end
 
-  // per-line flight, backoff and lock holder state
+  // per-line flight, backoff, lock holder and refused wait state
   logic [NL-1:0] holder_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q <= '0;
       backoff_q <= '0;
       holder_q <= '0;
+      refused_wait_q <= '0;
       retry_turn_q <= 1'b0;
     end else begin
       if (fire && cand_retry[pick]) begin
@@ -522,6 +532,11 @@ module jfh_arb_lane
           holder_q[i] <= 1'b1;
         end else if (lb_end_valid[i]) begin
           holder_q[i] <= 1'b0;
+        end
+        if (wait_s3 && (line_s3 == 1'(i))) begin
+          refused_wait_q[i] <= 1'b1;
+        end else if (lb_done[i]) begin
+          refused_wait_q[i] <= 1'b0;
         end
       end
     end

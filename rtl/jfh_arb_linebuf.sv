@@ -31,6 +31,7 @@ module jfh_arb_linebuf
     output logic barrier_pending,
 
     input logic                      decide_done,
+    input logic                      decide_advance,
     input logic                      decide_defer,
     input jfh_arb_kind_e             decide_kind,
     input jfh_list_e                 decide_list,
@@ -145,6 +146,7 @@ module jfh_arb_linebuf
   logic [AREA_WORDS_W-1:0] word_count;
   logic [LB_ADDR_W-1:0] write_addr;
   logic [PTR_W-1:0] decide_next;
+  logic [PTR_W-1:0] read_next;
   logic [LB_ADDR_W-1:0] read_start;
 
   // header RAM writes, candidate and write-header fields, fetch sequencer
@@ -246,11 +248,14 @@ module jfh_arb_linebuf
   end
 
   // feed to read ahead for the next candidate
+  // The read follows the decision as known before the reservation answer. A frame held back by
+  // that answer is read again in its backoff.
   assign decide_next = decide_q + PTR_W'(decide_done);
-  assign early_read  = (decide_next != tail_q) || accept || rx_arb_early_valid;
+  assign read_next   = decide_q + PTR_W'(decide_advance);
+  assign early_read  = (read_next != tail_q) || accept || rx_arb_early_valid;
   always_comb begin
-    if (decide_next != tail_q) begin
-      early_feed = feed_q[decide_next[HDRQ_W-1:0]];
+    if (read_next != tail_q) begin
+      early_feed = feed_q[read_next[HDRQ_W-1:0]];
     end else if (accept) begin
       early_feed = rx_arb_hdr.feed;
     end else begin

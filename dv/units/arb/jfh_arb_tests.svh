@@ -1194,12 +1194,16 @@ task automatic test_quota_reveal();
     fail($sformatf("feed stopped at F=%0d N=%0d hole %0d", arb_feed_view[0].frontier,
                    arb_feed_view[0].expected, arb_feed_view[0].hole_valid));
   end
-  if (seen_overflows[LINE_A] + seen_overflows[LINE_B] != refusals) begin
-    fail($sformatf("%0d overflows counted for %0d refusals",
-                   seen_overflows[LINE_A] + seen_overflows[LINE_B], refusals));
+  // a refused frame that waits for the GAP of the hole it opened is not counted, and each such
+  // hole ends in a GAP record
+  if (seen_overflows[LINE_A] + seen_overflows[LINE_B] > refusals ||
+      refusals - (seen_overflows[LINE_A] + seen_overflows[LINE_B]) > stream_gaps[0]) begin
+    fail($sformatf("%0d overflows counted for %0d refusals and %0d GAP records",
+                   seen_overflows[LINE_A] + seen_overflows[LINE_B], refusals, stream_gaps[0]));
   end
-  $display("quota refusal: %0d frames refused, %0d GAP records, %0d frames delivered", refusals,
-           stream_gaps[0], stream_frames[0]);
+  $display("quota refusal: %0d refusals, %0d overflows, %0d GAP records, %0d frames delivered",
+           refusals, seen_overflows[LINE_A] + seen_overflows[LINE_B], stream_gaps[0],
+           stream_frames[0]);
   seen_overflows[LINE_A] = 0;
   seen_overflows[LINE_B] = 0;
   checkpoint("quota refusal");
@@ -1332,6 +1336,39 @@ task automatic declare_head_gap(int f);
       loss_queue.size() == 0 && !gb_loss[f]) begin
     declare_loss(f);
   end
+endtask
+
+// Line A alone carries [1000,1002), loses [1002,1004) and then sends frames of two messages 60
+// cycles apart, while every reservation of the feed is refused and the output is idle. The first
+// frame after the loss opens the hole and waits for its GAP, and is then cut through like every
+// frame after it.
+task automatic test_refused_wait();
+  int refused_before;
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 2);
+  settle();
+  refuse_feed[0] = 1'b1;
+  refused_before = refusals;
+  for (int i = 0; i < 10; i++) begin
+    send_new(LINE_A, 0, 1004 + seq_t'(2 * i), 2, (i == 0) ? 0 : 60 - MIN_FRAME_GAP);
+  end
+  for (int t = 0; t < 3000 && !(rx_idle() && stream_next[0] == 1024); t++) begin
+    tick();
+    declare_head_gap(0);
+  end
+  settle();
+  refuse_feed[0] = 1'b0;
+  expect_delivered(0, 1024, "refused wait");
+  if (stream_frames[0] != 11 || stream_gaps[0] != 1) begin
+    fail($sformatf("%0d frames and %0d GAP records delivered, expected 11 and 1",
+                   stream_frames[0], stream_gaps[0]));
+  end
+  if (refusals == refused_before) fail("no reservation of the feed was refused");
+  $display("refused wait: %0d reservations refused, %0d overflows", refusals - refused_before,
+           seen_overflows[LINE_A]);
+  checkpoint("refused wait");
 endtask
 
 // Feeds 0 and 1 on pair 0, every reservation of feed 0 refused. A refused heartbeat reveals feed
@@ -1472,6 +1509,7 @@ task automatic run_decide_test(string name);
     "fill_past_expected": test_fill_past_expected();
     "quota_reveal": test_quota_reveal();
     "stale_report": test_stale_report();
+    "refused_wait": test_refused_wait();
     "record_stall": test_record_stall();
     "refused_session": test_refused_session();
     default: fail({"unknown test ", name});
