@@ -65,6 +65,15 @@ package jfh_model_pkg;
     bit           flush;
     bit           detached;
     bit           overflow;
+    // cycle of the counter read that showed the overflow
+    longint       overflow_cycle;
+    // refused, opened its hole, waited for the hole's GAP and was decided again
+    bit           waited;
+    // brought a newer session that the feed took
+    bit           changed_session;
+    // the output at the port around its decision: quiet with the feed's data all out, or held
+    bit           port_quiet;
+    bit           port_held;
     int           pages;
     int           page_request;
     bit           pages_held;
@@ -174,6 +183,10 @@ package jfh_model_pkg;
     jfh_frame loss_frame[$];
     // holes opened by a refused frame, declared lost when they become the head gap
     int refused_hole[$];
+    // the latest fill, whose hole counts as open for a refused frame until the fill has ended
+    bit fill_valid;
+    longint fill_word7_cycle;
+    longint fill_end_cycle;
   endclass
 
   class jfh_model;
@@ -213,6 +226,9 @@ package jfh_model_pkg;
     int                   quota_refusals;
     int                   floor_grants_empty;
     longint               pressure_cycle  [int][$];
+    // the feed's state after a waiting frame's refusal and before its second decision
+    jfh_feed_state        wait_state      [int];
+    jfh_frame             wait_frame      [int];
     jfh_frame             list_frames     [int][$];
     bit                   list_pinned     [int];
 
@@ -240,6 +256,8 @@ package jfh_model_pkg;
       feed_recovered = new[nfeeds];
       feed_unkept = new[nfeeds];
       feed_pages = new[nfeeds];
+      wait_state.delete();
+      wait_frame.delete();
     endfunction
 
     function u64_t wrap(u64_t value);
@@ -561,6 +579,24 @@ package jfh_model_pkg;
       return decision;
     endfunction
 
+    // For the hole of a refused frame, a hole whose fill has not yet ended counts as open. The
+    // model commits such a fill before the refused frame, so the fill's own cycles tell.
+    function bit hole_open_for_refusal(jfh_frame frame);
+      jfh_feed_state st = state[frame.feed];
+      if (has_hole(frame.feed)) return 1'b1;
+      return st.fill_valid && st.fill_word7_cycle < frame.word7_cycle &&
+          st.fill_end_cycle >= frame.word7_cycle;
+    endfunction
+
+    // A frame that needs more pages than its feed's quota is refused whenever it must be buffered.
+    function bit refusal_certain(jfh_frame frame);
+      int rows_per_page = (page_rows > 0) ? page_rows : PAGE_ROWS;
+      int area = frame.ip_end - frame.area_offset;
+      int words = (frame.count == 0) ? 1 : (area + 6 + 7) / 8;
+      int rows = (16 + 8 * words + 31) / 32;
+      return (rows + rows_per_page - 1) / rows_per_page > feed_setup[frame.feed].quota_kib * 4;
+    endfunction
+
     // A refused frame that starts after N still reveals the hole [N, s), which the refusal then
     // declares lost, so that no quota can stop a feed. The hole opens only while the feed has no
     // other hole open, and otherwise a later frame reveals the same range.
@@ -570,6 +606,73 @@ package jfh_model_pkg;
       decision = preview(frame);
       return decision inside {DECIDE_NEW, DECIDE_HEARTBEAT_HOLE} &&
           earlier(state[frame.feed].expected, frame.seq);
+    endfunction
+
+    // A good frame that reveals a hole while no other hole is open, that its quota cannot hold and
+    // whose refusal no overflow count showed, was refused at an idle output with nothing of its
+    // feed buffered. It waited for its hole's GAP and is decided again as an in-order frame. A
+    // frame that the quota could hold may have waited too, with the same counts and records, and
+    // is taken as granted new data whose hole's GAP is applied when it is seen.
+    function bit waits(jfh_frame frame);
+      decision_e decision;
+      if (frame.overflow || frame.count == 0 || frame.line == nlines || !frame.good()) return 1'b0;
+      if (!state[frame.feed].started || !refusal_certain(frame)) return 1'b0;
+      decision = preview(frame);
+      return decision == DECIDE_NEW && earlier(state[frame.feed].expected, frame.seq) &&
+          !hole_open_for_refusal(frame);
+    endfunction
+
+    // A frame of another line decided while a refused frame waits may go before its second
+    // decision. Decide the two in that order on the state the refusal left, keep their outcomes
+    // as the other order's, and leave the model as it was.
+    function void waited_other_order(jfh_frame waited, jfh_frame other);
+      int f = waited.feed;
+      jfh_feed_state current = state[f];
+      longint duplicates[] = line_duplicates;
+      longint trimmed[] = line_trimmed;
+      longint overflows[] = line_overflows;
+      longint gaps[] = feed_gaps;
+      longint lost[] = feed_lost;
+      longint recovered[] = feed_recovered;
+      longint unkept[] = feed_unkept;
+      decision_e decision[2] = '{waited.decision, other.decision};
+      int trim[2] = '{waited.trim, other.trim};
+      bit flags[2] = '{waited.waited, other.committed};
+      bit revealed = other.revealed;
+      u64_t reveal_first = other.reveal_first;
+      u64_t reveal_end = other.reveal_end;
+      jfh_feed_state source = wait_state[f];
+      jfh_feed_state copy = new source;
+      jfh_loss_listener listener = loss_listener;
+      // a head gap of the other order is no view that a request may match
+      loss_listener = null;
+      state[f] = copy;
+      commit(other);
+      waited.decision = decide(waited);
+      other.alt_valid = 1'b1;
+      other.alt_trim = other.trim;
+      other.alt_duplicate = duplicate(other.decision);
+      waited.alt_valid = 1'b1;
+      waited.alt_trim = waited.trim;
+      waited.alt_duplicate = duplicate(waited.decision);
+      state[f] = current;
+      line_duplicates = duplicates;
+      line_trimmed = trimmed;
+      line_overflows = overflows;
+      feed_gaps = gaps;
+      feed_lost = lost;
+      feed_recovered = recovered;
+      feed_unkept = unkept;
+      loss_listener = listener;
+      waited.decision = decision[0];
+      other.decision = decision[1];
+      waited.trim = trim[0];
+      other.trim = trim[1];
+      waited.waited = flags[0];
+      other.committed = flags[1];
+      other.revealed = revealed;
+      other.reveal_first = reveal_first;
+      other.reveal_end = reveal_end;
     endfunction
 
     // pages a frame can need: its header words and area words packed into 256-bit rows
@@ -771,6 +874,7 @@ package jfh_model_pkg;
           st.frontier = s;
         end else if (frame.good() && changes_session(frame)) begin
           // the session changes all the same, and N becomes s
+          frame.changed_session = 1'b1;
           change_session(frame);
           if (earlier(1, s)) begin
             mark_reveal(frame, 1, s);
@@ -778,7 +882,7 @@ package jfh_model_pkg;
             refused_opened(frame);
           end
           st.expected = s;
-        end else if (frame.good() && reveals_hole(frame) && !has_hole(frame.feed) &&
+        end else if (frame.good() && reveals_hole(frame) && !hole_open_for_refusal(frame) &&
                      !frame.declared_early) begin
           mark_reveal(frame, st.expected, s);
           open_hole(frame.feed, st.expected, s);
@@ -805,6 +909,19 @@ package jfh_model_pkg;
         st.frontier = frontier;
         return;
       end
+      if (waits(frame)) begin
+        jfh_feed_state snapshot;
+        // the refusal opens the hole and declares it lost, then the frame is decided again
+        frame.waited = 1'b1;
+        mark_reveal(frame, st.expected, s);
+        open_hole(frame.feed, st.expected, s);
+        refused_opened(frame);
+        st.expected = s;
+        apply_losses(frame.feed, frame.word7_cycle > 0 ? frame.word7_cycle : now);
+        snapshot = new st;
+        wait_state[frame.feed] = snapshot;
+        wait_frame[frame.feed] = frame;
+      end
       frame.decision = decide(frame);
       case (frame.decision)
         DECIDE_STALE, DECIDE_DUPLICATE, DECIDE_RECOVERY_DUPLICATE: line_duplicates[frame.line]++;
@@ -818,6 +935,9 @@ package jfh_model_pkg;
           st.frontier = e;
         end
         DECIDE_FILL: begin
+          st.fill_valid = 1'b1;
+          st.fill_word7_cycle = frame.word7_cycle;
+          st.fill_end_cycle = frame.last_cycle;
           // a live head fill that reaches past N carries new data from N on
           if (earlier(st.expected, e)) st.expected = e;
           st.frontier = e;
@@ -833,6 +953,7 @@ package jfh_model_pkg;
           advance_frontier(frame.feed, 1'b0);
         end
         DECIDE_SESSION: begin
+          frame.changed_session = 1'b1;
           change_session(frame);
           if (earlier(1, s)) begin
             mark_reveal(frame, 1, s);

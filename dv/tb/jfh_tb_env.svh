@@ -678,6 +678,7 @@ class jfh_env;
       if (increase == 0) break;
       if (frame.line != line || frame.overflow || frame.word7_cycle >= read_cycle) continue;
       frame.overflow = 1'b1;
+      frame.overflow_cycle = read_cycle;
       model.refusal_seen(frame);
       note($sformatf("%s dropped at its header, from the overflow counter", frame.describe()));
       increase--;
@@ -713,10 +714,20 @@ class jfh_env;
       progress = 1'b0;
       foreach (deferred[i]) begin
         if (!blocked(deferred[i])) begin
+          jfh_frame waited;
           model.now = cycle - commit_delay;
+          decision_port_view(deferred[i]);
+          waited = waited_order(deferred[i]);
           if (order_free) other_order(deferred[i]);
           model.commit(deferred[i]);
-          if (order_free) order_outcome(deferred[i]);
+          if (order_free || waited != null) order_outcome(deferred[i]);
+          if (waited != null) begin
+            order_trimmed[waited.line] += (waited.trim > waited.alt_trim) ?
+                waited.trim - waited.alt_trim : waited.alt_trim - waited.trim;
+            order_duplicates[waited.line] +=
+                longint'(model.duplicate(waited.decision) != waited.alt_duplicate);
+          end
+          wait_bound(deferred[i]);
           // a hole that a frame opens and the next frame of the same cycle closes is still a
           // head gap that the block may request
           track_requests();
@@ -738,6 +749,74 @@ class jfh_env;
         end
       end
     end
+  endfunction
+
+  // cycles before and after a frame's word 7 in which the port shows whether the output was idle
+  localparam longint WAIT_QUIET = 8;
+  // cycles after a waiting frame's tlast in which a frame of another line may be decided first
+  localparam longint WAIT_WINDOW = 32;
+
+  // The output as the port shows it around a frame's decision: quiet, with every record of the
+  // feed before N already out, or holding a beat back throughout.
+  function void decision_port_view(jfh_frame frame);
+    int p;
+    jfh_feed_state st;
+    longint from;
+    longint to;
+    bit point_known = 1'b0;
+    frame.port_quiet = 1'b0;
+    frame.port_held = 1'b0;
+    if (frame.kind != FRAME_COUNTED || frame.detached || frame.line >= NLINES) return;
+    if (frame.word7_cycle <= 0) return;
+    p = model.feed_setup[frame.feed].pair;
+    st = model.state[frame.feed];
+    from = frame.word7_cycle - WAIT_QUIET;
+    to = frame.word7_cycle + WAIT_QUIET;
+    if (to >= cycle) return;
+    frame.port_held = outs[p].held(frame.word7_cycle, frame.word7_cycle + 6);
+    if (!st.started || model.has_hole(frame.feed) || !outs[p].quiet(from, to)) return;
+    for (int i = st.drain_point.size() - 1; i >= 0; i--) begin
+      if (st.drain_cycle[i] > from) continue;
+      point_known = st.drain_point[i] == st.expected;
+      break;
+    end
+    frame.port_quiet = point_known;
+  endfunction
+
+  // A frame of another line decided while a refused frame waits for its hole's GAP may go before
+  // the waiting frame's second decision, so the two outcomes of that order are kept as the other
+  // order's. Returns the waiting frame when it applies.
+  function jfh_frame waited_order(jfh_frame frame);
+    jfh_frame waited;
+    if (frame.kind != FRAME_COUNTED || frame.detached || frame.alt_valid) return null;
+    if (!model.wait_frame.exists(frame.feed)) return null;
+    waited = model.wait_frame[frame.feed];
+    if (waited == frame || waited.line == frame.line) return null;
+    if (frame.word7_cycle > waited.last_cycle + WAIT_WINDOW) begin
+      model.wait_frame.delete(frame.feed);
+      return null;
+    end
+    model.waited_other_order(waited, frame);
+    model.wait_frame.delete(frame.feed);
+    note($sformatf("model: %s may be decided before the second decision of %s", frame.describe(),
+                   waited.describe()));
+    return waited;
+  endfunction
+
+  // A refused frame that opens its hole waits only while nothing of its feed is buffered and the
+  // output is idle, and one that changes the session is dropped. The port shows a held output,
+  // and an idle one with every record of the feed out. A refusal counted before the frame's tlast
+  // was counted at its first decision.
+  function void wait_bound(jfh_frame frame);
+    if (frame.waited && frame.port_held)
+      fail($sformatf(
+           "%s: not counted as an overflow and delivered after its hole's GAP, although the output held a beat back through its decision",
+           frame.describe()));
+    if (frame.overflow && frame.revealed && !frame.changed_session && frame.count > 0 &&
+        frame.port_quiet && frame.overflow_cycle < frame.last_cycle)
+      fail($sformatf(
+           "%s: refused and counted at its decision (counter read at %0d, word 7 at %0d), although nothing of its feed was buffered and the output was idle",
+           frame.describe(), frame.overflow_cycle, frame.word7_cycle));
   endfunction
 
   // The frame that held a frame's decision, and a fresh frame that may go ahead of it. A frame
@@ -899,6 +978,7 @@ class jfh_env;
   // the model's side of an accepted FEED_CTRL write, at the end of its access phase
   function void feed_written(int f, bit enable);
     model.feed_setup[f].enable = enable;
+    if (model.wait_frame.exists(f)) model.wait_frame.delete(f);
     if (enable) begin
       model.state[f] = new();
       forget_feed(f);

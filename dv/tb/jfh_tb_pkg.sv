@@ -313,11 +313,27 @@ package jfh_tb_pkg;
     longint           beats;
     longint           last_beat_cycle;
     longint           ready_low;
+    // cycles of the last few thousand in which the port offered a beat or held tready low, and
+    // in which it offered one with tready low
+    bit               busy_at         [longint];
+    bit               held_at         [longint];
 
     function new(virtual jfh_tb_if vif, int pair);
       this.vif = vif;
       this.pair = pair;
       ready_percent = 100;
+    endfunction
+
+    // no beat offered and tready high in every cycle of [from, to]
+    function bit quiet(longint from, longint to);
+      for (longint c = from; c <= to; c++) if (busy_at.exists(c)) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // a beat offered and held back in every cycle of [from, to]
+    function bit held(longint from, longint to);
+      for (longint c = from; c <= to; c++) if (!held_at.exists(c)) return 1'b0;
+      return 1'b1;
     endfunction
 
     function void drive();
@@ -344,6 +360,13 @@ package jfh_tb_pkg;
         current = null;
       end
       if (!vif.app_fh_tready[pair]) ready_low++;
+      if (vif.fh_app_tvalid[pair] === 1'b1 || !vif.app_fh_tready[pair]) busy_at[cycle] = 1'b1;
+      if (vif.fh_app_tvalid[pair] === 1'b1 && !vif.app_fh_tready[pair]) held_at[cycle] = 1'b1;
+      if (cycle % 1024 == 0) begin
+        longint oldest;
+        while (busy_at.first(oldest) && oldest < cycle - 8192) busy_at.delete(oldest);
+        while (held_at.first(oldest) && oldest < cycle - 8192) held_at.delete(oldest);
+      end
       if (!(vif.fh_app_tvalid[pair] === 1'b1 && vif.app_fh_tready[pair])) return;
       beats++;
       last_beat_cycle = cycle;

@@ -269,15 +269,16 @@ class jfh_tests;
         check_within({prefix, "trimmed"}, env.line_reg(line, LINE_TRIMMED),
                      env.model.line_trimmed[line], lead_sequences[line] + env.order_trimmed[line]);
       end else begin
+        // exact unless two decisions of the line may go in either order
         if (!loose) begin
           if (!pair_duplicates || line == REC_LINE)
-            env.check_counter({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
-                              env.model.line_duplicates[line]);
+            check_within({prefix, "duplicates"}, env.line_reg(line, LINE_DUPLICATES),
+                         env.model.line_duplicates[line], env.order_duplicates[line]);
           env.check_counter({prefix, "overflows"}, env.line_reg(line, LINE_OVERFLOWS),
                             env.model.line_overflows[line]);
         end
-        env.check_counter({prefix, "trimmed"}, env.line_reg(line, LINE_TRIMMED),
-                          env.model.line_trimmed[line]);
+        check_within({prefix, "trimmed"}, env.line_reg(line, LINE_TRIMMED),
+                     env.model.line_trimmed[line], env.order_trimmed[line]);
       end
       env.check_counter({prefix, "fcs aborts"}, env.line_reg(line, LINE_FCS_ABORTS),
                         env.model.line_fcs_aborts[line]);
