@@ -37,7 +37,8 @@ LINE_TESTS := line_cut_header line_cut_area line_cut_area_buffered line_pair_mov
               line_disable_decided
 REVIEW2_TESTS := report_session keep_past_fifo disable_deferred_top disable_busy_wait short_enable \
                  cut_trimmed
-REFUSE_TESTS := refuse_twice refuse_pairs refuse_disable refuse_session
+REFUSE_TESTS := refuse_twice refuse_pairs refuse_disable refuse_session refuse_one_line \
+                refuse_gap_stall refuse_session_copy
 # the constrained-random mix runs in CI at seeds 1 to 5, each as a test of its own, and at the
 # seeds after them that found a fault listed in known_failures.txt
 RANDOM_SEEDS := 1 2 3 4 5 6 22 24 30 40 42 46 50 63 67 76 80 102 148 150 161 171 175 189

@@ -288,6 +288,25 @@
     if (refuse_rounds == 0) fail($sformatf("%s: no round ran", name));
   endtask
 
+  // A refused frame that opens its hole waits for the hole's GAP when nothing of its feed is
+  // buffered and the output is idle, and is dropped and counted otherwise. The port shows the
+  // first as a quiet output with every record of the feed out around the frame's word 7, and
+  // the second as a beat held back through its decision. Between the two either is allowed. With
+  // second_drop the frame may still be dropped at its second decision, which then comes after
+  // its tlast.
+  function automatic void refuse_expect_wait(string round, jfh_frame frame, bit second_drop = 1'b0);
+    note($sformatf("%s: %s %s, output %s", round, frame.describe(),
+                   frame.overflow ? "counted" : "not counted",
+                   frame.port_quiet ? "idle" : (frame.port_held ? "held" : "not known to be idle")));
+    if (frame.port_quiet && frame.overflow && (!second_drop || frame.overflow_cycle < frame.last_cycle))
+      refuse_fail($sformatf(
+          "%s: %s was counted as an overflow, although it opened its hole while nothing of the feed was buffered and the output was idle",
+          round, frame.describe()));
+    if (frame.port_held && !frame.overflow)
+      refuse_fail($sformatf("%s: %s was not counted as an overflow, although the output held a beat back through its decision",
+                            round, frame.describe()));
+  endfunction
+
   // cycle of the round in which a frame placed at start ends
   function automatic longint refuse_tlast(longint start, jfh_frame proto);
     return start + random_beats(proto);
@@ -397,6 +416,7 @@
     longint expected[] = new[REFUSE_COUNTERS];
     string stream;
     bit second_refused;
+    bit second_waited;
     string name = $sformatf("%s, feed %0d", round, f);
     if (first_copy == null || second_copy == null) begin
       refuse_fail($sformatf("%s: a copy of [%0d, %0d) was not seen", name, x, y));
@@ -404,8 +424,12 @@
       return;
     end
     second_refused = second_copy.overflow;
+    // a second copy that its quota cannot hold and that was not counted waited for the GAP of
+    // the hole it opened and was decided again as an in-order frame
+    second_waited = !second_refused && mode != REFUSE_SHORT;
     if (!first_copy.overflow)
       refuse_fail($sformatf("%s: the first copy of [%0d, %0d) was not refused", name, x, y));
+    refuse_expect_wait(name, second_copy);
 
     // the head gap, closed by a fill or lost at the first refusal
     stream = refuse_range(b, b + 2);
@@ -420,15 +444,18 @@
     expected[0] = second_refused ? 3 : 2;
     expected[1] = expected[0] - ((answer == ANSWER_FILL) ? 1 : 0);
     expected[2] = (answer == ANSWER_FILL) ? 1 : 0;
-    // one request for the head gap, two for the next hole that the requests declare lost
-    expected[3] = 3;
+    // one request for the head gap, and two for the next hole that the requests declare lost
+    // unless the second copy waited and was delivered
+    expected[3] = second_waited ? 1 : 3;
     expected[4] = (first_copy.line % 2 == 0) + (second_copy.line % 2 == 0 && second_refused);
     expected[5] = (first_copy.line % 2 == 1) + (second_copy.line % 2 == 1 && second_refused);
     expected[6] = (answer == ANSWER_LATE) ? 1 : 0;
-    if (!second_refused) begin
+    if (second_waited) begin
+      note($sformatf("%s: the second copy waited for the GAP of its hole and was delivered", name));
+      refuse_expect_at_once(name, f, b + 6, second_copy.last_cycle);
+    end else if (!second_refused) begin
       // in the short shape the drain can give the quota back before the second copy is decided
-      refuse_skipped += (mode == REFUSE_SHORT);
-      if (mode != REFUSE_SHORT) refuse_fail($sformatf("%s: the second copy was not refused", name));
+      refuse_skipped++;
       note($sformatf("%s: the second copy was granted, so it opens its hole as new data", name));
     end else begin
       refuse_expect_at_once(name, f, b + 6, second_copy.last_cycle);
@@ -497,6 +524,7 @@
     longint idle_setup;
     longint value;
     bit decided;
+    bit delivered;
     string stream;
     string observed;
     int errors_at_start = errors;
@@ -539,7 +567,11 @@
     if (x_frame.word7_cycle != line_base + 8 + x_start)
       refuse_fail($sformatf("%s: X's word 7 in cycle %0d, wanted %0d", round, x_frame.word7_cycle,
                      line_base + 8 + x_start));
-    stream = refuse_trim({refuse_range(b, b + 2), decided ? refuse_gap(b + 2, 2) : ""});
+    // A refused frame of messages waits for its hole's GAP and is decided again. Decided before
+    // the access phase it is delivered, and otherwise dropped and counted, before BUSY clears.
+    delivered = decided && shape != 0 && !x_frame.overflow;
+    stream = refuse_trim({refuse_range(b, b + 2), decided ? refuse_gap(b + 2, 2) : "",
+                          delivered ? refuse_range(b + 4, b + 6) : ""});
     observed = refuse_stream(f);
     note($sformatf("%s: stream %s, X %s, access %0d, word 7 %0d, tlast %0d", round, observed,
                    x_frame.decision.name(), access, x_frame.word7_cycle, x_frame.last_cycle));
@@ -550,9 +582,11 @@
     expected[1] = decided;
     expected[2] = 0;
     expected[3] = 0;
-    expected[4] = decided;
+    expected[4] = decided && !delivered;
     expected[5] = 0;
     expected[6] = 0;
+    if (delivered) note($sformatf("%s: X waited for the GAP and was delivered", round));
+    if (decided && shape != 0) refuse_expect_wait(round, x_frame, 1'b1);
     for (int c = 0; c < REFUSE_COUNTERS; c++) begin
       string name = refuse_counter_name(c);
       env.read_counter(refuse_counter_addr(f, c), value);
@@ -661,9 +695,10 @@
     expected[1] = expected[0];
     expected[2] = 0;
     // the old hole is requested once before the change, and Z's range twice when a quota lets
-    // the next frame open it as a hole
+    // the next frame open it as a hole. Under QUOTA_KIB 0 that frame is refused at an idle output
+    // with nothing buffered, so it waits for the GAP of Z's range and is delivered.
     expected[3] = old_hole + ((quota_kib > 0 && count_z > 0) ? 2 : 0);
-    expected[4] = 1 + (quota_kib == 0 && count_z > 0);
+    expected[4] = 1;
     expected[5] = 0;
     expected[6] = 0;
     // the session has changed at Z's END, before any later frame of the new session
@@ -681,6 +716,8 @@
     end
     env.drain(1200, 40000);
     if (!z_frame.overflow) refuse_fail($sformatf("%s: Z was not refused", round));
+    w_frame = fault_find(0, w_first);
+    if (quota_kib == 0 && count_z > 0 && w_frame != null) refuse_expect_wait(round, w_frame);
     if (s != 1) refuse_expect_at_once(round, f, 1, z_frame.last_cycle);
     refuse_expect_ses(round, f, z_frame.last_cycle);
     note($sformatf("%s: %0d in-order frames of the new session after the change", round,
@@ -720,6 +757,329 @@
     foreach (refuse_feeds[i]) env.model.feed_setup[refuse_feeds[i]].quota_kib = quota_kib;
   endtask
 
+  // hold the pair's output from cycle at of the round for cycles cycles
+  task automatic refuse_stall_at(int p, longint at, longint cycles);
+    fork
+      begin
+        until_cycle(line_base + at);
+        env.outs[p].stall_left = cycles;
+      end
+    join_none
+  endtask
+
+  // feeds 0 and 1 on pair 0, feed 1 with a quota for its backlog
+  task automatic refuse_two_feeds(int quota_kib, bit line_b);
+    fault_setup(REFUSE_TIMEOUT_NS);
+    refuse_feeds.delete();
+    fault_feed(0, 0, quota_kib, REFUSE_HOLD_NS, 1);
+    fault_feed(1, 0, 64, REFUSE_HOLD_NS, 1);
+    refuse_feeds.push_back(0);
+    refuse_feeds.push_back(1);
+    env.commit_delay = REFUSE_DELAY;
+    env.record_delay = REFUSE_DELAY;
+    env.configure();
+    if (!line_b) env.enable_line(1, 1'b0);
+    start_traffic();
+    refuse_poll();
+  endtask
+
+  // the records of feed f since the round began, checked against the stream expected
+  function automatic void refuse_expect_stream(string round, int f, string stream);
+    string observed = refuse_stream(f);
+    stream = refuse_trim(stream);
+    note($sformatf("%s: feed %0d stream %s", round, f, observed));
+    if (observed != stream)
+      refuse_fail($sformatf("%s: feed %0d stream is [%s], expected [%s]", round, f, observed, stream));
+  endfunction
+
+  // refuse_one_line: line B disabled. Line A carries [b, b+2), loses [b+2, b+4) and carries 20
+  // frames of two messages from b+4 on, 60 idle cycles apart. The first of them is refused and
+  // reveals [b+2, b+4) while nothing of the feed is buffered and the output is idle, so it is not
+  // counted, waits for the hole's GAP and is decided again as an in-order frame, and every later
+  // frame is in order. With a backlog, line B is enabled for feed 1 alone, whose frames hold the
+  // output through the decision of that frame, which is dropped and counted, and the next frame,
+  // 180 cycles later at an idle output, reveals its range and waits in its turn.
+  task automatic refuse_one_line_round(int length, longint idle, bit backlog, ref u64_t b);
+    localparam int FRAMES = 20;
+    int f = 0;
+    jfh_frame first_proto;
+    jfh_frame proto;
+    jfh_frame revealer;
+    jfh_frame dropped;
+    longint t = 0;
+    longint expected[] = new[REFUSE_COUNTERS];
+    string stream;
+    u64_t c = b + 5000;
+    int errors_at_start = errors;
+    string round = $sformatf("refuse one line: QUOTA_KIB %0d, %0d-byte messages, %0d idle cycles%s",
+                             env.model.feed_setup[f].quota_kib, length, idle,
+                             backlog ? ", feed 1 holding the output" : "");
+
+    fault_publish(f, b, 2 * (FRAMES + 2), length, 1'b0);
+    first_proto = fault_frame(f, b, 2);
+    refuse_round_begin();
+    void'(fault_put(0, t, first_proto));
+    t += 2 * (random_beats(first_proto) + idle);
+    if (backlog) begin
+      // Line B carries feed 1 alone. Its first frame takes the held output and the next two are
+      // buffered behind it.
+      fault_publish(1, c, 6, 20, 1'b0);
+      refuse_stall_at(0, t - 100, 220);
+      for (int k = 0; k < 3; k++) begin
+        proto = fault_frame(1, c + u64_t'(2 * k), 2);
+        void'(fault_put(1, t - 70 + 22 * k, proto));
+      end
+    end
+    for (int k = 0; k < FRAMES; k++) begin
+      proto = fault_frame(f, b + 4 + u64_t'(2 * k), 2);
+      void'(fault_put(0, t, proto));
+      t += random_beats(proto) + ((backlog && k == 0) ? 180 : idle);
+    end
+    env.drain(1200, 60000);
+
+    revealer = fault_find(0, b + 4);
+    stream = {refuse_range(b, b + 2), refuse_gap(b + 2, 2)};
+    expected[0] = 1;
+    expected[4] = 0;
+    if (backlog) begin
+      dropped = revealer;
+      revealer = fault_find(0, b + 6);
+      stream = {stream, refuse_gap(b + 4, 2), refuse_range(b + 6, b + 4 + 2 * FRAMES)};
+      expected[0] = 2;
+      expected[4] = 1;
+      if (dropped != null && !dropped.port_held)
+        refuse_fail($sformatf("%s: the output was not held through the decision of %s", round,
+                              dropped.describe()));
+      if (dropped != null) refuse_expect_wait(round, dropped);
+      refuse_expect_stream(round, 1, refuse_range(c, c + 6));
+    end else begin
+      stream = {stream, refuse_range(b + 4, b + 4 + 2 * FRAMES)};
+    end
+    if (revealer == null) begin
+      refuse_fail($sformatf("%s: the frame that reveals the hole was not seen", round));
+    end else begin
+      if (!revealer.port_quiet)
+        refuse_fail($sformatf("%s: the output was not idle with the feed's records out at the decision of %s",
+                              round, revealer.describe()));
+      refuse_expect_wait(round, revealer);
+      refuse_expect_at_once(round, f, revealer.seq - 2, revealer.last_cycle);
+    end
+    expected[1] = expected[0];
+    expected[2] = 0;
+    expected[3] = 0;
+    expected[5] = 0;
+    expected[6] = 0;
+    refuse_round_end(round, f, stream, expected, b + 4 + 2 * FRAMES, errors_at_start, 0);
+    b += 1000;
+  endtask
+
+  task automatic test_refuse_one_line();
+    u64_t b = 1000;
+    refuse_two_feeds(0, 1'b0);
+    refuse_one_line_round(20, 60, 1'b0, b);
+    // Two messages of 724 bytes make an IP total length of 1,500, six pages against four. The
+    // waiting frame is cut through after its tlast and its GAP and holds the output for about
+    // 185 cycles, so the next frame comes 240 idle cycles later to find the output idle.
+    env.model.feed_setup[0].quota_kib = 1;
+    refuse_one_line_round(724, 240, 1'b0, b);
+    env.model.feed_setup[0].quota_kib = 0;
+    refuse_hold();
+    env.enable_line(1, 1'b1);
+    refuse_poll_hold = 1'b0;
+    refuse_one_line_round(20, 60, 1'b1, b);
+    refuse_finish("refuse_one_line");
+  endtask
+
+  // refuse_gap_stall: feed 0 (QUOTA_KIB 0) and feed 1 (QUOTA_KIB 64) on pair 0, and both lines
+  // carry feed 1's 96-byte frames every 60 cycles. Line A also carries feed 0's frames, 20 cycles
+  // after feed 1's, with [b+2, b+4) lost. X = [b+4, b+6) is refused at an idle output, reveals
+  // the hole and waits. The output is held for 2 us from X's tlast, so the hole's GAP is handed
+  // to the output unit and stays there, and X, decided again at an output that is not idle, is
+  // refused and counted. Every frame of feed 0 decided while the output is held is dropped and
+  // counted, and the next frame reveals its range. Once the stall is over feed 1's backlog
+  // drains, and feed 0's frames follow the rules at each decision. Feed 1 loses nothing.
+  task automatic test_refuse_gap_stall();
+    localparam int PERIODS = 30;
+    localparam int TAIL = 5;
+    localparam longint PERIOD = 60;
+    localparam longint STALL = 782;
+    int f = 0;
+    u64_t b = 1000;
+    u64_t c = 6000;
+    longint t;
+    longint x_end;
+    jfh_frame proto;
+    jfh_frame x_frame;
+    longint expected[] = new[REFUSE_COUNTERS];
+    string stream = "";
+    int counted = 0;
+    int held = 0;
+    u64_t seq;
+    int errors_at_start = errors;
+    string round = "refuse gap stall";
+
+    refuse_two_feeds(0, 1'b1);
+    fault_publish(f, b, 2 * (PERIODS + TAIL), 15, 1'b0);
+    fault_publish(1, c, 2 * PERIODS, 15, 1'b0);
+    refuse_round_begin();
+    for (int k = 0; k < PERIODS; k++) begin
+      t = PERIOD * k;
+      proto = fault_frame(1, c + u64_t'(2 * k), 2);
+      void'(fault_put(0, t, proto));
+      void'(fault_put(1, t + 4, proto));
+      if (k == 1) continue;
+      proto = fault_frame(f, b + u64_t'(2 * k), 2);
+      if (k == 2) x_end = refuse_tlast(t + 20, proto);
+      void'(fault_put(0, t + 20, proto));
+    end
+    // feed 0 alone at the end, at an idle output
+    for (int k = PERIODS; k < PERIODS + TAIL; k++) begin
+      t = PERIOD * k;
+      void'(fault_put(0, t + 20, fault_frame(f, b + u64_t'(2 * k), 2)));
+    end
+    refuse_stall_at(0, x_end, STALL);
+    env.drain(1200, 60000);
+
+    // feed 1 loses nothing
+    refuse_expect_stream(round, 1, refuse_range(c, c + u64_t'(2 * PERIODS)));
+    x_frame = fault_find(0, b + 4);
+    if (x_frame == null) begin
+      refuse_fail($sformatf("%s: X was not seen", round));
+    end else begin
+      if (!x_frame.overflow)
+        refuse_fail($sformatf("%s: X was not counted, although the output held its hole's GAP at its second decision",
+                              round));
+      else if (x_frame.overflow_cycle < x_frame.last_cycle)
+        refuse_fail($sformatf("%s: X was counted at cycle %0d, before its tlast at %0d, so it did not wait for the GAP",
+                              round, x_frame.overflow_cycle, x_frame.last_cycle));
+    end
+
+    // feed 0's stream as the rules give it for the outcome of each frame
+    stream = {refuse_range(b, b + 2), refuse_gap(b + 2, 2)};
+    seq = b + 4;
+    for (int k = 2; k < PERIODS + TAIL; k++) begin
+      jfh_frame frame = fault_find(0, seq);
+      if (frame == null) begin
+        refuse_fail($sformatf("%s: the frame at %0d was not seen", round, seq));
+        break;
+      end
+      if (frame != x_frame) refuse_expect_wait(round, frame);
+      held += frame.port_held;
+      if (frame.overflow) begin
+        counted++;
+        stream = {stream, refuse_gap(seq, 2)};
+      end else begin
+        stream = {stream, refuse_range(seq, seq + 2)};
+      end
+      if (k >= PERIODS && frame.overflow)
+        refuse_fail($sformatf("%s: %s, alone at an idle output, was counted", round,
+                              frame.describe()));
+      seq += 2;
+    end
+    note($sformatf("%s: %0d frames of feed 0 decided at a held output, %0d counted", round, held,
+                   counted));
+    if (held < 10)
+      refuse_fail($sformatf("%s: only %0d frames of feed 0 were decided at a held output", round, held));
+    expected[0] = 1 + counted;
+    expected[1] = expected[0];
+    expected[2] = 0;
+    expected[3] = 0;
+    expected[4] = counted;
+    expected[5] = 0;
+    expected[6] = 0;
+    refuse_round_end(round, f, stream, expected, b + u64_t'(2 * (PERIODS + TAIL)), errors_at_start, 0);
+    refuse_finish("refuse_gap_stall");
+  endtask
+
+  // refuse_session_copy: QUOTA_KIB 0, session S1 with [b, b+2) on both lines and nothing
+  // buffered. Line A's frame Z = [s, s+4) of session S2 is refused and changes the session, and
+  // line B's copy starts 3 cycles later. B's copy waits for Z's end and then, in order, for the
+  // SES record (and with s = 5 the GAP of [1, 5)), and is delivered after it. In-order frames of
+  // S2 on both lines follow.
+  task automatic refuse_session_copy_round(u64_t s, ref u64_t b);
+    int f = 0;
+    u64_t old_session = FAULT_SESSION + u64_t'(f);
+    u64_t new_session = old_session + 1 + b;
+    jfh_frame p0;
+    jfh_frame z_proto;
+    jfh_frame z_frame;
+    jfh_frame copy;
+    jfh_frame end_source;
+    longint t;
+    u64_t next;
+    longint expected[] = new[REFUSE_COUNTERS];
+    string stream;
+    int p = env.model.feed_setup[f].pair;
+    int errors_at_start = errors;
+    string round = $sformatf("refuse session copy: Z at %0d", s);
+
+    random_session[f] = old_session;
+    fault_publish(f, b, 2, 20, 1'b0);
+    p0 = fault_frame(f, b, 2);
+    random_session[f] = new_session;
+    fault_publish(f, s, 24, 20, 1'b0);
+    z_proto = fault_frame(f, s, 4);
+    refuse_round_begin();
+    void'(fault_put(0, 0, p0));
+    void'(fault_put(1, 4, p0));
+    void'(fault_put(0, 150, z_proto));
+    void'(fault_put(1, 153, z_proto));
+    next = s + 4;
+    t = refuse_tlast(153, z_proto) + 300;
+    for (int k = 0; k < 10; k++) begin
+      proto_put_pair(f, next, t);
+      next += 2;
+      t += 70;
+    end
+    random_session[f] = old_session;
+    env.drain(1200, 40000);
+
+    z_frame = fault_find(0, s);
+    copy = fault_find(1, s);
+    if (z_frame == null || copy == null) begin
+      refuse_fail($sformatf("%s: a copy of Z was not seen", round));
+    end else begin
+      if (!z_frame.overflow) refuse_fail($sformatf("%s: Z was not refused", round));
+      // the END of [s, s+4) must come from B's copy, which started 3 cycles after Z
+      for (int i = refuse_first_record[p]; i < env.outs[p].records.size(); i++) begin
+        jfh_record record = env.outs[p].records[i];
+        if (int'(record.user.feed) == f && record.user.kind == REC_END && record.user.good &&
+            record.user.seq == env.model.wrap(s))
+          end_source = (record.user.timestamp == copy.timestamp) ? copy :
+              ((record.user.timestamp == z_frame.timestamp) ? z_frame : null);
+      end
+      if (end_source != copy)
+        refuse_fail($sformatf("%s: [%0d, %0d) was not delivered from line B's copy", round, s,
+                              s + 4));
+    end
+    stream = {refuse_range(b, b + 2), " S", (s != 1) ? refuse_gap(1, s - 1) : "",
+              refuse_range(s, next)};
+    expected[0] = (s != 1);
+    expected[1] = (s != 1);
+    expected[2] = 0;
+    expected[3] = 0;
+    expected[4] = 1;
+    expected[5] = 0;
+    expected[6] = 0;
+    refuse_round_end(round, f, stream, expected, next, errors_at_start, 0);
+    b += 100;
+  endtask
+
+  // a frame of feed f at seq on line A at t and on line B 4 cycles later
+  function automatic void proto_put_pair(int f, u64_t seq, longint t);
+    jfh_frame proto = fault_frame(f, seq, 2);
+    void'(fault_put(0, t, proto));
+    void'(fault_put(1, t + 4, proto));
+  endfunction
+
+  task automatic test_refuse_session_copy();
+    u64_t b = 1000;
+    refuse_setup(0);
+    refuse_session_copy_round(1, b);
+    refuse_session_copy_round(5, b);
+    refuse_finish("refuse_session_copy");
+  endtask
+
   task automatic run_refuse(string name, output bit handled);
     handled = 1'b1;
     case (name)
@@ -728,6 +1088,9 @@
       "refuse_pairs": test_refuse_pairs();
       "refuse_disable": test_refuse_disable();
       "refuse_session": test_refuse_session();
+      "refuse_one_line": test_refuse_one_line();
+      "refuse_gap_stall": test_refuse_gap_stall();
+      "refuse_session_copy": test_refuse_session_copy();
       default: handled = 1'b0;
     endcase
   endtask
