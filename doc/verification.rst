@@ -121,7 +121,10 @@ count to the design, each from the observation point named.
   frame leaves no trace but its overflow, and a later frame reveals the same
   range. A refused frame or heartbeat of a newer session still changes the
   session at its END good: the old epoch's holes are lost as at any session
-  change, N becomes s, and the refusal declares [1, s) lost. The request
+  change, N becomes s, and the refusal declares [1, s) lost. For the hole of
+  a refused frame, a hole whose fill has not ended is open. The model takes
+  a fill as not ended when its word 7 came before the refused frame's and
+  its ``tlast`` not before it, and commits such a fill first. The request
   that brings the head gap's requests to ``retries + 1`` declares it lost
   ``RECOV_TIMEOUT`` after its first beat, rounded up to whole cycles, and a
   request counts for the head gap it starts in. The model times the retries
@@ -142,6 +145,32 @@ count to the design, each from the observation point named.
   at the hole, or at F when a partial fill left F inside it, and ends at the
   hole's end. A loss that the model does not time (the holes of a disabled
   feed) is applied when its GAP record is seen.
+* A refused frame that opens its hole while nothing of its feed is buffered
+  and the output is idle is not counted, waits for the hole's GAP and is
+  decided again. Neither condition is seen at the ports, and the overflow
+  counter shows only a refusal that was counted, so the model bounds the
+  outcome. A good frame that reveals a hole while no other hole is open,
+  whose pages exceed ``quota_kib * 4`` and whose overflow was not counted,
+  was refused and waited. The model opens its hole, declares it lost at the
+  frame's word 7 and decides the frame again as an in-order frame. A frame
+  that its quota could hold has the same counts and records whether it was
+  granted or waited, and the model takes it as granted new data whose hole's
+  GAP is applied when it is seen. A counted frame is dropped, at its first
+  decision or at its second. The testbench checks the bound at the output
+  port, where it also sees the cut-through decision and D. A frame whose
+  port was quiet with ``tready`` high from 8 cycles before to 8 cycles after
+  its word 7, and whose feed's D at the port was N 8 cycles before its word
+  7, opened its hole at an idle output with nothing buffered, so it must not
+  be counted before its ``tlast``. A frame whose port held a beat back with
+  ``tready`` low from its word 7 to 6 cycles after it met a busy output and
+  must not wait. Between the two either outcome is accepted. A refused frame
+  that changes the session is dropped and counted, as the session change
+  rules give, also when it opens [1, s).
+* A frame of another line whose word 7 comes up to 32 cycles after the
+  ``tlast`` of a waiting frame may be decided before the waiting frame's
+  second decision. The model also decides the two in that order, on the
+  state that the refusal left, and allows the duplicates and trimmed
+  messages of each line to differ by that order's outcome.
 * In the pool tests the model also keeps the pages of the gap buffer. At
   each frame's word 7 it takes the decision the frame would get, and a frame
   that is buffered reserves the pages given by its area length. The
@@ -640,8 +669,10 @@ quota_zero             ``quota_kib`` 0, ``retries`` 1, ``hold_ns`` 200,         
                        messages up to 1024, 60 idle cycles apart with B 10 cycles
                        behind A, and then a heartbeat at 1024. A refused frame
                        that reveals a hole while no other hole is open opens it
-                       and declares it lost, so every range up to 1024 is
-                       delivered or in a GAP, ``FEED_EXPECTED`` reads 1024, and
+                       and declares it lost, and at an idle output with nothing
+                       buffered it waits for the GAP and is decided again, so
+                       every range up to 1024 is delivered or in a GAP, and the
+                       bound of the model holds. ``FEED_EXPECTED`` reads 1024, and
                        each GAP comes within
                        ``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus 64
                        cycles of the tlast of the frame that opened its hole,
@@ -694,7 +725,8 @@ large_covered_head     large build, feed 14 on both lines of pair 1 and five oth
                        D over the port
 =====================  ==============================================================  =================
 
-Every rule test above passes on this design.
+Every rule test above passes on this design except ``quota_one``, which
+fails on the fault given in the known-failure list.
 
 The line tests also build their frames in the testbench, for feed 0, and
 place each frame and each ``FEED_CTRL`` access phase at a chosen cycle. They
@@ -832,50 +864,87 @@ round that differs. ``hold_ns`` is 1,000, ``RECOV_TIMEOUT`` 1,000 ns,
 ======================  ==============================================================  ==================
 test                    what it checks                                                  covers
 ======================  ==============================================================  ==================
-refuse_twice            ``quota_kib`` 1; both lines carry [b, b+2), lose [b+2, b+4),      quota refusal,
-                        carry [b+4, b+6), buffered behind the head gap, lose [b+6,        Gaps and recovery
+refuse_twice            ``quota_kib`` 1; both lines carry [b, b+2), lose [b+2, b+4),    quota refusal,
+                        carry [b+4, b+6), buffered behind the head gap, lose [b+6,      Gaps and recovery
                         b+10), and carry a frame X past N that the quota refuses on
                         both lines. The first refusal declares the head gap lost and
                         opens no hole. The second copy, decided after it, finds no
                         hole open, opens [b+6, b+10) and declares it lost, so two GAP
-                        records leave, and a later frame reveals X's range, lost after
-                        two requests. X is a 1,514-byte frame whose second copy starts
-                        0 to 12 cycles after the first or has its word 7 0 to 12
-                        cycles after the first copy's ``tlast``, or one 8-byte
-                        message refused because a frame of four pages holds the quota,
-                        with the copies' word 7 0 to 12 cycles apart; B behind A and A
-                        behind B, the head gap's response never sent or sent after its
-                        loss (78 rounds). In 8 further rounds a response is in flight
-                        at the first refusal and fills the whole head gap, or its
-                        first sequence, whose rest the refusal then declares lost
+                        records leave. A second copy that is counted leaves X's range
+                        to a later frame, lost after two requests. One that waits, not
+                        counted, is delivered after the GAP, and a one-message X that
+                        is granted opens its hole as new data. The bound of the model
+                        (see above) decides which is allowed. X is a 1,514-byte frame
+                        whose second copy starts 0 to 12 cycles after the first or has
+                        its word 7 0 to 12 cycles after the first copy's ``tlast``, or
+                        one 8-byte message refused because a frame of four pages holds
+                        the quota, with the copies' word 7 0 to 12 cycles apart; B
+                        behind A and A behind B, the head gap's response never sent or
+                        sent after its loss (78 rounds). In 8 further rounds a
+                        response is in flight at the first refusal and fills the whole
+                        head gap, or its first sequence, whose rest the refusal then
+                        declares lost
 proof_refuse_twice      the first two shapes of ``refuse_twice`` on the proof build,    quota refusal
                         with frames of 298 IP bytes (52 rounds)
 refuse_pairs            the first two shapes of ``refuse_twice`` on feed 0 of pair 0    quota refusal
                         and feed 1 of pair 1 in the same cycles, copies 0 to 12 cycles
                         apart in steps of 3 (10 rounds)
-refuse_disable          ``quota_kib`` 0; line A carries [b, b+2), loses [b+2, b+4) and   Enable and
-                        carries X, a heartbeat at b+4 or a frame [b+4, b+6) of two       disable, quota
-                        20-byte or two 361-byte messages, which the quota refuses and    refusal
+refuse_disable          ``quota_kib`` 0; line A carries [b, b+2), loses [b+2, b+4) and  Enable and
+                        carries X, a heartbeat at b+4 or a frame [b+4, b+6) of two      disable, quota
+                        20-byte or two 361-byte messages, which the quota refuses and   refusal
                         which reveals [b+2, b+4). ``FEED_CTRL`` clears ENABLE with its
                         access phase 12 cycles before to 30 cycles after X's ``tlast``
                         (129 rounds). X decided with the old enable counts its hole
                         once in ``FEED_GAPS`` and ``FEED_LOST`` and leaves one GAP
                         record, which transfers before ``BUSY`` reads clear, whichever
-                        of the refusal and the disable declares it; an X whose word 7
-                        comes after the access phase leaves nothing
+                        of the refusal and the disable declares it. A heartbeat X is
+                        counted. A frame X waits for the GAP, and is delivered and not
+                        counted when its second decision comes before the access
+                        phase, or counted otherwise, within the bound of the model. An
+                        X whose word 7 comes after the access phase leaves nothing
 refuse_session          the old session carries [b, b+2) on both lines; line A then     Session change,
-                        carries Z of a newer session, refused: under ``quota_kib`` 0 a   quota refusal
+                        carries Z of a newer session, refused: under ``quota_kib`` 0 a  quota refusal
                         heartbeat, a frame of two 20-byte messages or a 1,514-byte
                         frame, under ``quota_kib`` 1 a 1,514-byte frame with and
-                        without an old hole and buffered old data, each at s = 1 and
-                        s = 5 (10 rounds). Z changes the session at its END:
+                        without an old hole and buffered old data, each at s = 1 and s
+                        = 5 (10 rounds). Z changes the session at its END:
                         ``FEED_SESSION`` reads the new session 300 cycles later, the
                         old hole's GAP, the old data and the SES record leave within
                         ``hold_ns``, then the GAP [1, s) at once. The first frame of
                         the new session, 600 cycles after Z, reveals Z's range, lost
                         at once under ``quota_kib`` 0 and after two requests under
-                        ``quota_kib`` 1, and in-order frames on both lines follow for
-                        4,000 cycles and are delivered
+                        ``quota_kib`` 1. Under ``quota_kib`` 0 that frame is refused
+                        at an idle output with nothing buffered, so it is not counted
+                        and is delivered after the GAP. In-order frames on both lines
+                        follow for 4,000 cycles and are delivered
+refuse_one_line         ``quota_kib`` 0, line B disabled; line A carries [b, b+2),      quota refusal,
+                        loses [b+2, b+4) and carries 20 frames of two messages from     Gaps and recovery
+                        b+4 on, 60 idle cycles apart. The first of them is refused at
+                        an idle output with nothing buffered, so GAP first=b+2 count=2
+                        leaves at once and every frame follows it, with
+                        ``LINE_OVERFLOWS`` unchanged and no request. Again with
+                        ``quota_kib`` 1 and frames of 1,500 IP bytes (six pages) 240
+                        idle cycles apart, because the waiting frame is cut through
+                        only after its ``tlast`` and holds the output for about 185
+                        cycles, and with feed 1 on line B holding a stalled output
+                        through the decision of [b+4, b+6), which is counted, while
+                        [b+6, b+8), 180 cycles later at an idle output, reveals its
+                        range and waits in its turn
+refuse_gap_stall        feed 0 (``quota_kib`` 0) and feed 1 (``quota_kib`` 64) on pair  quota refusal,
+                        0, feed 1's 96-byte frames on both lines every 60 cycles and    output held
+                        feed 0's on line A 20 cycles after them, [b+2, b+4) lost. X =
+                        [b+4, b+6) waits for its hole's GAP, and ``tready`` goes low
+                        for 2 us from X's ``tlast``, so X meets a held output at its
+                        second decision and is counted after its ``tlast``. Every
+                        frame of feed 0 decided at the held output is counted and its
+                        range revealed by the next frame, the frames after the stall
+                        keep to the bound of the model, the last five, alone, are
+                        delivered, and feed 1 loses nothing
+refuse_session_copy     ``quota_kib`` 0, session S1 with nothing buffered; line A's     Session change,
+                        frame [s, s+4) of S2 is refused and changes the session, and    quota refusal
+                        line B's copy starts 3 cycles later. The SES record, and with
+                        s = 5 the GAP first=1 count=4, come before every record of S2,
+                        and [s, s+4) is delivered from B's copy; s = 1 and s = 5
 ======================  ==============================================================  ==================
 
 Every refusal test fails on this design, on the faults given in the
