@@ -381,7 +381,8 @@ END record of its frame.
 
 When the buffer refuses the frame or heartbeat that changes the session, it
 still changes the session at its END good. It is dropped and counted as an
-overflow of its line, N becomes s, and the hole [1, s) is declared lost at
+overflow of its line, also when it reveals a hole, so it never waits as a
+refused frame can in Gaps and recovery. N becomes s, and the hole [1, s) is declared lost at
 once, as for any refused frame that reveals a hole, whatever holes of the
 old epoch are open. A later frame of the new session reveals the refused
 frame's own range in its turn.
