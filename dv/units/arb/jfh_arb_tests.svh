@@ -1194,12 +1194,16 @@ task automatic test_quota_reveal();
     fail($sformatf("feed stopped at F=%0d N=%0d hole %0d", arb_feed_view[0].frontier,
                    arb_feed_view[0].expected, arb_feed_view[0].hole_valid));
   end
-  if (seen_overflows[LINE_A] + seen_overflows[LINE_B] != refusals) begin
-    fail($sformatf("%0d overflows counted for %0d refusals",
-                   seen_overflows[LINE_A] + seen_overflows[LINE_B], refusals));
+  // a refused frame that waits for the GAP of the hole it opened is not counted, and each such
+  // hole ends in a GAP record
+  if (seen_overflows[LINE_A] + seen_overflows[LINE_B] > refusals ||
+      refusals - (seen_overflows[LINE_A] + seen_overflows[LINE_B]) > stream_gaps[0]) begin
+    fail($sformatf("%0d overflows counted for %0d refusals and %0d GAP records",
+                   seen_overflows[LINE_A] + seen_overflows[LINE_B], refusals, stream_gaps[0]));
   end
-  $display("quota refusal: %0d frames refused, %0d GAP records, %0d frames delivered", refusals,
-           stream_gaps[0], stream_frames[0]);
+  $display("quota refusal: %0d refusals, %0d overflows, %0d GAP records, %0d frames delivered",
+           refusals, seen_overflows[LINE_A] + seen_overflows[LINE_B], stream_gaps[0],
+           stream_frames[0]);
   seen_overflows[LINE_A] = 0;
   seen_overflows[LINE_B] = 0;
   checkpoint("quota refusal");
@@ -1326,6 +1330,168 @@ task automatic test_stale_report();
   checkpoint("stale report");
 endtask
 
+// the recovery unit declares a head gap lost once no declaration of the feed is pending
+task automatic declare_head_gap(int f);
+  if (arb_feed_view[f].hole_valid && !arb_feed_view[f].head_locked && !loss_active &&
+      loss_queue.size() == 0 && !gb_loss[f]) begin
+    declare_loss(f);
+  end
+endtask
+
+// Line A alone carries [1000,1002), loses [1002,1004) and then sends frames of two messages 60
+// cycles apart, while every reservation of the feed is refused and the output is idle. The first
+// frame after the loss opens the hole and waits for its GAP, and is then cut through like every
+// frame after it.
+task automatic test_refused_wait();
+  int refused_before;
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1000, 2);
+  settle();
+  refuse_feed[0] = 1'b1;
+  refused_before = refusals;
+  for (int i = 0; i < 10; i++) begin
+    send_new(LINE_A, 0, 1004 + seq_t'(2 * i), 2, (i == 0) ? 0 : 60 - MIN_FRAME_GAP);
+  end
+  for (int t = 0; t < 3000 && !(rx_idle() && stream_next[0] == 1024); t++) begin
+    tick();
+    declare_head_gap(0);
+  end
+  settle();
+  refuse_feed[0] = 1'b0;
+  expect_delivered(0, 1024, "refused wait");
+  if (stream_frames[0] != 11 || stream_gaps[0] != 1) begin
+    fail($sformatf("%0d frames and %0d GAP records delivered, expected 11 and 1",
+                   stream_frames[0], stream_gaps[0]));
+  end
+  if (refusals == refused_before) fail("no reservation of the feed was refused");
+  $display("refused wait: %0d reservations refused, %0d overflows", refusals - refused_before,
+           seen_overflows[LINE_A]);
+  checkpoint("refused wait");
+endtask
+
+// Feeds 0 and 1 on pair 0, every reservation of feed 0 refused. A refused heartbeat reveals feed
+// 0's hole [1002,1004), which is declared lost while the output is stalled, so its GAP cannot be
+// handed over. Both lines then carry in-order frames of feed 0 between frames of feed 1. Feed 0's
+// frames would be buffered, so they are refused instead of waiting for the GAP, and feed 1's
+// frames behind them are buffered with no header lost.
+task automatic test_record_stall();
+  localparam int ROUNDS = 45;
+  seq_t s0;
+  seq_t s1;
+  int refused_before;
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  enable_feed(1, 0);
+  begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, 1000, 2);
+    send(frame);
+    send(copy_frame(frame, LINE_B), 3);
+    frame = make_frame(LINE_A, 1, 5000, 4);
+    send(frame);
+    send(copy_frame(frame, LINE_B), 3);
+  end
+  settle();
+
+  out_hold[0] = 1'b1;
+  refuse_feed[0] = 1'b1;
+  refused_before = refusals;
+  send_new(LINE_A, 0, 1004, 0);
+  for (int t = 0; t < 2000 && closes_seen[0][int'(CLOSE_LOSS)] == 0; t++) begin
+    tick();
+    declare_head_gap(0);
+  end
+  if (closes_seen[0][int'(CLOSE_LOSS)] != 1) fail("the hole revealed by the heartbeat was not lost");
+
+  s0 = 1004;
+  s1 = 5004;
+  for (int i = 0; i < ROUNDS; i++) begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, s0, 2);
+    send(frame);
+    send(copy_frame(frame, LINE_B), 2);
+    frame = make_frame(LINE_A, 1, s1, 4);
+    send(frame);
+    send(copy_frame(frame, LINE_B), 2);
+    s0 += 2;
+    s1 += 4;
+  end
+  wait_rx(200);
+  if (stream_gaps[0] != 0) fail("a GAP record left the stalled output");
+  refuse_feed[0] = 1'b0;
+  out_hold[0] = 1'b0;
+  send_new(LINE_A, 0, s0, 2);
+  for (int t = 0; t < 20000 && !(rx_idle() && buffer_idle()); t++) begin
+    tick();
+    declare_head_gap(0);
+  end
+  settle();
+  expect_delivered(0, s0 + 2, "record stall, feed 0");
+  expect_delivered(1, s1, "record stall, feed 1");
+  if (seen_overflows[LINE_A] + seen_overflows[LINE_B] != refusals - refused_before) begin
+    fail($sformatf("%0d overflows counted for %0d refusals",
+                   seen_overflows[LINE_A] + seen_overflows[LINE_B], refusals - refused_before));
+  end
+  seen_overflows[LINE_A] = 0;
+  seen_overflows[LINE_B] = 0;
+  checkpoint("record stall");
+endtask
+
+// Line A's frame [1, 3) of a newer session is refused with nothing of the feed buffered, and
+// line B's copy follows 20 cycles later, ahead of the next frames of the session. Whichever
+// frame changes the session, [1, 3) is delivered and no frame of the new session reaches the
+// output ahead of its SES record.
+task automatic test_refused_session();
+  jfh_arb_frame change;
+  int refused_before;
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, 1000, 2);
+    send(frame);
+    send(copy_frame(frame, LINE_B), 3);
+  end
+  settle();
+  refuse_feed[0] = 1'b1;
+  refused_before = refusals;
+  change = make_frame(LINE_A, 0, 1, 2, SESSION_TWO);
+  send(change);
+  send(copy_frame(change, LINE_B), 20);
+  for (int t = 0; t < 200 && refusals == refused_before; t++) tick();
+  refuse_feed[0] = 1'b0;
+  if (refusals == refused_before) fail("the session change was not refused");
+  wait_rx(60);
+  for (int i = 0; i < 4; i++) begin
+    jfh_arb_frame frame;
+    frame = make_frame(LINE_A, 0, 3 + seq_t'(2 * i), 2, SESSION_TWO);
+    send(frame, 20);
+    send(copy_frame(frame, LINE_B), 20);
+  end
+  for (int t = 0; t < 5000 && !(rx_idle() && buffer_idle()); t++) begin
+    tick();
+    declare_head_gap(0);
+  end
+  settle();
+  expect_delivered(0, 11, "refused session change");
+  if (stream_sessions[0] != 1 || stream_gaps[0] != 0 || arb_feed_view[0].session != SESSION_TWO)
+  begin
+    fail($sformatf("%0d SES and %0d GAP records, session %h", stream_sessions[0], stream_gaps[0],
+                   arb_feed_view[0].session));
+  end
+  if (seen_overflows[LINE_A] + seen_overflows[LINE_B] != 1) begin
+    fail($sformatf("%0d overflows for the one refused frame",
+                   seen_overflows[LINE_A] + seen_overflows[LINE_B]));
+  end
+  seen_overflows[LINE_A] = 0;
+  seen_overflows[LINE_B] = 0;
+  checkpoint("refused session change");
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
     "end_race": test_end_race();
@@ -1343,6 +1509,9 @@ task automatic run_decide_test(string name);
     "fill_past_expected": test_fill_past_expected();
     "quota_reveal": test_quota_reveal();
     "stale_report": test_stale_report();
+    "refused_wait": test_refused_wait();
+    "record_stall": test_record_stall();
+    "refused_session": test_refused_session();
     default: fail({"unknown test ", name});
   endcase
 endtask
