@@ -212,7 +212,7 @@ Liberty files.
 | `jfh_line_rx` (one line) | small | 6,681 | 791 | 876.1 | +210.3 ps | `make synth UNIT=jfh_line_rx BUILD_SIZE=small` |
 | `jfh_out` (one pair) | small | 13,338 | 1,435 | 1,668.7 | +103.4 ps | `make synth UNIT=jfh_out BUILD_SIZE=small` |
 | `jfh_recover` | small | 16,605 | 1,561 | 2,077.1 | -654.6 ps (missed) | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
-| `jfh_arb` | small | 437,652 | 40,837 | 58,454.4 | -1.2 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_arb` | small | 437,941 | 40,848 | 58,524.2 | +15.9 ps | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_gapbuf` | small | 308,799 | 38,336 | 132,092.7 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 
 `jfh_recover` misses on a path from `arb_feed_view` at its 1,280 ps input
@@ -223,13 +223,16 @@ at flops, so one arrival for the bus cannot express the path. A register
 on the loss valid in `jfh_recover` would take it off. It has not been
 made.
 
-`jfh_arb` misses by 1.2 ps on a path from `rx_arb_hdr` at 400 ps through
-a line buffer's admission and candidate header, the lane's candidate choice
-and its buffer tree into the decision's registered serial compares
-(`cmp_s2_q`). Every port of `jfh_arb` meets, the cut-through start by
-39.6 ps from `out_arb_idle`. In `jfh_gapbuf` the worst path is the drained
-header into `jfh_out` (`gb_out_hdr`, +48.4 ps), and every path that ends
-at one of its flops keeps +180 ps or more. The budgets at the `jfh_out`
+In `jfh_arb` the worst path is the cut-through header into `jfh_out`
+(`arb_out_ct_hdr`, +15.9 ps) from the decision's line register. The path
+from `rx_arb_hdr` at 400 ps through a line buffer's admission and candidate
+header, the lane's candidate choice and its buffer tree into the decision's
+registered serial compares (`cmp_s2_q`) keeps 69.2 ps. It missed by 1.2 ps
+in a synthesis of the same line buffer before the waits of refused and
+in-order frames, so its margin is within the spread between syntheses. In
+`jfh_gapbuf` the worst path is the drained header into `jfh_out`
+(`gb_out_hdr`, +48.4 ps), and every path that ends at one of its flops
+keeps +180 ps or more. The budgets at the `jfh_out`
 boundary come from module runs of `jfh_arb_decide`, `jfh_arb_reader`,
 `jfh_arb_feed`, `jfh_arb_feedtab` (with black-box feed entries),
 `jfh_gapbuf_emit`, `jfh_gapbuf_drain` and `jfh_out`. The whole block has
@@ -374,10 +377,11 @@ failing.
   record, so the difference does not show in any test.
 - The clock is missed. Under the present constraint file at the small
   build, `jfh_recover` misses by 654.6 ps on a path from `arb_feed_view` to
-  `rec_arb_loss_valid` between two ports, and `jfh_arb` by 1.2 ps from
-  `rx_arb_hdr` through a line buffer's admission, the candidate choice and
-  its buffer tree into the decision's registered serial compares
-  (`cmp_s2_q`) (see Synthesis). The arrival of `rec_arb_loss` in the
+  `rec_arb_loss_valid` between two ports (see Synthesis). `jfh_arb` meets,
+  but its path from `rx_arb_hdr` through a line buffer's admission, the
+  candidate choice and its buffer tree into the decision's registered
+  serial compares (`cmp_s2_q`) keeps only 69.2 ps and missed by 1.2 ps in an
+  earlier synthesis. The arrival of `rec_arb_loss` in the
   constraint file is that of the offer registers of `jfh_recover`, so a
   change that gates the declaration again after them must move it. Under
   the earlier constraints, on the design before this release's mends, pair
