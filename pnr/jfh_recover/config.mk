@@ -14,4 +14,8 @@ export IO_PLACER_V = M5 M7
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))../cts_repair.tcl
 
+# hold is repaired to a 10 ps margin, because the routed parasitics, which the
+# repair after clock tree synthesis only estimates, took 1 ps of hold slack
+export HOLD_SLACK_MARGIN = 10
+
 include $(dir $(DESIGN_CONFIG))../common.mk
