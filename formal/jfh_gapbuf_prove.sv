@@ -317,6 +317,11 @@ module jfh_gapbuf_prove
       m_close_epoch :
       assume ((arb_gb_close.kind != CLOSE_EPOCH) ||
                               (arb_gb_close.epoch == !epoch_q[arb_gb_close.feed]));
+      // one range per epoch close, sent only once the last loss range has gone out
+      m_close_range :
+      assume ((arb_gb_close.kind != CLOSE_EPOCH) ||
+                              ((arb_gb_close.next_first == arb_gb_close.next_last_end) &&
+                               !arb_gb_close.joined && !gb_arb_loss_pending[arb_gb_close.feed]));
     end
   end
 

@@ -181,10 +181,10 @@ module jfh_recover_prove
     end
   end
 
-  // a loss reaches the head gap it was decided on
+  // a loss is picked only for an open head gap, and offered in the next cycle
   always_comb begin
-    if (rst_n && rec_arb_loss_valid) begin
-      a_loss_open : assert (arb_feed_view[rec_arb_loss_feed].hole_valid);
+    if (rst_n && u_recover.loss_pick_valid) begin
+      a_loss_open : assert (arb_feed_view[u_recover.loss_pick_feed].hole_valid);
     end
   end
 

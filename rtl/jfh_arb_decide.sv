@@ -75,7 +75,7 @@ module jfh_arb_decide
     logic end_le_tail_saved;
     logic fill_other;
     logic backlog_zero;
-    logic loss_unsent;
+    logic order_wait;
     logic drain_current;
     logic close_pending;
     logic has_hole;
@@ -170,7 +170,9 @@ module jfh_arb_decide
     cmp.end_le_tail_saved = seq_at_or_before(last_end, st.tail.saved_expected);
     cmp.fill_other = (st.fill_pending != '0) && (st.fill_lane != LANE_W'(LANE));
     cmp.backlog_zero = st.backlog == '0;
-    cmp.loss_unsent = st.loss_unsent;
+    // a GAP or SES record on its way to the output with nothing buffered behind it
+    cmp.order_wait = (st.backlog == '0) &&
+        (st.loss_unsent || (lane_decide_drain_epoch_s1 != st.epoch));
     cmp.drain_current = lane_decide_drain_epoch_s1 == st.epoch;
     cmp.close_pending = lane_decide_close_s1;
     cmp.has_hole = eff_count != '0;
@@ -179,7 +181,9 @@ module jfh_arb_decide
     cmp.end_gt_next = seq_before(st.holes[eff_next].first, last_end);
     cmp.end_ge_next_hole = seq_at_or_before(st.holes[eff_next].last_end, last_end);
     cmp.overflow = st.overflow;
-    cmp.hole_room = (st.hole_count == '0) && !st.overflow;
+    // a head gap that an earlier refusal declared lost no longer counts as open
+    cmp.hole_room = !st.overflow && ((st.hole_count == '0) ||
+        ((st.hole_count == HOLE_COUNT_W'(1)) && st.hole_lose[st.hole_head]));
     cmp.start_gt_one = seq_before(SEQ_ONE, lane_decide_hdr_s1.seq);
   end
 
@@ -275,11 +279,11 @@ module jfh_arb_decide
           klass = CLASS_DUP;
         end
       end
-      // An in-order frame waits while the GAP of a declared loss is on its way to the output with
-      // nothing buffered behind it, because a cut-through frame would overtake that GAP.
+      // An in-order frame waits while the GAP of a declared loss, or the SES of a session change
+      // that was not buffered, is on its way to the output with nothing buffered behind it,
+      // because a cut-through frame would overtake that record.
       CLASS_IN_ORDER: begin
-        if (cmp_s2_q.head_held || cmp_s2_q.tail_held ||
-            (cmp_s2_q.loss_unsent && cmp_s2_q.backlog_zero)) begin
+        if (cmp_s2_q.head_held || cmp_s2_q.tail_held || cmp_s2_q.order_wait) begin
           klass = CLASS_DEFER;
         end
       end
@@ -389,16 +393,20 @@ module jfh_arb_decide
   end
 
   // outcome, with the reservation answer
-  // A refused frame or heartbeat that reveals a hole still opens it, and N moves to its start.
-  // No buffered frame or marker ends that hole, so it is opened only as the head hole, whose
-  // loss or session change reaches the drain as an explicit range. It is declared lost at once.
+  // A refusal marks the committed head hole as declared lost. A refused frame or heartbeat that
+  // reveals a hole still opens it, and N moves to its start. No buffered frame or marker ends
+  // that hole, so it is opened only behind no hole or a head hole already declared lost, and
+  // every close carries the kept holes as explicit ranges. It is declared lost at once.
+  // A refused session change still changes the session at its END good.
   logic refused;
   logic reveal;
+  logic session_refused;
   logic commit_now;
   logic taking;
   assign refused = rsv_s3_q && !gb_arb_rsv_ok;
   assign reveal = refused && cmp_s3_q.hole_room &&
       (((klass_s3_q == CLASS_APPEND) && cmp_s3_q.start_gt_expected) || (klass_s3_q == CLASS_BEAT));
+  assign session_refused = refused && (klass_s3_q == CLASS_SESSION);
   assign commit_now = lane_decide_ended_s3;
   assign taking = !refused && ((klass_s3_q == CLASS_IN_ORDER) || (klass_s3_q == CLASS_FILL) ||
                                (klass_s3_q == CLASS_APPEND) || (klass_s3_q == CLASS_SESSION));
@@ -415,12 +423,12 @@ module jfh_arb_decide
   assign decide_lane_marker_s3 = (klass_s3_q == CLASS_BEAT) ||
       ((klass_s3_q == CLASS_SESSION) && cmp_s3_q.beat);
   assign decide_lane_pages_s3 = pages_s3_q;
-  assign decide_lane_hold_s3 = valid_s3_q && (taking || (reveal && (klass_s3_q == CLASS_APPEND))) &&
-      !commit_now;
+  assign decide_lane_hold_s3 = valid_s3_q &&
+      (taking || (reveal && (klass_s3_q == CLASS_APPEND)) || session_refused) && !commit_now;
 
   // table write
-  assign decide_feed_valid_s3 = valid_s3_q && (refused ? reveal : (taking ||
-      (klass_s3_q == CLASS_BEAT) || (klass_s3_q == CLASS_ADOPT_BEAT)));
+  assign decide_feed_valid_s3 = valid_s3_q && (refused || taking ||
+      (klass_s3_q == CLASS_BEAT) || (klass_s3_q == CLASS_ADOPT_BEAT));
   always_comb begin
     decide_feed_update_s3 = '0;
     decide_feed_update_s3.line = '0;
@@ -433,7 +441,8 @@ module jfh_arb_decide
     decide_feed_update_s3.buffered = rsv_s3_q && !refused;
     decide_feed_update_s3.hole = {val_s3_q.expected, val_s3_q.hdr.seq};
     decide_feed_update_s3.lose = refused;
-    case (klass_s3_q)
+    decide_feed_update_s3.lose_head = refused;
+    case ((refused && !reveal && !session_refused) ? CLASS_DROP : klass_s3_q)
       CLASS_ADOPT_BEAT: begin
         decide_feed_update_s3.adopt = 1'b1;
         decide_feed_update_s3.write_expected = 1'b1;
@@ -441,12 +450,16 @@ module jfh_arb_decide
         decide_feed_update_s3.write_fill = 1'b1;
         decide_feed_update_s3.fill = val_s3_q.hdr.seq;
       end
+      // a refused change takes N to s, as its own range is not accepted
       CLASS_SESSION: begin
         decide_feed_update_s3.session_change = 1'b1;
         decide_feed_update_s3.take_head = 1'b1;
         decide_feed_update_s3.take_tail = 1'b1;
         decide_feed_update_s3.push_hole = cmp_s3_q.start_gt_one;
         decide_feed_update_s3.hole = {SEQ_ONE, val_s3_q.hdr.seq};
+        if (refused) begin
+          decide_feed_update_s3.range.last_end = val_s3_q.hdr.seq;
+        end
       end
       CLASS_BEAT: begin
         decide_feed_update_s3.write_expected = 1'b1;

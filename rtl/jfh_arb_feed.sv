@@ -48,6 +48,8 @@ module jfh_arb_feed
     output seq_t                        feed_tab_frontier,
     output seq_t                        feed_tab_hole_end,
     output logic                        feed_tab_epoch_pending,
+    output logic                        feed_tab_epoch_joined,
+    output logic                        feed_tab_epoch_ready,
     output logic                        feed_tab_disable_pending,
     output logic                        feed_tab_update_dset_valid,
     output jfh_dset_t                   feed_tab_update_dset,
@@ -68,6 +70,13 @@ module jfh_arb_feed
   logic disable_set;
   logic [BACKLOG_W-1:0] unjoined_q;
   logic [BACKLOG_W-1:0] unjoined_next;
+  logic [BACKLOG_W-1:0] appends_q;
+  logic [BACKLOG_W-1:0] appends_next;
+  logic [BACKLOG_W-1:0] epoch_wait_q;
+  logic [BACKLOG_W-1:0] epoch_wait_next;
+  logic [LANE_W:0] append_retires;
+  logic epoch_unbuffered_q;
+  logic epoch_unbuffered_set;
   jfh_hole_evt_t evt;
   logic [HOLE_PTR_W-1:0] slot;
   logic [HOLE_COUNT_W-1:0] committed_count;
@@ -172,6 +181,7 @@ module jfh_arb_feed
     nx = cur_q;
     evt = '0;
     epoch_set = 1'b0;
+    epoch_unbuffered_set = 1'b0;
     disable_set = 1'b0;
     feed_tab_update_dset_valid = 1'b0;
     feed_tab_update_dset = '0;
@@ -210,13 +220,14 @@ module jfh_arb_feed
           nx.gap_hi = cur_q.tail.range.last_end;
           if (cur_q.tail.unlisted) begin
             nx.holes[nx.hole_head] = {SEQ_ONE, cur_q.tail.range.first};
-            nx.hole_lose[nx.hole_head] = 1'b0;
+            nx.hole_lose[nx.hole_head] = cur_q.tail.refused;
             nx.hole_count = HOLE_COUNT_W'(1);
             nx.fill = SEQ_ONE;
             nx.gap_hi = cur_q.tail.range.first;
             evt.opened = 1'b1;
           end
           epoch_set = 1'b1;
+          epoch_unbuffered_set = cur_q.tail.refused;
         end else begin
           evt.opened = cur_q.tail.pushed || cur_q.tail.unlisted;
           if (cur_q.tail.unlisted && (nx.unkept != '1)) begin
@@ -255,6 +266,11 @@ module jfh_arb_feed
     end
 
     // decision write
+    // A refusal declares the committed head hole lost, also when its frame has already ended
+    // bad. It is marked ahead of any push, which sets the mark of its own slot.
+    if (lane_feed_update_valid_s3 && upd.lose_head && (committed_count != '0)) begin
+      nx.hole_lose[cur_q.hole_head] = 1'b1;
+    end
     if (lane_feed_update_valid_s3) begin
       if (upd.buffered) begin
         nx.backlog = nx.backlog + 1'b1;
@@ -303,6 +319,7 @@ module jfh_arb_feed
           nx.tail.first_frame = upd.adopt;
           nx.tail.cut = upd.cut;
           nx.tail.session_change = upd.session_change;
+          nx.tail.refused = upd.lose;
           nx.tail.session = upd.session;
         end
 
@@ -319,13 +336,14 @@ module jfh_arb_feed
             nx.gap_hi = upd.range.last_end;
             if (upd.push_hole) begin
               nx.holes[nx.hole_head] = upd.hole;
-              nx.hole_lose[nx.hole_head] = 1'b0;
+              nx.hole_lose[nx.hole_head] = upd.lose;
               nx.hole_count = HOLE_COUNT_W'(1);
               nx.fill = SEQ_ONE;
               nx.gap_hi = upd.range.first;
               evt.opened = 1'b1;
             end
             epoch_set = 1'b1;
+            epoch_unbuffered_set = upd.lose;
           end
         end else begin
           if (upd.push_hole) begin
@@ -371,9 +389,10 @@ module jfh_arb_feed
       nx.loss_unsent = 1'b0;
     end
     if (tab_feed_loss_take && (committed_count != '0)) begin
+      evt.dropped = evt.dropped + 1'b1;
       nx.loss_unsent = 1'b1;
-      nx.hole_head   = hole_next(nx.hole_head);
-      nx.hole_count  = nx.hole_count - 1'b1;
+      nx.hole_head = hole_next(nx.hole_head);
+      nx.hole_count = nx.hole_count - 1'b1;
       if (nx.hole_count != '0) begin
         nx.fill = nx.holes[nx.hole_head].first;
       end else if (nx.overflow) begin
@@ -438,17 +457,32 @@ module jfh_arb_feed
       unjoined_next = unjoined_next + 1'b1;
     end
 
+    // Appends retire in decision order, so after a session change that was not buffered the old
+    // epoch's appends have all joined once as many appends have retired as were unjoined then.
+    append_retires = gb_feed_retire_all - gb_feed_retire_fill;
+    appends_next = appends_q - BACKLOG_W'(append_retires);
+    epoch_wait_next = (epoch_wait_q > BACKLOG_W'(append_retires)) ?
+        epoch_wait_q - BACKLOG_W'(append_retires) : '0;
+    if (lane_feed_update_valid_s3 && upd.buffered && !upd.fill_list) begin
+      appends_next = appends_next + 1'b1;
+    end
+    if (epoch_unbuffered_set) begin
+      epoch_wait_next = appends_next;
+    end
+
     // disable once no decision is in flight, the locks are free and every buffered frame has
     // joined its list
     // The drain ends a disable when the lists are empty, so a frame still on its way would be
     // stranded, and a fill not yet listed would be covered by the disable's GAP. The locks must
     // also have been free for a cycle, so that the holes past the FIFO that fills passed have
     // been counted as recovered.
+    // The disable waits for a session change's close and for a loss in this cycle, as the close
+    // carries the kept holes left after both.
     if (!csr_feed_cfg.enable && nx.started && !nx.closed && !cur_q.head.valid &&
         !cur_q.tail.valid && !nx.head.valid && !nx.tail.valid && (unjoined_next == '0) &&
-        !tab_feed_decide_busy) begin
+        !tab_feed_decide_busy && !tab_feed_loss_take && !epoch_pending_q && !epoch_set) begin
       nx.closed = 1'b1;
-      evt.dropped = HOLE_CNT_W'(nx.hole_count) + HOLE_CNT_W'(nx.unkept);
+      evt.dropped = evt.dropped + HOLE_CNT_W'(nx.hole_count) + HOLE_CNT_W'(nx.unkept);
       nx.hole_count = '0;
       nx.unkept = '0;
       disable_set = 1'b1;
@@ -458,6 +492,7 @@ module jfh_arb_feed
       nx = '0;
       evt = '0;
       epoch_set = 1'b0;
+      epoch_unbuffered_set = 1'b0;
       disable_set = 1'b0;
     end
   end
@@ -467,6 +502,8 @@ module jfh_arb_feed
   assign feed_tab_report_pending = report_valid_q;
   assign feed_tab_state = cur_q;
   assign feed_tab_epoch_pending = epoch_pending_q;
+  assign feed_tab_epoch_joined = epoch_unbuffered_q;
+  assign feed_tab_epoch_ready = !epoch_unbuffered_q || (epoch_wait_q == '0);
   assign feed_tab_disable_pending = disable_pending_q;
 
   // feed registers
@@ -476,11 +513,21 @@ module jfh_arb_feed
       epoch_pending_q <= 1'b0;
       disable_pending_q <= 1'b0;
       unjoined_q <= '0;
+      appends_q <= '0;
+      epoch_wait_q <= '0;
+      epoch_unbuffered_q <= 1'b0;
       report_valid_q <= 1'b0;
       report_ready_q <= 1'b0;
     end else begin
       cur_q <= nx;
       unjoined_q <= csr_feed_clear ? '0 : unjoined_next;
+      appends_q <= csr_feed_clear ? '0 : appends_next;
+      epoch_wait_q <= csr_feed_clear ? '0 : epoch_wait_next;
+      if (csr_feed_clear || tab_feed_epoch_grant) begin
+        epoch_unbuffered_q <= 1'b0;
+      end else if (epoch_unbuffered_set) begin
+        epoch_unbuffered_q <= 1'b1;
+      end
       report_valid_q <= report_present && !report_apply && !csr_feed_clear && !disable_set;
       report_ready_q <= report_ready && !report_apply && !csr_feed_clear && !disable_set;
       if (csr_feed_clear) begin

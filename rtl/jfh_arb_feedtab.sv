@@ -53,6 +53,8 @@ module jfh_arb_feedtab
   seq_t [NFEEDS-1:0] frontier;
   seq_t [NFEEDS-1:0] hole_end;
   logic [NFEEDS-1:0] epoch_pending;
+  logic [NFEEDS-1:0] epoch_joined;
+  logic [NFEEDS-1:0] epoch_ready;
   logic [NFEEDS-1:0] disable_pending;
   logic [NFEEDS-1:0] epoch_grant;
   logic [NFEEDS-1:0] disable_grant;
@@ -102,6 +104,8 @@ module jfh_arb_feedtab
   // loss close in flight to jfh_gapbuf
   logic loss_close_valid_q;
   jfh_close_t loss_close_q;
+  logic loss_late_valid_q;
+  feed_t loss_late_feed_q;
   logic [NFEEDS-1:0] loss_sent;
   always_comb begin
     loss_sent = '0;
@@ -163,28 +167,60 @@ module jfh_arb_feedtab
   assign decide_busy = read_busy | stage2_busy;
   assign write_busy  = stage2_busy | stage3_busy;
 
-  // old epoch's head hole, captured until the session change is pending
-  // The close carries it as a loss range, so its GAP does not wait for a frame behind the hole
-  // to reach the buffer. An empty range means the old epoch had no committed hole.
+  // kept holes, captured until a session change or disable is pending
+  // The close carries them as loss ranges, because a hole that a refused frame revealed has no
+  // buffered frame behind it to end its GAP. An empty range means no such committed hole.
   seq_t [NFEEDS-1:0] close_first_q;
   seq_t [NFEEDS-1:0] close_end_q;
+  seq_t [NFEEDS-1:0] close_next_first_q;
+  seq_t [NFEEDS-1:0] close_next_end_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_first_q <= '0;
-      close_end_q   <= '0;
+      close_end_q <= '0;
+      close_next_first_q <= '0;
+      close_next_end_q <= '0;
     end else begin
       for (int f = 0; f < NFEEDS; f++) begin
-        if (!epoch_pending[f]) begin
-          logic committed;
-          committed = (state[f].hole_count -
-                       HOLE_COUNT_W'(state[f].tail.valid && state[f].tail.pushed)) != '0;
+        if (!epoch_pending[f] && !disable_pending[f]) begin
+          logic [HOLE_COUNT_W-1:0] committed;
+          logic [  HOLE_PTR_W-1:0] next;
+          committed = state[f].hole_count -
+              HOLE_COUNT_W'(state[f].tail.valid && state[f].tail.pushed);
+          next = (state[f].hole_head == HOLE_PTR_W'(HOLE_DEPTH - 1)) ? '0 :
+              HOLE_PTR_W'(state[f].hole_head + 1'b1);
           close_first_q[f] <= frontier[f];
-          close_end_q[f]   <= committed ? hole_end[f] : frontier[f];
+          close_end_q[f] <= (committed != '0) ? hole_end[f] : frontier[f];
+          close_next_first_q[f] <= state[f].holes[next].first;
+          close_next_end_q[f] <= (committed > HOLE_COUNT_W'(1)) ? state[f].holes[next].last_end :
+              state[f].holes[next].first;
         end
       end
     end
   end
+
+  // A close waits until the feed's last loss range has gone out, as the drain keeps two. The
+  // pending flags are registered to keep jfh_gapbuf off the close's path, and the two cycles of
+  // a loss close before its flag shows are covered by the close register and its late copy.
+  logic [NFEEDS-1:0] loss_pending_q;
+  logic [NFEEDS-1:0] loss_late;
+  logic [NFEEDS-1:0] close_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_pending_q <= '0;
+    end else begin
+      loss_pending_q <= gb_arb_loss_pending;
+    end
+  end
+
+  always_comb begin
+    loss_late = '0;
+    loss_late[loss_late_feed_q] = loss_late_valid_q;
+  end
+
+  assign close_free = ~loss_pending_q & ~loss_sent & ~loss_late;
 
   // close events, a loss first, then session changes, then disables
   // A loss close leaves a register in the next cycle, because its declaration arrives late. A
@@ -203,13 +239,13 @@ module jfh_arb_feedtab
       arb_gb_close = loss_close_q;
     end else begin
       for (int f = NFEEDS - 1; f >= 0; f--) begin
-        if (disable_pending[f]) begin
+        if (disable_pending[f] && close_free[f]) begin
           disable_grant = '0;
           disable_grant[f] = 1'b1;
         end
       end
       for (int f = NFEEDS - 1; f >= 0; f--) begin
-        if (epoch_pending[f]) begin
+        if (epoch_pending[f] && epoch_ready[f] && close_free[f]) begin
           epoch_grant = '0;
           epoch_grant[f] = 1'b1;
         end
@@ -225,13 +261,20 @@ module jfh_arb_feedtab
           arb_gb_close.epoch = state[f].epoch;
           arb_gb_close.first = close_first_q[f];
           arb_gb_close.last_end = close_end_q[f];
+          arb_gb_close.next_first = close_next_first_q[f];
+          arb_gb_close.next_last_end = close_next_end_q[f];
+          arb_gb_close.joined = epoch_joined[f];
           arb_gb_close.session = state[f].session;
         end
         if (disable_grant[f]) begin
           arb_gb_close_valid = 1'b1;
-          arb_gb_close.kind  = CLOSE_DISABLE;
-          arb_gb_close.feed  = feed_t'(f);
+          arb_gb_close.kind = CLOSE_DISABLE;
+          arb_gb_close.feed = feed_t'(f);
           arb_gb_close.epoch = state[f].epoch;
+          arb_gb_close.first = close_first_q[f];
+          arb_gb_close.last_end = close_end_q[f];
+          arb_gb_close.next_first = close_next_first_q[f];
+          arb_gb_close.next_last_end = close_next_end_q[f];
         end
       end
     end
@@ -240,9 +283,6 @@ module jfh_arb_feedtab
   // The feed pops its hole at once, and loss_sent keeps a second loss of the feed waiting until
   // gb_arb_loss_pending follows. A clear of the feed in the cycle of the loss drops the close, as
   // it would in jfh_gapbuf.
-  logic  loss_late_valid_q;
-  feed_t loss_late_feed_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loss_close_valid_q <= 1'b0;
@@ -258,6 +298,9 @@ module jfh_arb_feedtab
             epoch: state[loss_feed].epoch,
             first: frontier[loss_feed],
             last_end: hole_end[loss_feed],
+            next_first: '0,
+            next_last_end: '0,
+            joined: 1'b0,
             session: '0
         };
       end
@@ -314,6 +357,8 @@ module jfh_arb_feedtab
         .feed_tab_frontier(frontier[f]),
         .feed_tab_hole_end(hole_end[f]),
         .feed_tab_epoch_pending(epoch_pending[f]),
+        .feed_tab_epoch_joined(epoch_joined[f]),
+        .feed_tab_epoch_ready(epoch_ready[f]),
         .feed_tab_disable_pending(disable_pending[f]),
         .feed_tab_update_dset_valid(update_dset_valid[f]),
         .feed_tab_update_dset(update_dset[f]),

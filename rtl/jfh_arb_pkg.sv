@@ -46,6 +46,7 @@ package jfh_arb_pkg;
     logic first_frame;
     logic cut;
     logic session_change;
+    logic refused;
     session_t session;
   } jfh_arb_tail_lock_t;
 
@@ -93,6 +94,7 @@ package jfh_arb_pkg;
     logic push_hole;
     jfh_arb_range_t hole;
     logic lose;
+    logic lose_head;
     logic [HOLE_COUNT_W-1:0] pop_holes;
     logic take_head;
     logic take_tail;

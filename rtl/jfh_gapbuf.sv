@@ -64,6 +64,9 @@ module jfh_gapbuf
   logic [NFEEDS-1:0] loss_issued_q;
   seq_t [NFEEDS-1:0] loss_first_q;
   seq_t [NFEEDS-1:0] loss_end_q;
+  logic [NFEEDS-1:0] loss_next_q;
+  seq_t [NFEEDS-1:0] loss_next_first_q;
+  seq_t [NFEEDS-1:0] loss_next_end_q;
   logic [NFEEDS-1:0] epoch_close_q;
   logic [NFEEDS-1:0] epoch_joined_q;
   logic [NFEEDS-1:0] disable_q;
@@ -555,6 +558,9 @@ module jfh_gapbuf
       loss_issued_q <= '0;
       loss_first_q <= '0;
       loss_end_q <= '0;
+      loss_next_q <= '0;
+      loss_next_first_q <= '0;
+      loss_next_end_q <= '0;
       epoch_close_q <= '0;
       epoch_joined_q <= '0;
       disable_q <= '0;
@@ -574,9 +580,17 @@ module jfh_gapbuf
         if (drain_feed_loss_issued[pair]) begin
           loss_issued_q[drain_feed_loss_issued_feed[pair]] <= 1'b1;
         end
+        // a close's second range follows its first
         if (drain_feed_loss_done[pair]) begin
-          loss_pending_q[drain_feed_loss_done_feed[pair]] <= 1'b0;
-          loss_issued_q[drain_feed_loss_done_feed[pair]]  <= 1'b0;
+          feed_t done_feed;
+          done_feed = drain_feed_loss_done_feed[pair];
+          loss_pending_q[done_feed] <= loss_next_q[done_feed];
+          loss_issued_q[done_feed] <= 1'b0;
+          loss_next_q[done_feed] <= 1'b0;
+          if (loss_next_q[done_feed]) begin
+            loss_first_q[done_feed] <= loss_next_first_q[done_feed];
+            loss_end_q[done_feed]   <= loss_next_end_q[done_feed];
+          end
         end
         if (drain_feed_mode_done[pair]) begin
           if (drain_feed_mode_ses[pair]) begin
@@ -606,19 +620,24 @@ module jfh_gapbuf
             loss_first_q[arb_gb_close.feed] <= arb_gb_close.first;
             loss_end_q[arb_gb_close.feed] <= arb_gb_close.last_end;
           end
-          CLOSE_EPOCH: begin
-            epoch_close_q[arb_gb_close.feed] <= 1'b1;
-            session_q[arb_gb_close.feed] <= arb_gb_close.session;
-            if ((arb_gb_close.first != arb_gb_close.last_end) &&
-                !loss_pending_q[arb_gb_close.feed]) begin
+          CLOSE_EPOCH, CLOSE_DISABLE: begin
+            if (arb_gb_close.kind == CLOSE_EPOCH) begin
+              epoch_close_q[arb_gb_close.feed] <= 1'b1;
+              session_q[arb_gb_close.feed] <= arb_gb_close.session;
+            end else begin
+              disable_q[arb_gb_close.feed] <= 1'b1;
+            end
+            // jfh_arb sends a close only once its earlier loss range has gone out
+            if (arb_gb_close.first != arb_gb_close.last_end) begin
               loss_pending_q[arb_gb_close.feed] <= 1'b1;
               loss_issued_q[arb_gb_close.feed] <= 1'b0;
               loss_first_q[arb_gb_close.feed] <= arb_gb_close.first;
               loss_end_q[arb_gb_close.feed] <= arb_gb_close.last_end;
+              loss_next_q[arb_gb_close.feed] <=
+                  arb_gb_close.next_first != arb_gb_close.next_last_end;
+              loss_next_first_q[arb_gb_close.feed] <= arb_gb_close.next_first;
+              loss_next_end_q[arb_gb_close.feed] <= arb_gb_close.next_last_end;
             end
-          end
-          CLOSE_DISABLE: begin
-            disable_q[arb_gb_close.feed] <= 1'b1;
           end
           default: ;
         endcase
@@ -630,6 +649,10 @@ module jfh_gapbuf
             (write_list_head[lane].epoch != run_epoch_q[write_list_commit_feed[lane]])) begin
           epoch_joined_q[write_list_commit_feed[lane]] <= 1'b1;
         end
+      end
+      // a session change that was not buffered comes with its old appends all joined
+      if (arb_gb_close_valid && (arb_gb_close.kind == CLOSE_EPOCH) && arb_gb_close.joined) begin
+        epoch_joined_q[arb_gb_close.feed] <= 1'b1;
       end
       for (int pair = 0; pair < NPAIRS; pair++) begin
         if (drain_feed_mode_done[pair] && drain_feed_mode_ses[pair]) begin
@@ -651,6 +674,7 @@ module jfh_gapbuf
           run_epoch_q[f] <= 1'b0;
           loss_pending_q[f] <= 1'b0;
           loss_issued_q[f] <= 1'b0;
+          loss_next_q[f] <= 1'b0;
           epoch_close_q[f] <= 1'b0;
           epoch_joined_q[f] <= 1'b0;
           disable_q[f] <= 1'b0;
@@ -715,7 +739,7 @@ module jfh_gapbuf
           act.target = list_q[f][lower].cache.seq;
         end else if (epoch_ready && !loss_pending_q[f]) begin
           act.kind = ACT_SES;
-        end else if (disable_q[f] && (list_nonempty[f] == '0)) begin
+        end else if (disable_q[f] && (list_nonempty[f] == '0) && !loss_pending_q[f]) begin
           act.kind = ACT_DONE;
         end
         act_q[f] <= act;
@@ -770,7 +794,7 @@ module jfh_gapbuf
       for (int f = 0; f < NFEEDS; f++) begin
         busy_q[f] <= list_q[f][0].has_page || list_q[f][1].has_page ||
             (writer_busy[f] != '0) || (orphan_valid_q[f] != '0) || output_pending[f] ||
-            serving[f] || loss_pending_q[f] ||
+            serving[f] || loss_pending_q[f] || loss_next_q[f] ||
             epoch_close_q[f] || disable_q[f] || flush_q[f];
       end
     end
@@ -779,7 +803,7 @@ module jfh_gapbuf
   assign gb_csr_feed_busy = busy_q | rsv_floor_held;
   assign gb_arb_drain_seq = drain_point_q;
   assign gb_arb_drain_epoch = drain_epoch_q;
-  assign gb_arb_loss_pending = loss_pending_q;
+  assign gb_arb_loss_pending = loss_pending_q | loss_next_q;
   assign gb_arb_hole_valid = hole_valid_q;
   assign gb_arb_hole = hole_q;
 

@@ -184,12 +184,17 @@ package jfh_pkg;
     CLOSE_DISABLE = 2'd2
   } jfh_close_kind_e;
 
+  // An epoch or disable close carries the first two kept holes as loss ranges. joined marks an
+  // epoch close whose old appends have all joined their list, because no new-epoch append will.
   typedef struct packed {
     jfh_close_kind_e kind;
     feed_t feed;
     logic epoch;
     seq_t first;
     seq_t last_end;
+    seq_t next_first;
+    seq_t next_last_end;
+    logic joined;
     session_t session;
   } jfh_close_t;
 

@@ -16,8 +16,12 @@ module jfh_recover
     input  jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt,
     output logic                        rec_arb_loss_valid,
     output jfh_loss_t                   rec_arb_loss,
+    // jfh_arb counts every loss it applies in its hole events and marks the head gap of a refusal
+    // in the view, so neither the take nor the quota pressure is needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                        arb_rec_loss_ready,
     input  logic           [NFEEDS-1:0] gb_rec_pressure,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic     rec_tx_valid,
     output jfh_req_t rec_tx_req,
@@ -35,7 +39,6 @@ module jfh_recover
   logic [NFEEDS-1:0] feed_send_active;
   logic [NFEEDS-1:0] tx_feed_accept;
   logic [NFEEDS-1:0] feed_loss_request;
-  logic [NFEEDS-1:0] arb_feed_loss_take;
 
   logic request_pick_valid;
   feed_t request_pick_feed;
@@ -83,7 +86,6 @@ module jfh_recover
   feed_t loss_offer_feed_q;
   logic loss_offer_epoch_q;
   seq_t loss_offer_first_q;
-  logic loss_take;
 
   // lines of each feed's pair
   always_comb begin
@@ -108,13 +110,11 @@ module jfh_recover
         .csr_timeout_cycles(csr_cfg.recov_timeout_cycles),
         .arb_feed_view(arb_feed_view[f]),
         .arb_rec_hole_evt(arb_rec_hole_evt[f]),
-        .gb_rec_pressure(gb_rec_pressure[f]),
         .feed_pick_request(feed_pick_request[f]),
         .pick_feed_grant(pick_feed_grant[f]),
         .feed_send_active(feed_send_active[f]),
         .tx_feed_accept(tx_feed_accept[f]),
         .feed_loss_request(feed_loss_request[f]),
-        .arb_feed_loss_take(arb_feed_loss_take[f]),
         .feed_csr_evt(rec_csr_evt[f])
     );
   end
@@ -282,9 +282,10 @@ module jfh_recover
     end
   end
 
-  // The head gap is tagged at the pick, a cycle ahead of the offer, so the view's frontier does
-  // not run into jfh_arb's loss compares in the same cycle. A hole that closes in between makes
-  // jfh_arb drop the declaration, as it drops any stale one.
+  // The head gap is tagged at the pick and offered from registers in the next cycle, so no view
+  // path reaches jfh_arb's loss compares. jfh_arb applies the declaration only to the committed
+  // head hole that holds its first sequence, after any fill of it, so a hole that closes or
+  // moves in between makes it drop the declaration, as it drops any stale one.
   always_ff @(posedge clk) begin
     if (loss_pick_valid) begin
       loss_offer_epoch_q <= arb_feed_view[loss_pick_feed].epoch;
@@ -292,16 +293,9 @@ module jfh_recover
     end
   end
 
-  assign rec_arb_loss_valid = loss_offer_valid_q && feed_loss_request[loss_offer_feed_q];
-  assign rec_arb_loss.feed = loss_offer_feed_q;
+  assign rec_arb_loss_valid = loss_offer_valid_q;
+  assign rec_arb_loss.feed  = loss_offer_feed_q;
   assign rec_arb_loss.epoch = loss_offer_epoch_q;
   assign rec_arb_loss.first = loss_offer_first_q;
-  assign loss_take = rec_arb_loss_valid && arb_rec_loss_ready;
-
-  always_comb begin
-    for (int f = 0; f < NFEEDS; f++) begin
-      arb_feed_loss_take[f] = loss_take && (loss_offer_feed_q == feed_t'(f));
-    end
-  end
 
 endmodule

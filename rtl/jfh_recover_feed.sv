@@ -17,14 +17,12 @@ module jfh_recover_feed
     input jfh_feed_view_t arb_feed_view,
     /* verilator lint_on UNUSEDSIGNAL */
     input jfh_hole_evt_t  arb_rec_hole_evt,
-    input logic           gb_rec_pressure,
 
     output logic feed_pick_request,
     input  logic pick_feed_grant,
     output logic feed_send_active,
     input  logic tx_feed_accept,
     output logic feed_loss_request,
-    input  logic arb_feed_loss_take,
 
     output jfh_rec_evt_t feed_csr_evt
 );
@@ -38,8 +36,7 @@ module jfh_recover_feed
     PHASE_READY = 3'd2,
     PHASE_SEND  = 3'd3,
     PHASE_WAIT  = 3'd4,
-    PHASE_LOSS  = 3'd5,
-    PHASE_DONE  = 3'd6
+    PHASE_LOSS  = 3'd5
   } phase_e;
 
   phase_e phase_q;
@@ -74,8 +71,8 @@ module jfh_recover_feed
                      (arb_feed_view.epoch == epoch_q);
   assign head_new = head_valid && !head_same;
 
-  // a refused frame's hole is lost at once, as is the head gap at any refusal
-  assign lose_now = gb_rec_pressure || arb_feed_view.hole_lose;
+  // jfh_arb marks the head gap lost at a refusal, and a refused frame's hole when it opens
+  assign lose_now = arb_feed_view.hole_lose;
 
   // line progress past the frontier, own stage for the serial compare
   always_comb begin
@@ -149,11 +146,6 @@ module jfh_recover_feed
             end
           end
         end
-        PHASE_LOSS: begin
-          if (arb_feed_loss_take) begin
-            phase_d = PHASE_DONE;
-          end
-        end
         default: begin
           phase_d = phase_q;
         end
@@ -193,15 +185,16 @@ module jfh_recover_feed
   assign feed_pick_request = (phase_q == PHASE_READY);
   assign feed_send_active = (phase_q == PHASE_SEND);
 
-  // a loss is offered only for the hole it was decided on, and only while the view shows the
-  // head lock free, so a fill that closes the hole can never turn it into a loss of the next one
+  // A loss is offered while the view shows its hole with the head lock free. The gap stays in
+  // the loss phase until jfh_arb has popped it, which shows in the view a cycle after the take,
+  // so a declaration that jfh_arb dropped as stale is offered again with a fresh tag.
   assign feed_loss_request = (phase_q == PHASE_LOSS) && head_valid && head_same &&
                              !arb_feed_view.head_locked;
 
   // counter events
-  // the event struct carries one loss per cycle, so dropped holes wait in a pending count
-  assign lost_sum = lost_pending_q + LOST_PENDING_W'(arb_rec_hole_evt.dropped) +
-                    LOST_PENDING_W'(arb_feed_loss_take);
+  // jfh_arb counts every loss it applies among the dropped holes, which wait in a pending count
+  // because the event struct carries one loss per cycle
+  assign lost_sum = lost_pending_q + LOST_PENDING_W'(arb_rec_hole_evt.dropped);
   assign lost_emit = (lost_sum != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin

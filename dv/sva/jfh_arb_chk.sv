@@ -184,11 +184,24 @@ module jfh_arb_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         arb_gb_wr_hdr_valid[l] |-> arb_gb_wr_hdr[l].pages != '0);
 
-    // a hole to be lost at once has no buffered frame or marker at its end, so it is the head hole
-    lose_hole_at_head :
+    // a hole to be lost at once has no buffered frame or marker at its end, so it opens only
+    // behind no hole or behind a head hole that a refusal has already marked lost
+    lose_hole_behind_lost :
     assert property (@(posedge clk) disable iff (!rst_n)
-        update_valid_s3[l] && update_s3[l].lose |->
-        (state[update_feed_s3[l]].hole_count == '0) && !state[update_feed_s3[l]].overflow);
+        update_valid_s3[l] && update_s3[l].lose && update_s3[l].push_hole &&
+        !update_s3[l].session_change |->
+        !state[update_feed_s3[l]].overflow && ((state[update_feed_s3[l]].hole_count == '0) ||
+        ((state[update_feed_s3[l]].hole_count == HOLE_COUNT_W'(1)) &&
+         state[update_feed_s3[l]].hole_lose[state[update_feed_s3[l]].hole_head])));
+
+    // a refusal writes only the lose mark of the head hole, unless it reveals a hole or changes
+    // the session
+    refusal_writes_mark :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        update_valid_s3[l] && update_s3[l].lose && !update_s3[l].push_hole &&
+        !update_s3[l].session_change |->
+        update_s3[l].lose_head && !update_s3[l].buffered && !update_s3[l].fill_list &&
+        !update_s3[l].write_fill && (update_s3[l].pop_holes == '0) && !update_s3[l].take_head);
 
     dset_current_epoch :
     assert property (@(posedge clk) disable iff (!rst_n)

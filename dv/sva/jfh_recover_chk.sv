@@ -19,7 +19,8 @@ module jfh_recover_chk
     input logic                        rec_arb_loss_valid,
     input feed_t                       rec_arb_loss_feed,
     input logic                        arb_rec_loss_ready,
-    input logic           [NFEEDS-1:0] gb_rec_pressure,
+    input logic                        loss_pick_valid,
+    input feed_t                       loss_pick_feed,
 
     input logic     rec_tx_valid,
     input jfh_req_t rec_tx_req,
@@ -83,10 +84,17 @@ module jfh_recover_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     rec_tx_valid |-> int'(rec_tx_req.feed) < NFEEDS);
 
+  // a loss is picked for an open head gap with the head lock free, and offered in the next cycle
   a_loss_head_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_arb_loss_valid |-> arb_feed_view[rec_arb_loss_feed].hole_valid &&
-      !arb_feed_view[rec_arb_loss_feed].head_locked);
+    loss_pick_valid |-> arb_feed_view[loss_pick_feed].hole_valid &&
+      !arb_feed_view[loss_pick_feed].head_locked);
+
+  a_loss_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loss_pick_valid |=> rec_arb_loss_valid && (rec_arb_loss_feed == $past(
+      loss_pick_feed
+  )));
 
   a_quiet_in_reset :
   assert property (@(posedge clk) armed_q && !rst_n |-> !rec_tx_valid && !rec_arb_loss_valid);
@@ -156,7 +164,7 @@ module jfh_recover_chk
     int retries_q;
     logic lines_passed;
     logic passed_seen_q;
-    logic pressure_seen_q;
+    logic lose_seen_q;
     longint unsigned since_request_q;
     logic [1:0] pair_lines;
     logic feed_accept;
@@ -214,7 +222,7 @@ module jfh_recover_chk
         requests_q <= 0;
         retries_q <= 0;
         passed_seen_q <= 1'b0;
-        pressure_seen_q <= 1'b0;
+        lose_seen_q <= 1'b0;
         since_request_q <= 0;
       end else if (!head_valid || csr_feed_clear[f]) begin
         life_q <= 1'b0;
@@ -229,7 +237,7 @@ module jfh_recover_chk
         requests_q <= 0;
         retries_q <= int'(csr_feed_cfg[f].retries);
         passed_seen_q <= lines_passed;
-        pressure_seen_q <= gb_rec_pressure[f] || arb_feed_view[f].hole_lose;
+        lose_seen_q <= arb_feed_view[f].hole_lose;
         since_request_q <= 0;
       end else begin
         life_age_q <= life_age_q + 1;
@@ -237,7 +245,7 @@ module jfh_recover_chk
           life_bound_q <= life_bound_q + 1;
         end
         passed_seen_q <= passed_seen_q || lines_passed;
-        pressure_seen_q <= pressure_seen_q || gb_rec_pressure[f] || arb_feed_view[f].hole_lose;
+        lose_seen_q <= lose_seen_q || arb_feed_view[f].hole_lose;
         since_request_q <= feed_accept ? 0 : since_request_q + 1;
         requests_q <= requests_q + int'(feed_accept);
       end
@@ -249,7 +257,7 @@ module jfh_recover_chk
         withdraw_cause_q <= 1'b0;
       end else begin
         offer_open_q <= rec_tx_valid && !tx_rec_ready && (rec_tx_req.feed == feed_t'(f));
-        withdraw_cause_q <= head_new || !head_valid || csr_feed_clear[f] || gb_rec_pressure[f] ||
+        withdraw_cause_q <= head_new || !head_valid || csr_feed_clear[f] ||
             arb_feed_view[f].hole_lose;
       end
     end
@@ -286,7 +294,7 @@ module jfh_recover_chk
 
     a_loss_not_early :
     assert property (@(posedge clk) disable iff (!rst_n)
-      life_q && !head_new && feed_take && !pressure_seen_q && !gb_rec_pressure[f] &&
+      life_q && !head_new && feed_take && !lose_seen_q &&
         !arb_feed_view[f].hole_lose |-> (requests_q == retries_q + 1) &&
         (since_request_q + 1 >= timeout_q));
 
@@ -313,7 +321,8 @@ module jfh_recover_chk
     a_request_event :
     assert property (@(posedge clk) disable iff (!rst_n) rec_csr_evt[f].request == request_cause_q);
 
-    // every dropped hole and taken loss gives one lost pulse, one per cycle
+    // every dropped hole, among them every loss that jfh_arb applied, gives one lost pulse, one
+    // per cycle
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lost_pending_q <= 0;
@@ -323,8 +332,8 @@ module jfh_recover_chk
         if (csr_feed_clear[f]) begin
           lost_pending_q <= 0;
         end else begin
-          lost_pending_q <= lost_pending_q + int'(arb_rec_hole_evt[f].dropped) +
-              int'(feed_take) - int'(rec_csr_evt[f].lost && !clear_seen_q);
+          lost_pending_q <= lost_pending_q + int'(arb_rec_hole_evt[f].dropped) -
+              int'(rec_csr_evt[f].lost && !clear_seen_q);
         end
       end
     end
@@ -362,7 +371,8 @@ bind jfh_recover jfh_recover_chk u_recover_chk (
     .rec_arb_loss_valid(rec_arb_loss_valid),
     .rec_arb_loss_feed(rec_arb_loss.feed),
     .arb_rec_loss_ready(arb_rec_loss_ready),
-    .gb_rec_pressure(gb_rec_pressure),
+    .loss_pick_valid(loss_pick_valid),
+    .loss_pick_feed(loss_pick_feed),
     .rec_tx_valid(rec_tx_valid),
     .rec_tx_req(rec_tx_req),
     .tx_rec_ready(tx_rec_ready),

@@ -3,7 +3,7 @@ module jfh_recover_feed_cov
 (
     input logic clk,
     input logic rst_n,
-    input logic gb_rec_pressure,
+    input logic lose_now,
     input logic csr_feed_clear,
     input jfh_feed_cfg_t csr_feed_cfg,
     input jfh_hole_evt_t arb_rec_hole_evt,
@@ -40,7 +40,7 @@ module jfh_recover_feed_cov
     end else begin
       phase_prev_q <= phase_q;
       retries_prev_q <= retries_left_q;
-      pressure_prev_q <= gb_rec_pressure;
+      pressure_prev_q <= lose_now;
       dropped_q <= arb_rec_hole_evt.dropped;
       enable_prev_q <= csr_feed_cfg.enable;
       clear_prev_q <= csr_feed_clear;
@@ -83,7 +83,7 @@ endmodule
 bind jfh_recover_feed jfh_recover_feed_cov u_recover_feed_cov (
     .clk(clk),
     .rst_n(rst_n),
-    .gb_rec_pressure(gb_rec_pressure),
+    .lose_now(lose_now),
     .csr_feed_clear(csr_feed_clear),
     .csr_feed_cfg(csr_feed_cfg),
     .arb_rec_hole_evt(arb_rec_hole_evt),

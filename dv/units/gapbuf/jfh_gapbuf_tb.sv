@@ -989,6 +989,7 @@ module jfh_gapbuf_tb;
   task automatic close(jfh_close_kind_e kind, int f, seq_t first = '0, seq_t last_end = '0,
                        session_t session = '0);
     jfh_close_t value;
+    value = '0;
     value.kind = kind;
     value.feed = feed_t'(f);
     value.epoch = feed_epoch[f];
