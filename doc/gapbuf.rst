@@ -181,7 +181,8 @@ action       condition
 ``GAP``      in a close mode, a head of D's epoch starts after D
 ``SES``      in ``CLOSE_EPOCH``, no head of D's epoch is left and no loss
              is pending
-``DONE``     in ``CLOSE_DISABLE`` with both lists empty, or a flush is done
+``DONE``     in ``CLOSE_DISABLE`` with both lists empty and no loss pending,
+             or a flush is done
 ===========  ================================================================
 
 A head is ready when it is of D's epoch and starts at or before D, and
@@ -345,16 +346,21 @@ Special cases
 
 * A loss reaches the drain as an explicit range. Its GAP is issued when D
   has reached the range's start, and ``gb_arb_loss_pending`` falls when the
-  GAP header has been handed over.
+  GAP header has been handed over. A close can carry a second range, which
+  becomes the pending loss when the first one's GAP is handed over, and
+  ``gb_arb_loss_pending`` stays high until both have gone out.
 * In ``CLOSE_EPOCH`` and ``CLOSE_DISABLE`` a head of D's epoch that starts
   after D produces GAP [D, start). In ``CLOSE_EPOCH`` the SES record follows
   when no head of the old epoch is left, and D becomes 1 in the new epoch at
-  its handover. ``CLOSE_DISABLE`` ends when both lists are empty.
+  its handover. ``CLOSE_DISABLE`` ends when both lists are empty and its
+  ranges have gone out.
 * ``CLOSE_EPOCH`` acts, with its GAP and SES rows, only once a frame of the
-  new epoch has joined the feed's buffered list. Every append of the old
-  epoch is then on its list, because appends join in decision order. A
-  non-empty [first, last_end) in the close is taken as a loss range when no
-  loss is pending, so the GAP of the old head hole does not wait for that.
+  new epoch has joined the feed's buffered list, or at once when the close
+  has ``joined`` set. Every append of the old epoch is then on its list,
+  because appends join in decision order. The non-empty ranges of an epoch
+  or disable close are taken as loss ranges at once, as ``jfh_arb`` sends a
+  close only when no loss is pending, so the GAP of a kept hole does not wait
+  for that.
 * The hole report is sent once per hole. It is sent again only after D has
   moved, a loss has arrived or ``hole_overflow`` has cleared.
 * ``csr_feed_clear`` clears D, the loss and close state and the feed's

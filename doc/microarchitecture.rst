@@ -115,15 +115,22 @@ When a lane decides to buffer a frame or a marker it raises
 can need, ``ceil(rows / PAGE_ROWS)`` where
 ``rows = ceil((16 + ceil((area_len + 6) / 8) * 8) / 32)`` for a frame and 1
 for a marker. ``gb_arb_rsv_ok[lane]`` answers in the next cycle. A refusal
-means the frame is dropped and counted as an overflow of its line, and
-``jfh_gapbuf`` raises ``gb_rec_pressure`` for the feed. A refused append that
-starts after N, or a refused heartbeat, still writes the feed table: it pushes
+means the frame is dropped and counted as an overflow of its line. Every
+refusal writes the feed table in its third stage, so it holds back later
+decisions of the feed like any decision that writes, and it sets the ``lose``
+mark of the committed head hole, also when its frame has already ended bad.
+A refused append that starts after N, or a refused heartbeat, also pushes
 hole [N, s) with its ``lose`` mark set, moves N to s, and an append holds the
-tail lock until its END as it would have. The write is made only while the
-hole FIFO is empty and ``hole_overflow`` is clear, so the hole is the head
-hole when it commits. No buffered frame or marker ends such a hole, and it
-reaches the drain only as an explicit range: its own ``CLOSE_LOSS``, or the
-head hole of a ``CLOSE_EPOCH``. Every granted
+tail lock until its END as it would have. This push is made only while
+``hole_overflow`` is clear and the hole FIFO is empty or holds one hole whose
+``lose`` mark an earlier refusal has set, as the mark is read in the decision's
+table read. No buffered frame or marker ends such a hole, and it reaches the
+drain only as an explicit range: its own ``CLOSE_LOSS``, or one of the two
+ranges of a ``CLOSE_EPOCH`` or ``CLOSE_DISABLE``. A refused session change
+holds both locks until its END like a buffered one, with its range taken as
+[s, s), so at its END good the session changes, N becomes s and the hole
+[1, s) opens with its ``lose`` mark set. ``gb_rec_pressure`` pulses for every
+refusal, and ``jfh_recover`` does not use it. Every granted
 reservation is followed, in order, by the frame on the lane's write port
 carrying the same page count in ``pages``. ``jfh_gapbuf`` returns the unused
 part of a reservation when the frame retires.
@@ -193,7 +200,12 @@ cycle. A ``CLOSE_LOSS`` event leaves a register in the cycle after
 ``jfh_arb`` has applied the loss to the feed table, and ``jfh_arb`` treats
 the feed as having a loss pending from that cycle on. ``CLOSE_EPOCH`` and
 ``CLOSE_DISABLE`` are sent in the cycle they are granted, which is never a
-cycle with a ``CLOSE_LOSS`` on the channel.
+cycle with a ``CLOSE_LOSS`` on the channel, and only once the feed has no loss
+pending, from a registered copy of ``gb_arb_loss_pending``. Both carry the
+first two committed holes of the FIFO, captured in the cycle the close became
+pending, as [first, last_end) from F to the first hole's end and
+[next_first, next_last_end) for the second hole. A range is empty when there
+is no such hole.
 
 =================  ========================================================
 kind               effect in the drain
@@ -204,19 +216,22 @@ kind               effect in the drain
                    ``gb_arb_loss_pending`` is high from the event until the
                    GAP has been handed to ``jfh_out``, and ``jfh_arb`` sends
                    no other ``CLOSE_LOSS`` for the feed meanwhile.
-``CLOSE_EPOCH``    the feed's session changed. [first, last_end) is the old
-                   epoch's committed head hole, from F to H, and is handled
-                   like a ``CLOSE_LOSS`` range when no loss is pending. It
-                   is empty when the old epoch had no committed hole. The
-                   old epoch's data drains, every discontinuity in it
+``CLOSE_EPOCH``    the feed's session changed. Its two ranges are the old
+                   epoch's kept holes, each handled like a ``CLOSE_LOSS``
+                   range, the second once the first has gone out. The old
+                   epoch's data drains, every other discontinuity in it
                    becomes a GAP, then SES with ``session`` goes out, and D
-                   becomes 1 in the new epoch.
-``CLOSE_DISABLE``  the feed was disabled. Its lists drain and every
-                   discontinuity becomes a GAP until both lists are empty.
-                   ``jfh_arb`` sends it once no decision of the feed is in
-                   flight, both locks are free and every frame it decided
-                   into the buffer has retired, so a frame that ended good
-                   is on its list before the close.
+                   becomes 1 in the new epoch. ``joined`` is set when the
+                   change was refused and every append of the old epoch
+                   has joined its list.
+``CLOSE_DISABLE``  the feed was disabled. Its two ranges are handled as in
+                   ``CLOSE_EPOCH``. Its lists drain and every other
+                   discontinuity becomes a GAP until both lists are empty
+                   and no range is left. ``jfh_arb`` sends it once no
+                   decision of the feed is in flight, both locks are free,
+                   no session change's close is pending and every frame it
+                   decided into the buffer has retired, so a frame that
+                   ended good is on its list before the close.
 =================  ========================================================
 
 A list head is ready when it starts at or before D. When both heads are
@@ -249,9 +264,9 @@ saved, so an aborted frame never appears in the view. ``frontier`` is
 F = max(F_fill, D) in serial order when D is of the current epoch, else
 F_fill. ``hole_valid`` and ``hole_end`` describe the first hole of the FIFO,
 and the head gap is [frontier, hole_end) while ``hole_valid`` is high.
-``hole_lose`` is set when that hole was opened by a refused frame, and
-``jfh_recover`` then declares the head gap lost at once, as it does on
-``gb_rec_pressure``.
+``hole_lose`` is set when that hole was opened by a refused frame or a
+refusal has marked it, and ``jfh_recover`` then declares the head gap lost at
+once.
 ``arb_rec_hole_evt`` reports, per feed and cycle, the committed life of
 holes: ``opened`` at the END good of the frame that reveals a hole, whether
 the hole fits in the FIFO or not (a hole that ``gb_arb_hole`` reports later
@@ -270,16 +285,19 @@ is closed only after the locks have been free for a cycle, so it never counts
 these holes as dropped. A fill that passes some of them and stops short of
 gap_hi leaves them counted, because ``jfh_arb`` keeps their number and not
 their ranges, and a disable or session change before the backlog drains then
-reports them as ``dropped``. A hole removed by a
-loss that ``jfh_recover`` declared is reported by neither, because
-``jfh_recover`` counts it when ``arb_rec_loss_ready`` takes the declaration.
+reports them as ``dropped``. A hole removed by a loss that ``jfh_recover``
+declared is also counted in ``dropped``, in the cycle after ``jfh_arb``
+applied the declaration, so a declaration that ``jfh_arb`` drops as stale is
+never counted in ``LOST``.
 
 ``jfh_recover`` declares a gap lost with ``rec_arb_loss_valid`` and
 ``rec_arb_loss`` (``jfh_loss_t``: the feed, and the epoch and frontier that
-the view showed for it in the cycle of the pick, one cycle before the offer,
-so that the view's frontier does not reach ``jfh_arb``'s loss compares in the
-cycle it is formed). The declaration is offered again every cycle while
-the view shows the same head hole with the head lock free, and it may move to
+the view showed for it in the cycle of the pick). Both leave registers in the
+cycle after the pick, so no path from the view reaches ``jfh_arb``'s loss
+compares, and the offer is not checked again against the view of its own
+cycle. A gap stays in its loss phase until the view no longer shows it, so
+the declaration is picked again every cycle while the view shows the same
+head hole with the head lock free, with a fresh tag, and it may move to
 another feed or drop without being taken. ``rec_tx_valid`` may also drop before
 ``tx_rec_ready`` takes it, when the feed's gap has moved on, which is how a
 session change cancels a queued request. The request fields stay fixed while
@@ -302,21 +320,30 @@ While it is set and the backlog is zero, an in-order decision of the feed is
 deferred, because a loss with nothing buffered behind it (a hole opened by a
 refused frame) is kept ahead of later data only by its GAP record, which a
 cut-through frame would overtake. A declaration that does not
-apply is taken and dropped, with no close event. A later recovery frame for
+apply is taken and dropped, with no close event. Because the tag is a cycle
+older than the state it meets, a fill that ends good in between and closes
+the hole, or a session change, makes the declaration miss, and a fill that
+ends good short of H leaves the rest [F, H) to it. A later recovery frame for
 a range declared lost is a duplicate.
 
-At a session change ``jfh_arb`` sends ``CLOSE_EPOCH``. Every hole of the old
-epoch other than the head hole ends at the start of a buffered frame or marker
-of that epoch, so the drain turns each of them into a GAP record before the
-SES record, and the new epoch's holes are never part of that close. The head
-hole travels with the close as a loss range, so its GAP goes out as soon as D
-reaches F. The others wait for the frames behind them.
+At a session change ``jfh_arb`` sends ``CLOSE_EPOCH``. The two kept holes of
+the old epoch travel with the close as loss ranges, because a hole that a
+refused frame revealed has no buffered frame behind it. Every hole past the
+FIFO ends at the start of a buffered frame or marker of that epoch, so the
+drain turns each of them into a GAP record before the SES record, and the new
+epoch's holes are never part of that close. A disable sends ``CLOSE_DISABLE``
+with the kept holes in the same way.
 
 The close is sent at the END good of the frame that changed the session,
 when an older append of the feed can still be in the pair's buffer engine.
 The drain therefore acts on the close only after the new epoch's first
 append has joined the buffered list. Appends join in decision order, so
-every append of the old epoch is on the list by then.
+every append of the old epoch is on the list by then. A refused session
+change has no append of its own, so ``jfh_arb`` counts the appends that had
+not joined at its END and grants the close only once as many have retired,
+with ``joined`` set. Until the SES record has been handed over and D's epoch
+is the feed's, an in-order decision with a zero backlog is deferred, for the
+same reason as behind a loss with ``loss_unsent``.
 
 Line buffers
 ------------
