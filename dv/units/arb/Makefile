@@ -15,6 +15,7 @@ TESTS += skew_latency tail_hole_fill loss_fill loss_epoch third_epoch session_or
 TESTS += pick_order end_race fill_two_holes response_under_fill
 TESTS += disable_after_word7 disable_deferred
 TESTS += fill_past_expected quota_reveal stale_report
+TESTS += refused_copies disable_refused session_refused loss_stale_tag
 PROOF_TESTS := in_order straddle dr3 fill heartbeat reset
 TB := $(CURDIR)/jfh_arb_tb_pkg.sv $(CURDIR)/jfh_arb_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)

@@ -151,6 +151,8 @@ module jfh_arb_tb;
   int stream_frames[NFEEDS];
   int stream_gaps[NFEEDS];
   int stream_sessions[NFEEDS];
+  seq_t gap_log_first[NFEEDS][$];
+  seq_t gap_log_end[NFEEDS][$];
 
   // ingress drivers
   jfh_arb_frame rx_queue[NRX][$];
@@ -184,10 +186,14 @@ module jfh_arb_tb;
   bit gb_loss[NFEEDS];
   seq_t gb_loss_first[NFEEDS];
   seq_t gb_loss_end[NFEEDS];
+  bit gb_loss_next[NFEEDS];
+  seq_t gb_loss_next_first[NFEEDS];
+  seq_t gb_loss_next_end[NFEEDS];
   int gb_close_mode[NFEEDS];
   session_t gb_close_session[NFEEDS];
   int gb_drained_count[NFEEDS];
   int closes_seen[NFEEDS][3];
+  int closes_ranges[NFEEDS];
 
   bit refuse_feed[NFEEDS];
   int refusals;
@@ -600,10 +606,13 @@ module jfh_arb_tb;
           out_next_feed[p] = f + 1;
           return;
         end
-        if (seq_at_or_before(head.seq, gb_drain[f]) || (gb_close_mode[f] != 0 && !gb_loss[f])) begin
+        if (seq_at_or_before(head.seq, gb_drain[f]) ||
+            (gb_close_mode[f] != 0 && !(gb_loss[f] && gb_loss_first[f] == gb_drain[f]))) begin
           if (seq_before(gb_drain[f], head.seq)) begin
             deliver(f, gb_drain_epoch[f], gb_drain[f], head.seq, "close GAP");
             stream_gaps[f]++;
+            gap_log_first[f].push_back(gb_drain[f]);
+            gap_log_end[f].push_back(head.seq);
             gb_drain[f] = head.seq;
             out_drain_busy[p] = 1;
             out_next_feed[p] = f + 1;
@@ -626,8 +635,13 @@ module jfh_arb_tb;
       if (gb_loss[f] && gb_drain[f] == gb_loss_first[f]) begin
         deliver(f, gb_drain_epoch[f], gb_loss_first[f], gb_loss_end[f], "loss GAP");
         stream_gaps[f]++;
+        gap_log_first[f].push_back(gb_loss_first[f]);
+        gap_log_end[f].push_back(gb_loss_end[f]);
         gb_drain[f] = gb_loss_end[f];
-        gb_loss[f] = 1'b0;
+        gb_loss[f] = gb_loss_next[f];
+        gb_loss_first[f] = gb_loss_next_first[f];
+        gb_loss_end[f] = gb_loss_next_end[f];
+        gb_loss_next[f] = 1'b0;
         out_drain_busy[p] = 1;
         out_next_feed[p] = f + 1;
         return;
@@ -643,7 +657,7 @@ module jfh_arb_tb;
         out_next_feed[p] = f + 1;
         return;
       end
-      if (gb_close_mode[f] == 2 && best < 0) gb_close_mode[f] = 0;
+      if (gb_close_mode[f] == 2 && best < 0 && !gb_loss[f]) gb_close_mode[f] = 0;
     end
   endfunction
 
@@ -995,6 +1009,8 @@ module jfh_arb_tb;
           expect_close_feed.push_back(loss_feed);
           expect_close_first.push_back(first);
           expect_close_end.push_back(m.hole_end[0]);
+          // jfh_arb counts an applied loss among its dropped holes
+          m.dropped++;
           void'(m.hole_start.pop_front());
           void'(m.hole_end.pop_front());
           if (m.hole_start.size() != 0) m.fill_end = m.hole_start[0];
@@ -1045,6 +1061,24 @@ module jfh_arb_tb;
             gb_loss_first[f] = arb_gb_close.first;
             gb_loss_end[f] = arb_gb_close.last_end;
           end
+          CLOSE_EPOCH, CLOSE_DISABLE: begin
+            // the close's loss ranges, the kept holes of the feed
+            if (gb_loss[f]) fail($sformatf("feed %0d close while a loss is pending", f));
+            if (arb_gb_close.first != arb_gb_close.last_end) begin
+              gb_loss[f] = 1'b1;
+              gb_loss_first[f] = arb_gb_close.first;
+              gb_loss_end[f] = arb_gb_close.last_end;
+              gb_loss_next[f] = arb_gb_close.next_first != arb_gb_close.next_last_end;
+              gb_loss_next_first[f] = arb_gb_close.next_first;
+              gb_loss_next_end[f] = arb_gb_close.next_last_end;
+            end
+            closes_ranges[f] += int'(arb_gb_close.first != arb_gb_close.last_end) +
+                int'(arb_gb_close.next_first != arb_gb_close.next_last_end);
+          end
+          default: ;
+        endcase
+        case (arb_gb_close.kind)
+          CLOSE_LOSS: ;
           CLOSE_EPOCH: begin
             gb_close_mode[f] = 1;
             gb_close_session[f] = arb_gb_close.session;
@@ -1105,7 +1139,7 @@ module jfh_arb_tb;
       for (int f = 0; f < NFEEDS; f++) begin
         gb_arb_drain_seq[f] <= gb_drain[f];
         gb_arb_drain_epoch[f] <= gb_drain_epoch[f];
-        gb_arb_loss_pending[f] <= gb_loss[f];
+        gb_arb_loss_pending[f] <= gb_loss[f] || gb_loss_next[f];
         enable_before[f] = csr_feed_cfg[f].enable;
       end
 
@@ -1222,6 +1256,7 @@ module jfh_arb_tb;
     gb_list_epoch[f][0].delete();
     gb_list_epoch[f][1].delete();
     gb_loss[f] = 1'b0;
+    gb_loss_next[f] = 1'b0;
     gb_close_mode[f] = 0;
   endtask
 
@@ -1388,6 +1423,7 @@ module jfh_arb_tb;
       gb_list_epoch[f][0].delete();
       gb_list_epoch[f][1].delete();
       gb_loss[f] = 1'b0;
+      gb_loss_next[f] = 1'b0;
       gb_close_mode[f] = 0;
       seen_opened[f] = 0;
       seen_filled[f] = 0;
@@ -1560,9 +1596,11 @@ module jfh_arb_tb;
       gb_drain[f] = '0;
       gb_drain_epoch[f] = 1'b0;
       gb_loss[f] = 1'b0;
+      gb_loss_next[f] = 1'b0;
       gb_close_mode[f] = 0;
       gb_drained_count[f] = 0;
       for (int k = 0; k < 3; k++) closes_seen[f][k] = 0;
+      closes_ranges[f] = 0;
       seen_opened[f]  = 0;
       seen_filled[f]  = 0;
       seen_dropped[f] = 0;

@@ -1326,6 +1326,256 @@ task automatic test_stale_report();
   checkpoint("stale report");
 endtask
 
+
+// The bench stands in for jfh_recover: it declares the head gap lost whenever the view shows it
+// marked lost, one declaration at a time.
+task automatic recover_marked(int f, int cycles);
+  for (int t = 0; t < cycles; t++) begin
+    tick();
+    if (arb_feed_view[f].hole_valid && arb_feed_view[f].hole_lose &&
+        !arb_feed_view[f].head_locked && !loss_active && loss_queue.size() == 0 && !gb_loss[f] &&
+        !gb_loss_next[f]) begin
+      declare_loss(f);
+    end
+  end
+endtask
+
+function automatic void expect_gaps(int f, seq_t first[$], seq_t last_end[$], string where);
+  bit same;
+  same = gap_log_first[f].size() == first.size();
+  foreach (first[i]) begin
+    if (same && (gap_log_first[f][i] != first[i] || gap_log_end[f][i] != last_end[i])) same = 1'b0;
+  end
+  if (!same) begin
+    string seen;
+    string wanted;
+    seen = "";
+    wanted = "";
+    foreach (gap_log_first[f][i]) seen = {seen, $sformatf(" [%0d,%0d)", gap_log_first[f][i],
+                                                          gap_log_end[f][i])};
+    foreach (first[i]) wanted = {wanted, $sformatf(" [%0d,%0d)", first[i], last_end[i])};
+    fail($sformatf("%s: feed %0d GAP records%s, expected%s", where, f, seen, wanted));
+  end
+  gap_log_first[f].delete();
+  gap_log_end[f].delete();
+endfunction
+
+// Hole [s, s+2) is open when both copies of the frame [s+6, s+8) are refused, line B's offset
+// cycles after line A's. The first refusal declares that hole lost, so the second copy reveals
+// [s+4, s+6), and the two holes give two GAP records.
+task automatic refused_copies(int offset, ref seq_t s);
+  jfh_arb_frame first;
+  jfh_arb_frame second;
+  int marked;
+  send_new(LINE_A, 0, s + 2, 2);
+  wait_rx();
+  if (!arb_feed_view[0].hole_valid || arb_feed_view[0].hole_lose) begin
+    fail($sformatf("offset %0d: hole [%0d,%0d) not open before the refusals", offset, s, s + 2));
+  end
+  refuse_feed[0] = 1'b1;
+  first = make_frame(LINE_A, 0, s + 6, 2);
+  second = copy_frame(first, LINE_B);
+  send(first);
+  send(second, offset);
+  wait_decided(first);
+  marked = -1;
+  for (int t = 0; t < 16 && marked < 0; t++) begin
+    tick();
+    if (arb_feed_view[0].hole_valid && arb_feed_view[0].hole_lose) marked = t;
+  end
+  if (marked < 0) begin
+    fail($sformatf("offset %0d: the refusal of %s left the head gap unmarked", offset,
+                   first.describe()));
+  end
+  wait_decided(second);
+  tick(6);
+  if (arb_feed_view[0].expected != s + 6) begin
+    fail($sformatf("offset %0d: N=%0d after the second copy, expected %0d", offset,
+                   arb_feed_view[0].expected, s + 6));
+  end
+  recover_marked(0, 300);
+  wait_rx();
+  refuse_feed[0] = 1'b0;
+  send_new(LINE_A, 0, s + 8, 2);
+  wait_rx();
+  send_new(REC_LINE, 0, s + 6, 2);
+  settle();
+  expect_delivered(0, s + 10, $sformatf("refused copies, offset %0d", offset));
+  expect_gaps(0, '{s, s + 4}, '{s + 2, s + 6}, $sformatf("refused copies, offset %0d", offset));
+  s += 10;
+endtask
+
+task automatic test_refused_copies();
+  seq_t s;
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  s = 1000;
+  send_new(LINE_A, 0, s, 2);
+  settle();
+  s += 2;
+  for (int offset = 0; offset <= 6; offset++) refused_copies(offset, s);
+  seen_overflows[LINE_A] = 0;
+  seen_overflows[LINE_B] = 0;
+  checkpoint("refused copies");
+endtask
+
+// A refused frame's hole has committed, and the feed is disabled offset cycles after the
+// frame's END, before any loss is declared. With two copies, the first refusal has marked the
+// hole [s, s+2) before it, and the second copy's hole follows a buffered frame. Every hole gives
+// its GAP record in sequence order.
+task automatic disable_refused(int offset, bit copies);
+  seq_t s;
+  jfh_arb_frame first;
+  jfh_arb_frame second;
+  enable_feed(0, 0);
+  gap_log_first[0].delete();
+  gap_log_end[0].delete();
+  s = 2000;
+  send_new(LINE_A, 0, s, 2);
+  settle();
+  s += 2;
+  if (copies) begin
+    send_new(LINE_A, 0, s + 2, 2);
+    wait_rx();
+  end
+  refuse_feed[0] = 1'b1;
+  first = make_frame(LINE_A, 0, s + 6, 2);
+  send(first);
+  if (copies) begin
+    second = copy_frame(first, LINE_B);
+    send(second, 2);
+    wait_ended(second);
+  end else begin
+    wait_ended(first);
+  end
+  tick(offset);
+  disable_feed(0);
+  // a copy still undecided when its END came is decided with the old enable, and refused
+  settle();
+  refuse_feed[0] = 1'b0;
+  if (copies) begin
+    expect_delivered(0, s + 6, $sformatf("disable after two refused copies, offset %0d", offset));
+    expect_gaps(0, '{s, s + 4}, '{s + 2, s + 6}, $sformatf(
+                "disable after two refused copies, offset %0d", offset));
+  end else begin
+    expect_delivered(0, s + 6, $sformatf("disable after a refused frame, offset %0d", offset));
+    expect_gaps(0, '{s}, '{s + 6}, $sformatf("disable after a refused frame, offset %0d", offset));
+  end
+  if (arb_feed_view[0].busy) fail("feed busy after the disable drained");
+  seen_overflows[LINE_A] = 0;
+  seen_overflows[LINE_B] = 0;
+endtask
+
+task automatic test_disable_refused();
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  for (int offset = 0; offset <= 4; offset++) disable_refused(offset, 1'b0);
+  for (int offset = 0; offset <= 4; offset++) disable_refused(offset, 1'b1);
+  checkpoint("disable after refusals");
+endtask
+
+// Every reservation of the feed is refused when a session change arrives, as a frame and as a
+// heartbeat, with a hole of the old epoch open in the second case. The change still takes
+// effect at its END good: the old holes go out as GAP records, then SES, and the new epoch's
+// hole [1, s) is lost at once.
+task automatic session_refused(bit beat);
+  jfh_arb_frame change;
+  seq_t s;
+  enable_feed(0, 0);
+  gap_log_first[0].delete();
+  gap_log_end[0].delete();
+  stream_sessions[0] = 0;
+  send_new(LINE_A, 0, 90, 10);
+  settle();
+  if (beat) begin
+    send_new(LINE_A, 0, 102, 2);
+    wait_rx();
+  end
+  refuse_feed[0] = 1'b1;
+  s = beat ? 20 : 6;
+  change = make_frame(LINE_A, 0, s, beat ? 0 : 4, SESSION_TWO);
+  send(change);
+  wait_ended(change);
+  tick(4);
+  if (arb_feed_view[0].session != SESSION_TWO || arb_feed_view[0].expected != s) begin
+    fail($sformatf("beat %0d: session %h N=%0d after the refused change", beat,
+                   arb_feed_view[0].session, arb_feed_view[0].expected));
+  end
+  recover_marked(0, 400);
+  refuse_feed[0] = 1'b0;
+  if (beat) begin
+    send(make_frame(LINE_A, 0, s, 2, SESSION_TWO));
+    settle();
+    expect_delivered(0, s + 2, "refused session heartbeat");
+    expect_gaps(0, '{100, 1}, '{102, s}, "refused session heartbeat");
+  end else begin
+    send(make_frame(LINE_A, 0, s + 4, 2, SESSION_TWO));
+    wait_rx();
+    send(make_frame(REC_LINE, 0, s, 4, SESSION_TWO));
+    settle();
+    expect_delivered(0, s + 6, "refused session frame");
+    expect_gaps(0, '{1}, '{s}, "refused session frame");
+  end
+  if (stream_sessions[0] != 1) begin
+    fail($sformatf("beat %0d: %0d SES records", beat, stream_sessions[0]));
+  end
+  seen_overflows[LINE_A] = 0;
+endtask
+
+task automatic test_session_refused();
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  session_refused(1'b0);
+  session_refused(1'b1);
+  checkpoint("refused session change");
+endtask
+
+
+// jfh_recover tags a declaration with the view of the cycle before its offer. Holes [100,110)
+// and [120,130). A response fills [100, 100 + part) and ends good, and a declaration tagged
+// with F = 100 from before that END is offered offset cycles after it. It applies to what is
+// left of the first hole, or is dropped when the response closed it, and never reaches
+// [120,130).
+task automatic loss_stale_tag(int part, int offset);
+  jfh_arb_frame fill;
+  for (int k = 0; k < 3; k++) closes_seen[0][k] = 0;
+  losses_dropped = 0;
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 90, 10);
+  send_new(LINE_A, 0, 110, 10);
+  send_new(LINE_A, 0, 130, 10);
+  wait_rx(40);
+  fill = sized_frame(REC_LINE, 0, 100, part, part * 40);
+  send(fill);
+  wait_ended(fill);
+  tick(offset);
+  declare_loss_tagged(0, arb_feed_view[0].epoch, 100);
+  wait_lines();
+  if (part < 10) begin
+    if (closes_seen[0][int'(CLOSE_LOSS)] != 1) begin
+      fail($sformatf("part %0d offset %0d: the rest of the first hole was not declared lost",
+                     part, offset));
+    end
+  end else if (closes_seen[0][int'(CLOSE_LOSS)] != 0 || losses_dropped != 1) begin
+    fail($sformatf("part %0d offset %0d: a stale declaration reached the drain", part, offset));
+  end
+  if (!arb_feed_view[0].hole_valid || arb_feed_view[0].hole_end != 130) begin
+    fail($sformatf("part %0d offset %0d: the hole [120,130) was popped", part, offset));
+  end
+  send_new(REC_LINE, 0, 120, 10);
+  settle();
+  expect_delivered(0, 140, $sformatf("stale tag, part %0d offset %0d", part, offset));
+  checkpoint($sformatf("stale tag, part %0d offset %0d", part, offset));
+endtask
+
+task automatic test_loss_stale_tag();
+  for (int offset = 0; offset <= 2; offset++) begin
+    loss_stale_tag(5, offset);
+    loss_stale_tag(10, offset);
+  end
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
     "end_race": test_end_race();
@@ -1343,6 +1593,10 @@ task automatic run_decide_test(string name);
     "fill_past_expected": test_fill_past_expected();
     "quota_reveal": test_quota_reveal();
     "stale_report": test_stale_report();
+    "refused_copies": test_refused_copies();
+    "disable_refused": test_disable_refused();
+    "session_refused": test_session_refused();
+    "loss_stale_tag": test_loss_stale_tag();
     default: fail({"unknown test ", name});
   endcase
 endtask
