@@ -78,6 +78,7 @@ module jfh_arb_decide
     logic end_le_tail_saved;
     logic fill_other;
     logic backlog_zero;
+    logic loss_unsent;
     logic drain_current;
     logic close_pending;
     logic has_hole;
@@ -177,6 +178,7 @@ module jfh_arb_decide
     cmp.end_le_tail_saved = seq_at_or_before(last_end, st.tail.saved_expected);
     cmp.fill_other = (st.fill_pending != '0) && (st.fill_lane != LANE_W'(LANE));
     cmp.backlog_zero = st.backlog == '0;
+    cmp.loss_unsent = st.loss_unsent;
     cmp.drain_current = lane_decide_drain_epoch_s1 == st.epoch;
     cmp.close_pending = lane_decide_close_s1;
     cmp.has_hole = eff_count != '0;
