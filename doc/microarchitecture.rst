@@ -117,34 +117,41 @@ can need, ``ceil(rows / PAGE_ROWS)`` where
 for a marker. ``gb_arb_rsv_ok[lane]`` answers in the next cycle. A refusal
 means the frame is dropped and counted as an overflow of its line. Every
 refusal writes the feed table in its third stage, so it holds back later
-decisions of the feed like any decision that writes, and it sets the ``lose``
-mark of the committed head hole, also when its frame has already ended bad.
+decisions of the feed like any decision that writes. It sets the ``lose``
+mark of the oldest committed hole whose mark is still clear, also when its
+frame has already ended bad: the head hole, or the second hole when an
+earlier refusal has marked the head hole. When both kept holes are marked,
+or the oldest hole not yet declared lies past the FIFO, the refusal marks
+nothing, because such a hole is no head gap until the drain reports it.
+
 A refused append that starts after N, or a refused heartbeat, also pushes
 hole [N, s) with its ``lose`` mark set, moves N to s, and an append holds the
-tail lock until its END as it would have. The write is made only while the
-hole FIFO is empty and ``hole_overflow`` is clear, so the hole is the head
-hole when it commits. No buffered frame or marker ends such a hole, and it
-reaches the drain only as an explicit range: its own ``CLOSE_LOSS``, or the
-head hole of a ``CLOSE_EPOCH``. When such a refused append was decided with
-the feed's backlog zero and the pair's output idle, the lane defers it
-instead of dropping it, counts no overflow, and marks its line's candidate.
-A marked candidate is deferred again while its start lies after F or
-``loss_unsent`` is set, so it is decided again once the hole's GAP has been
-handed to ``jfh_out``, normally in order. A marked candidate is never held
-back a second time. The line buffer steers its next table read as if every
-decision that was not deferred at stage 2 had completed, because
-``gb_arb_rsv_ok`` arrives too late for that path, and a held candidate is
-read again during its backoff. Every granted
 tail lock until its END as it would have. This push is made only while
-``hole_overflow`` is clear and the hole FIFO is empty or holds one hole whose
-``lose`` mark an earlier refusal has set, as the mark is read in the decision's
-table read. No buffered frame or marker ends such a hole, and it reaches the
-drain only as an explicit range: its own ``CLOSE_LOSS``, or one of the two
-ranges of a ``CLOSE_EPOCH`` or ``CLOSE_DISABLE``. A refused session change
-holds both locks until its END like a buffered one, with its range taken as
-[s, s), so at its END good the session changes, N becomes s and the hole
-[1, s) opens with its ``lose`` mark set. ``gb_rec_pressure`` pulses for every
-refusal, and ``jfh_recover`` does not use it. Every granted
+``hole_overflow`` is clear, the head lock is free, and the hole FIFO is empty
+or holds one hole whose ``lose`` mark an earlier refusal has set, as the mark
+and the lock are read in the decision's table read. A fill in flight keeps
+the push out, because the hole it fills counts as open until its END. No
+buffered frame or marker ends such a hole, and it reaches the drain only as
+an explicit range: its own ``CLOSE_LOSS``, or one of the two ranges of a
+``CLOSE_EPOCH`` or ``CLOSE_DISABLE``. A refused session change holds both
+locks until its END like a buffered one, with its range taken as [s, s), so
+at its END good the session changes, N becomes s and the hole [1, s) opens
+with its ``lose`` mark set. ``gb_rec_pressure`` pulses for every refusal, and
+``jfh_recover`` does not use it.
+
+When a refused append that pushes its hole was decided with the feed's
+backlog zero and the pair's output idle, the lane defers it instead of
+dropping it, counts no overflow, and marks its line's candidate. A marked
+candidate is deferred again while its start lies after F or ``loss_unsent``
+is set, so it is decided again once the hole's GAP has been handed to
+``jfh_out``, normally in order. A marked candidate is never held back a
+second time. When the feed's enable is cleared while a candidate is marked,
+the candidate is deferred until its END and then dropped and counted as an
+overflow. ``jfh_recover`` declares nothing for a disabled feed, so the hole's
+GAP comes from the disable's close, which waits for that decision. The line
+buffer steers its next table read as if every decision that was not deferred
+at stage 2 had completed, because ``gb_arb_rsv_ok`` arrives too late for that
+path, and a held candidate is read again during its backoff. Every granted
 reservation is followed, in order, by the frame on the lane's write port
 carrying the same page count in ``pages``. ``jfh_gapbuf`` returns the unused
 part of a reservation when the frame retires.
@@ -337,16 +344,11 @@ with nothing buffered behind it (a hole opened by a refused frame, or a
 session change whose frame was not buffered) is kept ahead of later data only
 by its place in the drain, which a cut-through frame would overtake. An
 in-order decision that would be buffered goes to the buffer as usual and
-drains after the record. A declaration that does not
-apply is taken and dropped, with no close event. A later recovery frame for
-While it is set and the backlog is zero, an in-order decision of the feed is
-deferred, because a loss with nothing buffered behind it (a hole opened by a
-refused frame) is kept ahead of later data only by its GAP record, which a
-cut-through frame would overtake. A declaration that does not
-apply is taken and dropped, with no close event. Because the tag is a cycle
-older than the state it meets, a fill that ends good in between and closes
-the hole, or a session change, makes the declaration miss, and a fill that
-ends good short of H leaves the rest [F, H) to it. A later recovery frame for
+drains after the record. A declaration that does not apply is taken and
+dropped, with no close event. Because the tag is a cycle older than the
+state it meets, a fill that ends good in between and closes the hole, or a
+session change, makes the declaration miss, and a fill that ends good short
+of H leaves the rest [F, H) to it. A later recovery frame for
 a range declared lost is a duplicate.
 
 At a session change ``jfh_arb`` sends ``CLOSE_EPOCH``. The two kept holes of
@@ -365,8 +367,8 @@ every append of the old epoch is on the list by then. A refused session
 change has no append of its own, so ``jfh_arb`` counts the appends that had
 not joined at its END and grants the close only once as many have retired,
 with ``joined`` set. Until the SES record has been handed over and D's epoch
-is the feed's, an in-order decision with a zero backlog is deferred, for the
-same reason as behind a loss with ``loss_unsent``.
+is the feed's, an in-order decision that would be cut through is deferred,
+as behind a loss with ``loss_unsent``.
 
 Line buffers
 ------------
@@ -498,9 +500,12 @@ a lock, and its copy on the other line is normally the one that wins. The
 frames queued behind it keep their places, so a header that waits behind its
 own line's deferral, a fetch or a hazard is still decided before a later
 header of the other line. Among the candidates that are not held, a fresh
-frame goes ahead of a deferred one, and two deferred frames take turns. The
-hold is decoded from flops (the counts, the undecided counts and the
-candidate's entry) and from line A's ingress header valid, which stands in
+frame goes ahead of a deferred one, and two deferred frames take turns,
+except that two deferred frames of the same feed go in arrival order, line A
+first on equal stamps. A refused frame and the other line's copy that both
+wait for one GAP are therefore decided in the order they arrived, and the
+first arrival wins. The hold is decoded from flops (the counts, the
+undecided counts and the candidate's entry) and from line A's ingress header valid, which stands in
 for its admission, so it adds no compare to the pick.
 
 Only one lane may fire a decision on a feed in a cycle. Pair lanes keep a

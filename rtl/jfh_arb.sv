@@ -99,6 +99,7 @@ module jfh_arb
   logic [NFEEDS-1:0] disable_wait;
   logic [NFEEDS-1:0] disable_wait_q;
   logic [NFEEDS-1:0] end_disabled;
+  logic [NFEEDS-1:0] feed_disabled;
   logic barrier_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,6 +117,7 @@ module jfh_arb
   always_comb begin
     for (int f = 0; f < NFEEDS; f++) begin
       disable_now[f] = enable_prev_q[f] && !csr_feed_cfg[f].enable;
+      feed_disabled[f] = !csr_feed_cfg[f].enable;
       disable_wait[f] = (disable_now[f] && (undecided != '0)) ||
           (disable_wait_q[f] && (barrier_pending != '0));
       tab_cfg[f] = csr_feed_cfg[f];
@@ -150,6 +152,7 @@ module jfh_arb
         .tab_lane_close_pending(close_pending),
         .tab_lane_dirty(dirty),
         .arb_lane_end_disabled(end_disabled),
+        .arb_lane_disabled(feed_disabled),
         .arb_lane_barrier_set(barrier_set),
         .arb_lane_arrival(arrival_q),
         .lane_lane_try_valid(try_valid),
@@ -226,6 +229,7 @@ module jfh_arb
       .tab_lane_close_pending(close_pending),
       .tab_lane_dirty(dirty),
       .arb_lane_end_disabled(end_disabled),
+      .arb_lane_disabled(feed_disabled),
       .arb_lane_barrier_set(barrier_set),
       .arb_lane_arrival(arrival_q),
       .lane_lane_try_valid(try_valid),

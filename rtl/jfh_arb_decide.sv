@@ -19,6 +19,7 @@ module jfh_arb_decide
     input logic           lane_decide_drain_epoch_s1,
     input logic           lane_decide_close_s1,
     input logic           lane_decide_wait_s1,
+    input logic           lane_decide_disabled_s1,
 
     // decision stage
     input  logic         lane_decide_ended_s2,
@@ -90,6 +91,7 @@ module jfh_arb_decide
     logic hole_room;
     logic start_gt_one;
     logic refused_wait;
+    logic wait_disabled;
   } compare_t;
 
   typedef struct packed {
@@ -133,6 +135,7 @@ module jfh_arb_decide
   logic would_cut;
   logic record_open;
   logic record_wait;
+  logic wait_abandon;
 
   logic valid_s3_q;
   logic line_s3_q;
@@ -144,6 +147,7 @@ module jfh_arb_decide
   seq_t new_fill_s3_q;
   logic [RSV_W-1:0] pages_s3_q;
   logic idle_s3_q;
+  logic abandon_s3_q;
 
   // state seen by the compare stage
   assign st = lane_decide_state_s1;
@@ -187,11 +191,13 @@ module jfh_arb_decide
     cmp.end_gt_next = seq_before(st.holes[eff_next].first, last_end);
     cmp.end_ge_next_hole = seq_at_or_before(st.holes[eff_next].last_end, last_end);
     cmp.overflow = st.overflow;
-    // a head gap that an earlier refusal declared lost no longer counts as open
-    cmp.hole_room = !st.overflow && ((st.hole_count == '0) ||
+    // a head gap that an earlier refusal declared lost no longer counts as open, a hole whose
+    // fill has not ended still does
+    cmp.hole_room = !st.overflow && !st.head.valid && ((st.hole_count == '0) ||
         ((st.hole_count == HOLE_COUNT_W'(1)) && st.hole_lose[st.hole_head]));
     cmp.start_gt_one = seq_before(SEQ_ONE, lane_decide_hdr_s1.seq);
     cmp.refused_wait = lane_decide_wait_s1;
+    cmp.wait_disabled = lane_decide_wait_s1 && lane_decide_disabled_s1;
   end
 
   assign val.hdr = lane_decide_hdr_s1;
@@ -221,10 +227,20 @@ module jfh_arb_decide
     end
   end
 
+  // A refused frame still waiting for its GAP when its feed is disabled gives up the wait once
+  // it has ended, and is counted as the overflow of its refusal. The recovery unit declares
+  // nothing for a disabled feed, so that GAP comes only from the disable's close, which waits
+  // for this decision.
+  assign wait_abandon = cmp_s2_q.wait_disabled && lane_decide_ended_s2;
+
   // classification in rule order
   always_comb begin
     klass = CLASS_DROP;
-    if (!cmp_s2_q.enabled) begin
+    if (wait_abandon) begin
+      klass = CLASS_DROP;
+    end else if (cmp_s2_q.wait_disabled) begin
+      klass = CLASS_DEFER;
+    end else if (!cmp_s2_q.enabled) begin
       klass = CLASS_DROP;
     end else if (RECOVERY) begin
       // A line frame that holds a lock over this range has already moved F past it, and its
@@ -402,6 +418,7 @@ module jfh_arb_decide
       rsv_s3_q <= buffer_decision;
       trim_s3_q <= record_wait ? '0 : trim;
       idle_s3_q <= cmp_s2_q.backlog_zero && out_arb_idle && !lane_decide_cut_busy;
+      abandon_s3_q <= wait_abandon;
       new_fill_s3_q <= new_fill;
       cmp_s3_q <= cmp_s2_q;
       val_s3_q <= val_s2_q;
@@ -535,7 +552,7 @@ module jfh_arb_decide
     decide_csr_evt_s3 = '0;
     if (valid_s3_q) begin
       decide_csr_evt_s3.duplicate = duplicate_s3_q;
-      decide_csr_evt_s3.overflow  = refused && !hold_refused;
+      decide_csr_evt_s3.overflow  = (refused && !hold_refused) || abandon_s3_q;
       decide_csr_evt_s3.trimmed   = refused ? '0 : trim_s3_q;
     end
   end

@@ -176,6 +176,9 @@ module jfh_arb_feed
     return (head == HOLE_PTR_W'(HOLE_DEPTH - 1)) ? '0 : HOLE_PTR_W'(head + 1'b1);
   endfunction
 
+  logic [HOLE_PTR_W-1:0] second_slot;
+  assign second_slot = hole_next(cur_q.hole_head);
+
   // next state
   always_comb begin
     nx = cur_q;
@@ -266,10 +269,16 @@ module jfh_arb_feed
     end
 
     // decision write
-    // A refusal declares the committed head hole lost, also when its frame has already ended
-    // bad. It is marked ahead of any push, which sets the mark of its own slot.
-    if (lane_feed_update_valid_s3 && upd.lose_head && (committed_count != '0)) begin
-      nx.hole_lose[cur_q.hole_head] = 1'b1;
+    // A refusal declares the oldest committed hole not yet declared, also when its frame has
+    // already ended bad. It is marked ahead of any push, which sets the mark of its own slot. A
+    // hole past the FIFO is no head gap yet, so a refusal with every kept hole declared declares
+    // nothing.
+    if (lane_feed_update_valid_s3 && upd.lose_head) begin
+      if ((committed_count != '0) && !cur_q.hole_lose[cur_q.hole_head]) begin
+        nx.hole_lose[cur_q.hole_head] = 1'b1;
+      end else if ((committed_count > HOLE_COUNT_W'(1)) && !cur_q.hole_lose[second_slot]) begin
+        nx.hole_lose[second_slot] = 1'b1;
+      end
     end
     if (lane_feed_update_valid_s3) begin
       if (upd.buffered) begin

@@ -15,6 +15,7 @@ module jfh_arb_lane
     input logic          [NFEEDS-1:0] tab_lane_close_pending,
     input logic          [NFEEDS-1:0] tab_lane_dirty,
     input logic          [NFEEDS-1:0] arb_lane_end_disabled,
+    input logic          [NFEEDS-1:0] arb_lane_disabled,
     input logic                       arb_lane_barrier_set,
 
     input  arrival_t              arb_lane_arrival,
@@ -219,6 +220,7 @@ module jfh_arb_lane
   seq_t [NL-1:0] read_frontier_q;
   logic [NL-1:0] read_drain_epoch_q;
   logic [NL-1:0] read_close_q;
+  logic [NL-1:0] read_disabled_q;
   feed_t [NL-1:0] read_feed_q;
   logic [NL-1:0] read_fresh_q;
 
@@ -244,6 +246,7 @@ module jfh_arb_lane
         read_frontier_q[i] <= frontier_ahead[i];
         read_drain_epoch_q[i] <= gb_arb_drain_epoch[early_feed[i]];
         read_close_q[i] <= tab_lane_close_pending[early_feed[i]];
+        read_disabled_q[i] <= arb_lane_disabled[early_feed[i]];
       end
     end
   end
@@ -253,6 +256,7 @@ module jfh_arb_lane
   logic [NL-1:0][1:0] backoff_q;
   logic [NL-1:0] ready;
   logic [NL-1:0] held;
+  logic [NL-1:0] retry_behind;
   logic [NL-1:0] refused_wait_q;
   logic retry_turn_q;
   logic pick;
@@ -364,14 +368,28 @@ module jfh_arb_lane
         held[i] = older_two[i] || (older_one[i] && !inflight_q[1-i] && !cand_retry[1-i]);
       end
     end
+
+    // Deferred frames of one feed, such as a refused frame and the other line's copy waiting
+    // for the same GAP, are released in arrival order, line A first on a tie, so the first
+    // arrival is the one decided first.
+    always_comb begin
+      for (int i = 0; i < NL; i++) begin
+        retry_behind[i] = cand_retry[i] && cand_valid[1-i] && cand_retry[1-i] &&
+            (cand_hdr[1-i].feed == cand_hdr[i].feed) &&
+            ((i == 1) ? !arrival_before(cand_arrival[1], cand_arrival[0]) :
+            arrival_before(cand_arrival[1], cand_arrival[0]));
+      end
+    end
   end else begin : g_no_order
     assign held = '0;
+    assign retry_behind = '0;
   end
 
   always_comb begin
     for (int i = 0; i < NL; i++) begin
       ready[i] = cand_valid[i] && !inflight_q[i] && (backoff_q[i] == '0) && read_fresh_q[i] &&
-          (read_feed_q[i] == cand_hdr[i].feed) && !tab_lane_dirty[cand_hdr[i].feed] && !held[i];
+          (read_feed_q[i] == cand_hdr[i].feed) && !tab_lane_dirty[cand_hdr[i].feed] && !held[i] &&
+          !retry_behind[i];
     end
     pick = 1'b0;
     if (NL > 1) begin
@@ -450,6 +468,7 @@ module jfh_arb_lane
       .lane_decide_drain_epoch_s1(read_drain_epoch_q[pick]),
       .lane_decide_close_s1(read_close_q[pick]),
       .lane_decide_wait_s1(refused_wait_q[pick]),
+      .lane_decide_disabled_s1(read_disabled_q[pick]),
       .lane_decide_ended_s2(cand_ended[line_s2]),
       .lane_decide_good_s2(cand_good[line_s2]),
       .out_arb_idle(out_arb_idle),

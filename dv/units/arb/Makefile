@@ -17,6 +17,7 @@ TESTS += disable_after_word7 disable_deferred
 TESTS += fill_past_expected quota_reveal stale_report
 TESTS += refused_wait record_stall refused_session
 TESTS += refused_copies disable_refused session_refused loss_stale_tag
+TESTS += refused_two_holes refused_under_fill
 PROOF_TESTS := in_order straddle dr3 fill heartbeat reset
 TB := $(CURDIR)/jfh_arb_tb_pkg.sv $(CURDIR)/jfh_arb_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)

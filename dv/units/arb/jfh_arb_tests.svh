@@ -1742,6 +1742,90 @@ task automatic test_loss_stale_tag();
   end
 endtask
 
+// Holes [1002,1004) and [1006,1008) are open when both copies of [1010,1012) are refused,
+// line B's offset cycles after line A's. The first refusal declares the head hole lost and the
+// second the next one, so both give GAP records and the feed goes on in order.
+task automatic refused_two_holes(int offset);
+  jfh_arb_frame first;
+  enable_feed(0, 0);
+  gap_log_first[0].delete();
+  gap_log_end[0].delete();
+  send_new(LINE_A, 0, 1000, 2);
+  send_new(LINE_A, 0, 1004, 2);
+  send_new(LINE_A, 0, 1008, 2);
+  wait_rx();
+  refuse_feed[0] = 1'b1;
+  first = make_frame(LINE_A, 0, 1010, 2);
+  send(first);
+  send(copy_frame(first, LINE_B), offset);
+  recover_marked(0, 400);
+  refuse_feed[0] = 1'b0;
+  send_new(LINE_A, 0, 1010, 2);
+  settle();
+  expect_delivered(0, 1012, $sformatf("two holes, offset %0d", offset));
+  expect_gaps(0, '{1002, 1006}, '{1004, 1008}, $sformatf("two holes, offset %0d", offset));
+  seen_overflows[LINE_A] = 0;
+  seen_overflows[LINE_B] = 0;
+endtask
+
+task automatic test_refused_two_holes();
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  for (int offset = 0; offset <= 3; offset++) refused_two_holes(offset);
+  checkpoint("refused two holes");
+endtask
+
+// Hole [1002,1003) is open behind the buffered [1003,1004), and every reservation of the feed
+// is refused. Line A's [1004,1005) is refused and declares that hole lost. A long response for
+// the hole is then decided, and line A's [1005,1006), which would reveal [1004,1005), is
+// refused while that fill has not ended, so it opens no hole. The response ends bad, the
+// declared hole goes out as a GAP, and a later frame reveals [1004,1006), which recovery fills.
+task automatic test_refused_under_fill();
+  jfh_arb_frame fill;
+  jfh_arb_frame refused;
+  check_decisions  = 1'b0;
+  ct_ready_percent = 100;
+  enable_feed(0, 0);
+  gap_log_first[0].delete();
+  gap_log_end[0].delete();
+  send_new(LINE_A, 0, 1000, 2);
+  send_new(LINE_A, 0, 1003, 1);
+  wait_rx();
+  refuse_feed[0] = 1'b1;
+  send_new(LINE_A, 0, 1004, 1);
+  wait_rx();
+  if (!arb_feed_view[0].hole_lose) fail("the refusal did not declare the hole [1002,1003)");
+  fill = sized_frame(REC_LINE, 0, 1002, 1, 1400);
+  fill.fcs_error = 1'b1;
+  send(fill);
+  wait_decided(fill);
+  refused = make_frame(LINE_A, 0, 1005, 1);
+  send(refused);
+  wait_decided(refused);
+  if (fill.ended) fail("the fill ended before the second refusal was decided");
+  wait_ended(fill);
+  tick(4);
+  if (!arb_feed_view[0].hole_valid || arb_feed_view[0].hole_end != 1003 ||
+      arb_feed_view[0].expected != 1004) begin
+    fail($sformatf("after the aborted fill hole %0d H=%0d N=%0d, expected [1002,1003) and 1004",
+                   arb_feed_view[0].hole_valid, arb_feed_view[0].hole_end,
+                   arb_feed_view[0].expected));
+  end
+  recover_marked(0, 400);
+  refuse_feed[0] = 1'b0;
+  send_new(LINE_A, 0, 1006, 1);
+  wait_rx();
+  send_new(REC_LINE, 0, 1004, 2);
+  settle();
+  expect_delivered(0, 1007, "refusal under a fill");
+  expect_gaps(0, '{1002}, '{1003}, "refusal under a fill");
+  if (seen_overflows[LINE_A] != 2) begin
+    fail($sformatf("%0d overflows for the two refused frames", seen_overflows[LINE_A]));
+  end
+  seen_overflows[LINE_A] = 0;
+  checkpoint("refusal under a fill");
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
     "end_race": test_end_race();
@@ -1766,6 +1850,8 @@ task automatic run_decide_test(string name);
     "disable_refused": test_disable_refused();
     "session_refused": test_session_refused();
     "loss_stale_tag": test_loss_stale_tag();
+    "refused_two_holes": test_refused_two_holes();
+    "refused_under_fill": test_refused_under_fill();
     default: fail({"unknown test ", name});
   endcase
 endtask
