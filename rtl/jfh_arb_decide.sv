@@ -92,6 +92,8 @@ module jfh_arb_decide
     logic start_gt_one;
     logic refused_wait;
     logic wait_disabled;
+    logic feed_disabled;
+    logic holes_declared;
   } compare_t;
 
   typedef struct packed {
@@ -198,6 +200,11 @@ module jfh_arb_decide
     cmp.start_gt_one = seq_before(SEQ_ONE, lane_decide_hdr_s1.seq);
     cmp.refused_wait = lane_decide_wait_s1;
     cmp.wait_disabled = lane_decide_wait_s1 && lane_decide_disabled_s1;
+    cmp.feed_disabled = lane_decide_disabled_s1;
+    // every kept hole declared lost by a refusal, with no fill in flight and none past the FIFO
+    cmp.holes_declared = !st.overflow && !st.head.valid && (st.hole_count != '0) &&
+        st.hole_lose[st.hole_head] &&
+        ((st.hole_count == HOLE_COUNT_W'(1)) || st.hole_lose[HOLE_PTR_W'(st.hole_head + 1'b1)]);
   end
 
   assign val.hdr = lane_decide_hdr_s1;
@@ -318,8 +325,16 @@ module jfh_arb_decide
           klass = CLASS_DEFER;
         end
       end
+      // A frame at N behind holes that refusals have declared lost is in order once those
+      // declarations apply, so it waits for them instead of taking the buffer when it would then
+      // be cut through. It waits only for an enabled feed, as a disabled one declares nothing.
       CLASS_APPEND: begin
         if (cmp_s2_q.tail_held) begin
+          klass = CLASS_DEFER;
+        end else if (cmp_s2_q.holes_declared && cmp_s2_q.start_ge_expected &&
+                     !cmp_s2_q.start_gt_expected && cmp_s2_q.backlog_zero && out_arb_idle &&
+                     !lane_decide_cut_busy && !cmp_s2_q.feed_disabled &&
+                     !(lane_decide_ended_s2 && !lane_decide_good_s2)) begin
           klass = CLASS_DEFER;
         end
       end
