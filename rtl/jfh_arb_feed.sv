@@ -356,8 +356,9 @@ module jfh_arb_feed
           end
         end else begin
           if (upd.push_hole) begin
-            // once a hole is missing from the FIFO, later holes would jump it
-            if ((nx.hole_count == HOLE_COUNT_W'(HOLE_DEPTH)) || nx.overflow) begin
+            // Once a hole is missing from the FIFO, later holes would jump it. A refused frame
+            // opens its hole only when no hole past the FIFO is left to jump.
+            if (((nx.hole_count == HOLE_COUNT_W'(HOLE_DEPTH)) || nx.overflow) && !upd.lose) begin
               nx.overflow = 1'b1;
               nx.tail.pushed = 1'b0;
               nx.tail.unlisted = !upd.ended;
