@@ -126,14 +126,17 @@ nothing, because such a hole is no head gap until the drain reports it.
 
 A refused append that starts after N, or a refused heartbeat, also pushes
 hole [N, s) with its ``lose`` mark set, moves N to s, and an append holds the
-tail lock until its END as it would have. This push is made only while
-``hole_overflow`` is clear, the head lock is free, and the hole FIFO is empty
-or holds one hole whose ``lose`` mark an earlier refusal has set, as the mark
-and the lock are read in the decision's table read. A fill in flight keeps
-the push out, because the hole it fills counts as open until its END. No
-buffered frame or marker ends such a hole, and it reaches the drain only as
-an explicit range: its own ``CLOSE_LOSS``, or one of the two ranges of a
-``CLOSE_EPOCH`` or ``CLOSE_DISABLE``. A refused session change holds both
+tail lock until its END as it would have. This push is made only while no
+hole past the FIFO waits to be reported (``unkept`` is zero), the head lock is
+free, and the hole FIFO is empty or holds one hole whose ``lose`` mark an
+earlier refusal has set, as the mark and the lock are read in the decision's
+table read. A fill in flight keeps the push out, because the hole it fills
+counts as open until its END. The hole goes into the FIFO also while
+``hole_overflow`` is set. F then reaches its start only with D, the
+declaration is taken once the frontier lies in it, and the drain reports no
+hole while it is in the FIFO. No buffered frame or marker ends such a hole,
+and it reaches the drain only as an explicit range: its own ``CLOSE_LOSS``,
+or one of the two ranges of a ``CLOSE_EPOCH`` or ``CLOSE_DISABLE``. A refused session change holds both
 locks until its END like a buffered one, with its range taken as [s, s), so
 at its END good the session changes, N becomes s and the hole [1, s) opens
 with its ``lose`` mark set. ``gb_rec_pressure`` pulses for every refusal, and
@@ -148,7 +151,16 @@ is set, so it is decided again once the hole's GAP has been handed to
 second time. When the feed's enable is cleared while a candidate is marked,
 the candidate is deferred until its END and then dropped and counted as an
 overflow. ``jfh_recover`` declares nothing for a disabled feed, so the hole's
-GAP comes from the disable's close, which waits for that decision. The line
+GAP comes from the disable's close, which waits for that decision.
+
+A frame that starts at N while every kept hole carries a ``lose`` mark, with
+no hole past the FIFO, no fill in flight, the backlog zero and the output
+idle, is in order once those declarations apply. It is deferred instead of
+being buffered as an append, and is decided again after the losses, when
+the wait for the GAP records above applies to it. This is how the other
+line's copy of a waiting refused frame, or a frame after a refused session
+change, waits for the same records. The feed must be enabled, because a
+disabled feed declares nothing. The line
 buffer steers its next table read as if every decision that was not deferred
 at stage 2 had completed, because ``gb_arb_rsv_ok`` arrives too late for that
 path, and a held candidate is read again during its backoff. Every granted
