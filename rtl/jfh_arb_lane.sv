@@ -564,7 +564,10 @@ module jfh_arb_lane
   // frame ends, with the lock holder's end marked
   always_comb begin
     for (int i = 0; i < NL; i++) begin
-      lane_tab_read_valid[i] = read_fresh_q[i] && !inflight_q[i] && (backoff_q[i] == '0);
+      // a candidate held behind the other line's older retry cannot fire, so it must not hold
+      // off the loss that both may wait for
+      lane_tab_read_valid[i] = read_fresh_q[i] && !inflight_q[i] && (backoff_q[i] == '0) &&
+          !retry_behind[i];
       lane_tab_read_feed[i] = read_feed_q[i];
       // a held frame has started before, so its end never comes with a new header
       lane_tab_end_valid[i] = holder_q[i] && rx_arb_word_valid[i] && rx_arb_word[i].last;

@@ -191,12 +191,13 @@ module jfh_arb_chk
         arb_gb_wr_hdr_valid[l] |-> arb_gb_wr_hdr[l].pages != '0);
 
     // a hole to be lost at once has no buffered frame or marker at its end, so it opens only
-    // behind no hole or behind a head hole that a refusal has already marked lost
+    // behind no hole or behind a head hole that a refusal has already marked lost, and with no
+    // hole past the FIFO left to report
     lose_hole_behind_lost :
     assert property (@(posedge clk) disable iff (!rst_n)
         update_valid_s3[l] && update_s3[l].lose && update_s3[l].push_hole &&
         !update_s3[l].session_change |->
-        !state[update_feed_s3[l]].overflow && ((state[update_feed_s3[l]].hole_count == '0) ||
+        (state[update_feed_s3[l]].unkept == '0) && ((state[update_feed_s3[l]].hole_count == '0) ||
         ((state[update_feed_s3[l]].hole_count == HOLE_COUNT_W'(1)) &&
          state[update_feed_s3[l]].hole_lose[state[update_feed_s3[l]].hole_head])));
 
