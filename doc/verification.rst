@@ -1202,6 +1202,24 @@ refused_session      a refused frame [1,3) of a newer session with nothing buffe
                      and its copy on line B 20 cycles later, ahead of the session's
                      next frames; [1,3) is delivered with no GAP, and no frame of
                      the new session goes out before the SES
+refused_copies       hole [s, s+2) open when both copies of [s+6, s+8) are refused
+                     0 to 6 cycles apart; the first refusal declares the hole, the
+                     second copy reveals [s+4, s+6), and both give GAP records
+disable_refused      a disable 0 to 4 cycles after a refused frame's END, alone
+                     and after two refused copies; every hole gives its GAP in
+                     sequence order and the feed ends idle
+session_refused      a refused session change, as a frame and as a heartbeat with
+                     an old hole open, still changes the session at its END good;
+                     the old holes go out as GAP records, then SES, then [1, s)
+loss_stale_tag       a declaration tagged before a response's END good reaches only
+                     what is left of the first hole, or is dropped, and never
+                     pops the second hole
+refused_two_holes    two holes open when both copies of a frame are refused 0 to 3
+                     cycles apart; the first refusal declares the head hole and
+                     the second the next one, so both give GAP records
+refused_under_fill   a refused frame that would reveal a hole while a response
+                     for the declared head hole is in flight opens no hole; the
+                     response ends bad and only the head hole's GAP goes out
 stale_report         the drain's report of a hole past the FIFO arrives 1 to 16
                      cycles after the first of two back-to-back responses for it;
                      F never passes the head hole and both responses fill it
