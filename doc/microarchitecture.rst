@@ -144,7 +144,10 @@ with its ``lose`` mark set. ``gb_rec_pressure`` pulses for every refusal, and
 
 When a refused append that pushes its hole was decided with the feed's
 backlog zero and the pair's output idle, the lane defers it instead of
-dropping it, counts no overflow, and marks its line's candidate. A marked
+dropping it, counts no overflow, and marks its line's candidate. The backlog
+here leaves out buffered frames that have ended bad and not yet retired (the
+entry's ``aborted`` count), because they leave no record, so the other
+line's good copy of an aborted frame is held like the first arrival. A marked
 candidate is deferred again while its start lies after F or ``loss_unsent``
 is set, so it is decided again once the hole's GAP has been handed to
 ``jfh_out``, normally in order. A marked candidate is never held back a

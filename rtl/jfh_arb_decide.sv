@@ -79,6 +79,7 @@ module jfh_arb_decide
     logic end_le_tail_saved;
     logic fill_other;
     logic backlog_zero;
+    logic backlog_live_zero;
     logic loss_unsent;
     logic drain_current;
     logic close_pending;
@@ -184,6 +185,8 @@ module jfh_arb_decide
     cmp.end_le_tail_saved = seq_at_or_before(last_end, st.tail.saved_expected);
     cmp.fill_other = (st.fill_pending != '0) && (st.fill_lane != LANE_W'(LANE));
     cmp.backlog_zero = st.backlog == '0;
+    // frames that ended bad leave no record, so only the others count for a refused frame's wait
+    cmp.backlog_live_zero = st.backlog <= st.aborted;
     cmp.loss_unsent = st.loss_unsent;
     cmp.drain_current = lane_decide_drain_epoch_s1 == st.epoch;
     cmp.close_pending = lane_decide_close_s1;
@@ -333,7 +336,7 @@ module jfh_arb_decide
         if (cmp_s2_q.tail_held) begin
           klass = CLASS_DEFER;
         end else if (cmp_s2_q.holes_declared && cmp_s2_q.start_ge_expected &&
-                     !cmp_s2_q.start_gt_expected && cmp_s2_q.backlog_zero && out_arb_idle &&
+                     !cmp_s2_q.start_gt_expected && cmp_s2_q.backlog_live_zero && out_arb_idle &&
                      !lane_decide_cut_busy && !cmp_s2_q.feed_disabled &&
                      !(lane_decide_ended_s2 && !lane_decide_good_s2)) begin
           klass = CLASS_DEFER;
@@ -433,7 +436,7 @@ module jfh_arb_decide
       cut_s3_q <= cut;
       rsv_s3_q <= buffer_decision;
       trim_s3_q <= record_wait ? '0 : trim;
-      idle_s3_q <= cmp_s2_q.backlog_zero && out_arb_idle && !lane_decide_cut_busy;
+      idle_s3_q <= cmp_s2_q.backlog_live_zero && out_arb_idle && !lane_decide_cut_busy;
       abandon_s3_q <= wait_abandon;
       new_fill_s3_q <= new_fill;
       cmp_s3_q <= cmp_s2_q;

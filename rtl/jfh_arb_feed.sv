@@ -81,6 +81,7 @@ module jfh_arb_feed
   logic [HOLE_PTR_W-1:0] slot;
   logic [HOLE_COUNT_W-1:0] committed_count;
   jfh_arb_update_t upd;
+  logic [1:0] aborted_add;
   logic head_end;
   logic head_good;
   logic tail_end;
@@ -183,6 +184,7 @@ module jfh_arb_feed
   always_comb begin
     nx = cur_q;
     evt = '0;
+    aborted_add = '0;
     epoch_set = 1'b0;
     epoch_unbuffered_set = 1'b0;
     disable_set = 1'b0;
@@ -204,6 +206,10 @@ module jfh_arb_feed
         end
       end else begin
         nx.fill = cur_q.head.saved_fill;
+        // a fill alone, as a frame that holds both locks is counted at the tail
+        if (!(tail_end && cur_q.tail.valid && (cur_q.tail.line == cur_q.head.line))) begin
+          aborted_add = aborted_add + 1'b1;
+        end
       end
       nx.head = '0;
     end
@@ -266,6 +272,15 @@ module jfh_arb_feed
         end
       end
       nx.tail = '0;
+    end
+
+    // buffered frames that ended bad and have not retired, which the idle test of a refused
+    // frame leaves out because they leave no record
+    if (tail_end && !tail_good && !cur_q.tail.cut && !cur_q.tail.refused) begin
+      aborted_add = aborted_add + 1'b1;
+    end
+    if (lane_feed_update_valid_s3 && upd.buffered && upd.ended && !upd.good) begin
+      aborted_add = aborted_add + 1'b1;
     end
 
     // decision write
@@ -437,6 +452,9 @@ module jfh_arb_feed
 
     // backlog and fill ownership
     nx.backlog = nx.backlog - BACKLOG_W'(gb_feed_drained) - BACKLOG_W'(gb_feed_retire_bad);
+    nx.aborted = nx.aborted + BACKLOG_W'(aborted_add);
+    nx.aborted = (nx.aborted > BACKLOG_W'(gb_feed_retire_bad)) ?
+        nx.aborted - BACKLOG_W'(gb_feed_retire_bad) : '0;
     nx.fill_pending = nx.fill_pending - $bits(nx.fill_pending)'(gb_feed_retire_fill);
     nx.fill_owned = nx.fill_pending != '0;
     // holes past the FIFO that the drain never reported were passed by fills, so they count as

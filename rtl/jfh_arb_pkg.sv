@@ -71,6 +71,7 @@ package jfh_arb_pkg;
     logic [LANE_W-1:0] fill_lane;
     logic [HDRQ_W+LINE_W:0] fill_pending;
     logic [BACKLOG_W-1:0] backlog;
+    logic [BACKLOG_W-1:0] aborted;
     logic loss_unsent;
     logic closed;
     logic [1:0] progress_valid;
