@@ -1423,6 +1423,12 @@ task automatic test_record_stall();
   if (stream_gaps[0] != 0) fail("a GAP record left the stalled output");
   refuse_feed[0] = 1'b0;
   out_hold[0] = 1'b0;
+  // the holes that the refusals opened and declared go out before the last frame reveals the
+  // rest, so that frame's hole is kept
+  for (int t = 0; t < 4000 && arb_feed_view[0].hole_valid; t++) begin
+    tick();
+    declare_head_gap(0);
+  end
   send_new(LINE_A, 0, s0, 2);
   for (int t = 0; t < 20000 && !(rx_idle() && buffer_idle()); t++) begin
     tick();
@@ -1775,10 +1781,10 @@ task automatic test_refused_two_holes();
   checkpoint("refused two holes");
 endtask
 
-// Hole [1002,1003) is open behind the buffered [1003,1004), and every reservation of the feed
-// is refused. Line A's [1004,1005) is refused and declares that hole lost. A long response for
-// the hole is then decided, and line A's [1005,1006), which would reveal [1004,1005), is
-// refused while that fill has not ended, so it opens no hole. The response ends bad, the
+// Hole [1002,1003) is open behind the buffered [1003,1004). Line A's [1004,1005) is refused and
+// declares that hole lost. A long response for the hole is then granted, and line A's
+// [1005,1006), which would reveal [1004,1005), is refused while that fill has not ended, so it
+// opens no hole. The response ends bad, the
 // declared hole goes out as a GAP, and a later frame reveals [1004,1006), which recovery fills.
 task automatic test_refused_under_fill();
   jfh_arb_frame fill;
@@ -1795,13 +1801,17 @@ task automatic test_refused_under_fill();
   send_new(LINE_A, 0, 1004, 1);
   wait_rx();
   if (!arb_feed_view[0].hole_lose) fail("the refusal did not declare the hole [1002,1003)");
+  refuse_feed[0] = 1'b0;
   fill = sized_frame(REC_LINE, 0, 1002, 1, 1400);
   fill.fcs_error = 1'b1;
   send(fill);
-  wait_decided(fill);
+  for (int t = 0; t < 200 && !arb_feed_view[0].head_locked; t++) tick();
+  if (!arb_feed_view[0].head_locked) fail("the response for [1002,1003) holds no head lock");
+  refuse_feed[0] = 1'b1;
   refused = make_frame(LINE_A, 0, 1005, 1);
   send(refused);
   wait_decided(refused);
+  tick(8);
   if (fill.ended) fail("the fill ended before the second refusal was decided");
   wait_ended(fill);
   tick(4);
