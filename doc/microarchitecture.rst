@@ -115,24 +115,58 @@ When a lane decides to buffer a frame or a marker it raises
 can need, ``ceil(rows / PAGE_ROWS)`` where
 ``rows = ceil((16 + ceil((area_len + 6) / 8) * 8) / 32)`` for a frame and 1
 for a marker. ``gb_arb_rsv_ok[lane]`` answers in the next cycle. A refusal
-means the frame is dropped and counted as an overflow of its line, and
-``jfh_gapbuf`` raises ``gb_rec_pressure`` for the feed. A refused append that
-starts after N, or a refused heartbeat, still writes the feed table: it pushes
+means the frame is dropped and counted as an overflow of its line. Every
+refusal writes the feed table in its third stage, so it holds back later
+decisions of the feed like any decision that writes. It sets the ``lose``
+mark of the oldest committed hole whose mark is still clear, also when its
+frame has already ended bad: the head hole, or the second hole when an
+earlier refusal has marked the head hole. When both kept holes are marked,
+or the oldest hole not yet declared lies past the FIFO, the refusal marks
+nothing, because such a hole is no head gap until the drain reports it.
+
+A refused append that starts after N, or a refused heartbeat, also pushes
 hole [N, s) with its ``lose`` mark set, moves N to s, and an append holds the
-tail lock until its END as it would have. The write is made only while the
-hole FIFO is empty and ``hole_overflow`` is clear, so the hole is the head
-hole when it commits. No buffered frame or marker ends such a hole, and it
-reaches the drain only as an explicit range: its own ``CLOSE_LOSS``, or the
-head hole of a ``CLOSE_EPOCH``. When such a refused append was decided with
-the feed's backlog zero and the pair's output idle, the lane defers it
-instead of dropping it, counts no overflow, and marks its line's candidate.
-A marked candidate is deferred again while its start lies after F or
-``loss_unsent`` is set, so it is decided again once the hole's GAP has been
-handed to ``jfh_out``, normally in order. A marked candidate is never held
-back a second time. The line buffer steers its next table read as if every
-decision that was not deferred at stage 2 had completed, because
-``gb_arb_rsv_ok`` arrives too late for that path, and a held candidate is
-read again during its backoff. Every granted
+tail lock until its END as it would have. This push is made only while no
+hole past the FIFO waits to be reported (``unkept`` is zero), the head lock is
+free, and the hole FIFO is empty or holds one hole whose ``lose`` mark an
+earlier refusal has set, as the mark and the lock are read in the decision's
+table read. A fill in flight keeps the push out, because the hole it fills
+counts as open until its END. The hole goes into the FIFO also while
+``hole_overflow`` is set. F then reaches its start only with D, the
+declaration is taken once the frontier lies in it, and the drain reports no
+hole while it is in the FIFO. No buffered frame or marker ends such a hole,
+and it reaches the drain only as an explicit range: its own ``CLOSE_LOSS``,
+or one of the two ranges of a ``CLOSE_EPOCH`` or ``CLOSE_DISABLE``. A refused session change holds both
+locks until its END like a buffered one, with its range taken as [s, s), so
+at its END good the session changes, N becomes s and the hole [1, s) opens
+with its ``lose`` mark set. ``gb_rec_pressure`` pulses for every refusal, and
+``jfh_recover`` does not use it.
+
+When a refused append that pushes its hole was decided with the feed's
+backlog zero and the pair's output idle, the lane defers it instead of
+dropping it, counts no overflow, and marks its line's candidate. The backlog
+here leaves out buffered frames that have ended bad and not yet retired (the
+entry's ``aborted`` count), because they leave no record, so the other
+line's good copy of an aborted frame is held like the first arrival. A marked
+candidate is deferred again while its start lies after F or ``loss_unsent``
+is set, so it is decided again once the hole's GAP has been handed to
+``jfh_out``, normally in order. A marked candidate is never held back a
+second time. When the feed's enable is cleared while a candidate is marked,
+the candidate is deferred until its END and then dropped and counted as an
+overflow. ``jfh_recover`` declares nothing for a disabled feed, so the hole's
+GAP comes from the disable's close, which waits for that decision.
+
+A frame that starts at N while every kept hole carries a ``lose`` mark, with
+no hole past the FIFO, no fill in flight, the backlog zero and the output
+idle, is in order once those declarations apply. It is deferred instead of
+being buffered as an append, and is decided again after the losses, when
+the wait for the GAP records above applies to it. This is how the other
+line's copy of a waiting refused frame, or a frame after a refused session
+change, waits for the same records. The feed must be enabled, because a
+disabled feed declares nothing. The line
+buffer steers its next table read as if every decision that was not deferred
+at stage 2 had completed, because ``gb_arb_rsv_ok`` arrives too late for that
+path, and a held candidate is read again during its backoff. Every granted
 reservation is followed, in order, by the frame on the lane's write port
 carrying the same page count in ``pages``. ``jfh_gapbuf`` returns the unused
 part of a reservation when the frame retires.
@@ -202,7 +236,12 @@ cycle. A ``CLOSE_LOSS`` event leaves a register in the cycle after
 ``jfh_arb`` has applied the loss to the feed table, and ``jfh_arb`` treats
 the feed as having a loss pending from that cycle on. ``CLOSE_EPOCH`` and
 ``CLOSE_DISABLE`` are sent in the cycle they are granted, which is never a
-cycle with a ``CLOSE_LOSS`` on the channel.
+cycle with a ``CLOSE_LOSS`` on the channel, and only once the feed has no loss
+pending, from a registered copy of ``gb_arb_loss_pending``. Both carry the
+first two committed holes of the FIFO, captured in the cycle the close became
+pending, as [first, last_end) from F to the first hole's end and
+[next_first, next_last_end) for the second hole. A range is empty when there
+is no such hole.
 
 =================  ========================================================
 kind               effect in the drain
@@ -213,19 +252,22 @@ kind               effect in the drain
                    ``gb_arb_loss_pending`` is high from the event until the
                    GAP has been handed to ``jfh_out``, and ``jfh_arb`` sends
                    no other ``CLOSE_LOSS`` for the feed meanwhile.
-``CLOSE_EPOCH``    the feed's session changed. [first, last_end) is the old
-                   epoch's committed head hole, from F to H, and is handled
-                   like a ``CLOSE_LOSS`` range when no loss is pending. It
-                   is empty when the old epoch had no committed hole. The
-                   old epoch's data drains, every discontinuity in it
+``CLOSE_EPOCH``    the feed's session changed. Its two ranges are the old
+                   epoch's kept holes, each handled like a ``CLOSE_LOSS``
+                   range, the second once the first has gone out. The old
+                   epoch's data drains, every other discontinuity in it
                    becomes a GAP, then SES with ``session`` goes out, and D
-                   becomes 1 in the new epoch.
-``CLOSE_DISABLE``  the feed was disabled. Its lists drain and every
-                   discontinuity becomes a GAP until both lists are empty.
-                   ``jfh_arb`` sends it once no decision of the feed is in
-                   flight, both locks are free and every frame it decided
-                   into the buffer has retired, so a frame that ended good
-                   is on its list before the close.
+                   becomes 1 in the new epoch. ``joined`` is set when the
+                   change was refused and every append of the old epoch
+                   has joined its list.
+``CLOSE_DISABLE``  the feed was disabled. Its two ranges are handled as in
+                   ``CLOSE_EPOCH``. Its lists drain and every other
+                   discontinuity becomes a GAP until both lists are empty
+                   and no range is left. ``jfh_arb`` sends it once no
+                   decision of the feed is in flight, both locks are free,
+                   no session change's close is pending and every frame it
+                   decided into the buffer has retired, so a frame that
+                   ended good is on its list before the close.
 =================  ========================================================
 
 A list head is ready when it starts at or before D. When both heads are
@@ -258,9 +300,9 @@ saved, so an aborted frame never appears in the view. ``frontier`` is
 F = max(F_fill, D) in serial order when D is of the current epoch, else
 F_fill. ``hole_valid`` and ``hole_end`` describe the first hole of the FIFO,
 and the head gap is [frontier, hole_end) while ``hole_valid`` is high.
-``hole_lose`` is set when that hole was opened by a refused frame, and
-``jfh_recover`` then declares the head gap lost at once, as it does on
-``gb_rec_pressure``.
+``hole_lose`` is set when that hole was opened by a refused frame or a
+refusal has marked it, and ``jfh_recover`` then declares the head gap lost at
+once.
 ``arb_rec_hole_evt`` reports, per feed and cycle, the committed life of
 holes: ``opened`` at the END good of the frame that reveals a hole, whether
 the hole fits in the FIFO or not (a hole that ``gb_arb_hole`` reports later
@@ -279,16 +321,19 @@ is closed only after the locks have been free for a cycle, so it never counts
 these holes as dropped. A fill that passes some of them and stops short of
 gap_hi leaves them counted, because ``jfh_arb`` keeps their number and not
 their ranges, and a disable or session change before the backlog drains then
-reports them as ``dropped``. A hole removed by a
-loss that ``jfh_recover`` declared is reported by neither, because
-``jfh_recover`` counts it when ``arb_rec_loss_ready`` takes the declaration.
+reports them as ``dropped``. A hole removed by a loss that ``jfh_recover``
+declared is also counted in ``dropped``, in the cycle after ``jfh_arb``
+applied the declaration, so a declaration that ``jfh_arb`` drops as stale is
+never counted in ``LOST``.
 
 ``jfh_recover`` declares a gap lost with ``rec_arb_loss_valid`` and
 ``rec_arb_loss`` (``jfh_loss_t``: the feed, and the epoch and frontier that
-the view showed for it in the cycle of the pick, one cycle before the offer,
-so that the view's frontier does not reach ``jfh_arb``'s loss compares in the
-cycle it is formed). The declaration is offered again every cycle while
-the view shows the same head hole with the head lock free, and it may move to
+the view showed for it in the cycle of the pick). Both leave registers in the
+cycle after the pick, so no path from the view reaches ``jfh_arb``'s loss
+compares, and the offer is not checked again against the view of its own
+cycle. A gap stays in its loss phase until the view no longer shows it, so
+the declaration is picked again every cycle while the view shows the same
+head hole with the head lock free, with a fresh tag, and it may move to
 another feed or drop without being taken. ``rec_tx_valid`` may also drop before
 ``tx_rec_ready`` takes it, when the feed's gap has moved on, which is how a
 session change cancels a queued request. The request fields stay fixed while
@@ -314,22 +359,31 @@ with nothing buffered behind it (a hole opened by a refused frame, or a
 session change whose frame was not buffered) is kept ahead of later data only
 by its place in the drain, which a cut-through frame would overtake. An
 in-order decision that would be buffered goes to the buffer as usual and
-drains after the record. A declaration that does not
-apply is taken and dropped, with no close event. A later recovery frame for
+drains after the record. A declaration that does not apply is taken and
+dropped, with no close event. Because the tag is a cycle older than the
+state it meets, a fill that ends good in between and closes the hole, or a
+session change, makes the declaration miss, and a fill that ends good short
+of H leaves the rest [F, H) to it. A later recovery frame for
 a range declared lost is a duplicate.
 
-At a session change ``jfh_arb`` sends ``CLOSE_EPOCH``. Every hole of the old
-epoch other than the head hole ends at the start of a buffered frame or marker
-of that epoch, so the drain turns each of them into a GAP record before the
-SES record, and the new epoch's holes are never part of that close. The head
-hole travels with the close as a loss range, so its GAP goes out as soon as D
-reaches F. The others wait for the frames behind them.
+At a session change ``jfh_arb`` sends ``CLOSE_EPOCH``. The two kept holes of
+the old epoch travel with the close as loss ranges, because a hole that a
+refused frame revealed has no buffered frame behind it. Every hole past the
+FIFO ends at the start of a buffered frame or marker of that epoch, so the
+drain turns each of them into a GAP record before the SES record, and the new
+epoch's holes are never part of that close. A disable sends ``CLOSE_DISABLE``
+with the kept holes in the same way.
 
 The close is sent at the END good of the frame that changed the session,
 when an older append of the feed can still be in the pair's buffer engine.
 The drain therefore acts on the close only after the new epoch's first
 append has joined the buffered list. Appends join in decision order, so
-every append of the old epoch is on the list by then.
+every append of the old epoch is on the list by then. A refused session
+change has no append of its own, so ``jfh_arb`` counts the appends that had
+not joined at its END and grants the close only once as many have retired,
+with ``joined`` set. Until the SES record has been handed over and D's epoch
+is the feed's, an in-order decision that would be cut through is deferred,
+as behind a loss with ``loss_unsent``.
 
 Line buffers
 ------------
@@ -469,9 +523,12 @@ a lock, and its copy on the other line is normally the one that wins. The
 frames queued behind it keep their places, so a header that waits behind its
 own line's deferral, a fetch or a hazard is still decided before a later
 header of the other line. Among the candidates that are not held, a fresh
-frame goes ahead of a deferred one, and two deferred frames take turns. The
-hold is decoded from flops (the counts, the undecided counts and the
-candidate's entry) and from line A's ingress header valid, which stands in
+frame goes ahead of a deferred one, and two deferred frames take turns,
+except that two deferred frames of the same feed go in arrival order, line A
+first on equal stamps. A refused frame and the other line's copy that both
+wait for one GAP are therefore decided in the order they arrived, and the
+first arrival wins. The hold is decoded from flops (the counts, the
+undecided counts and the candidate's entry) and from line A's ingress header valid, which stands in
 for its admission, so it adds no compare to the pick.
 
 Only one lane may fire a decision on a feed in a cycle. Pair lanes keep a

@@ -19,6 +19,7 @@ module jfh_arb_decide
     input logic           lane_decide_drain_epoch_s1,
     input logic           lane_decide_close_s1,
     input logic           lane_decide_wait_s1,
+    input logic           lane_decide_disabled_s1,
 
     // decision stage
     input  logic         lane_decide_ended_s2,
@@ -78,6 +79,7 @@ module jfh_arb_decide
     logic end_le_tail_saved;
     logic fill_other;
     logic backlog_zero;
+    logic backlog_live_zero;
     logic loss_unsent;
     logic drain_current;
     logic close_pending;
@@ -90,6 +92,9 @@ module jfh_arb_decide
     logic hole_room;
     logic start_gt_one;
     logic refused_wait;
+    logic wait_disabled;
+    logic feed_disabled;
+    logic holes_declared;
   } compare_t;
 
   typedef struct packed {
@@ -133,6 +138,7 @@ module jfh_arb_decide
   logic would_cut;
   logic record_open;
   logic record_wait;
+  logic wait_abandon;
 
   logic valid_s3_q;
   logic line_s3_q;
@@ -144,6 +150,7 @@ module jfh_arb_decide
   seq_t new_fill_s3_q;
   logic [RSV_W-1:0] pages_s3_q;
   logic idle_s3_q;
+  logic abandon_s3_q;
 
   // state seen by the compare stage
   assign st = lane_decide_state_s1;
@@ -178,6 +185,8 @@ module jfh_arb_decide
     cmp.end_le_tail_saved = seq_at_or_before(last_end, st.tail.saved_expected);
     cmp.fill_other = (st.fill_pending != '0) && (st.fill_lane != LANE_W'(LANE));
     cmp.backlog_zero = st.backlog == '0;
+    // frames that ended bad leave no record, so only the others count for a refused frame's wait
+    cmp.backlog_live_zero = st.backlog <= st.aborted;
     cmp.loss_unsent = st.loss_unsent;
     cmp.drain_current = lane_decide_drain_epoch_s1 == st.epoch;
     cmp.close_pending = lane_decide_close_s1;
@@ -187,9 +196,19 @@ module jfh_arb_decide
     cmp.end_gt_next = seq_before(st.holes[eff_next].first, last_end);
     cmp.end_ge_next_hole = seq_at_or_before(st.holes[eff_next].last_end, last_end);
     cmp.overflow = st.overflow;
-    cmp.hole_room = (st.hole_count == '0) && !st.overflow;
+    // A head gap that an earlier refusal declared lost no longer counts as open, a hole whose
+    // fill has not ended still does. Once every hole past the FIFO has been reported, the hole
+    // goes into the FIFO even while later holes are not kept.
+    cmp.hole_room = (st.unkept == '0) && !st.head.valid && ((st.hole_count == '0) ||
+        ((st.hole_count == HOLE_COUNT_W'(1)) && st.hole_lose[st.hole_head]));
     cmp.start_gt_one = seq_before(SEQ_ONE, lane_decide_hdr_s1.seq);
     cmp.refused_wait = lane_decide_wait_s1;
+    cmp.wait_disabled = lane_decide_wait_s1 && lane_decide_disabled_s1;
+    cmp.feed_disabled = lane_decide_disabled_s1;
+    // every kept hole declared lost by a refusal, with no fill in flight and none past the FIFO
+    cmp.holes_declared = !st.overflow && !st.head.valid && (st.hole_count != '0) &&
+        st.hole_lose[st.hole_head] &&
+        ((st.hole_count == HOLE_COUNT_W'(1)) || st.hole_lose[HOLE_PTR_W'(st.hole_head + 1'b1)]);
   end
 
   assign val.hdr = lane_decide_hdr_s1;
@@ -219,10 +238,20 @@ module jfh_arb_decide
     end
   end
 
+  // A refused frame still waiting for its GAP when its feed is disabled gives up the wait once
+  // it has ended, and is counted as the overflow of its refusal. The recovery unit declares
+  // nothing for a disabled feed, so that GAP comes only from the disable's close, which waits
+  // for this decision.
+  assign wait_abandon = cmp_s2_q.wait_disabled && lane_decide_ended_s2;
+
   // classification in rule order
   always_comb begin
     klass = CLASS_DROP;
-    if (!cmp_s2_q.enabled) begin
+    if (wait_abandon) begin
+      klass = CLASS_DROP;
+    end else if (cmp_s2_q.wait_disabled) begin
+      klass = CLASS_DEFER;
+    end else if (!cmp_s2_q.enabled) begin
       klass = CLASS_DROP;
     end else if (RECOVERY) begin
       // A line frame that holds a lock over this range has already moved F past it, and its
@@ -300,8 +329,16 @@ module jfh_arb_decide
           klass = CLASS_DEFER;
         end
       end
+      // A frame at N behind holes that refusals have declared lost is in order once those
+      // declarations apply, so it waits for them instead of taking the buffer when it would then
+      // be cut through. It waits only for an enabled feed, as a disabled one declares nothing.
       CLASS_APPEND: begin
         if (cmp_s2_q.tail_held) begin
+          klass = CLASS_DEFER;
+        end else if (cmp_s2_q.holes_declared && cmp_s2_q.start_ge_expected &&
+                     !cmp_s2_q.start_gt_expected && cmp_s2_q.backlog_live_zero && out_arb_idle &&
+                     !lane_decide_cut_busy && !cmp_s2_q.feed_disabled &&
+                     !(lane_decide_ended_s2 && !lane_decide_good_s2)) begin
           klass = CLASS_DEFER;
         end
       end
@@ -399,7 +436,8 @@ module jfh_arb_decide
       cut_s3_q <= cut;
       rsv_s3_q <= buffer_decision;
       trim_s3_q <= record_wait ? '0 : trim;
-      idle_s3_q <= cmp_s2_q.backlog_zero && out_arb_idle && !lane_decide_cut_busy;
+      idle_s3_q <= cmp_s2_q.backlog_live_zero && out_arb_idle && !lane_decide_cut_busy;
+      abandon_s3_q <= wait_abandon;
       new_fill_s3_q <= new_fill;
       cmp_s3_q <= cmp_s2_q;
       val_s3_q <= val_s2_q;
@@ -408,11 +446,14 @@ module jfh_arb_decide
   end
 
   // outcome, with the reservation answer
-  // A refused frame or heartbeat that reveals a hole still opens it, and N moves to its start.
-  // No buffered frame or marker ends that hole, so it is opened only as the head hole, whose
-  // loss or session change reaches the drain as an explicit range. It is declared lost at once.
+  // A refusal marks the committed head hole as declared lost. A refused frame or heartbeat that
+  // reveals a hole still opens it, and N moves to its start. No buffered frame or marker ends
+  // that hole, so it is opened only behind no hole or a head hole already declared lost, and
+  // every close carries the kept holes as explicit ranges. It is declared lost at once.
+  // A refused session change still changes the session at its END good.
   logic refused;
   logic reveal;
+  logic session_refused;
   logic commit_now;
   logic taking;
   logic hold_refused;
@@ -426,6 +467,7 @@ module jfh_arb_decide
   // off that path.
   assign hold_refused = reveal && (klass_s3_q == CLASS_APPEND) && idle_s3_q &&
       !cmp_s3_q.refused_wait && !(lane_decide_ended_s3 && !lane_decide_good_s3);
+  assign session_refused = refused && (klass_s3_q == CLASS_SESSION);
   assign commit_now = lane_decide_ended_s3;
   assign taking = !refused && ((klass_s3_q == CLASS_IN_ORDER) || (klass_s3_q == CLASS_FILL) ||
                                (klass_s3_q == CLASS_APPEND) || (klass_s3_q == CLASS_SESSION));
@@ -444,12 +486,12 @@ module jfh_arb_decide
   assign decide_lane_marker_s3 = (klass_s3_q == CLASS_BEAT) ||
       ((klass_s3_q == CLASS_SESSION) && cmp_s3_q.beat);
   assign decide_lane_pages_s3 = pages_s3_q;
-  assign decide_lane_hold_s3 = valid_s3_q && (taking || (reveal && (klass_s3_q == CLASS_APPEND))) &&
-      !commit_now;
+  assign decide_lane_hold_s3 = valid_s3_q &&
+      (taking || (reveal && (klass_s3_q == CLASS_APPEND)) || session_refused) && !commit_now;
 
   // table write
-  assign decide_feed_valid_s3 = valid_s3_q && (refused ? reveal : (taking ||
-      (klass_s3_q == CLASS_BEAT) || (klass_s3_q == CLASS_ADOPT_BEAT)));
+  assign decide_feed_valid_s3 = valid_s3_q && (refused || taking ||
+      (klass_s3_q == CLASS_BEAT) || (klass_s3_q == CLASS_ADOPT_BEAT));
   always_comb begin
     decide_feed_update_s3 = '0;
     decide_feed_update_s3.line = '0;
@@ -462,7 +504,8 @@ module jfh_arb_decide
     decide_feed_update_s3.buffered = rsv_s3_q && !refused;
     decide_feed_update_s3.hole = {val_s3_q.expected, val_s3_q.hdr.seq};
     decide_feed_update_s3.lose = refused;
-    case (klass_s3_q)
+    decide_feed_update_s3.lose_head = refused;
+    case ((refused && !reveal && !session_refused) ? CLASS_DROP : klass_s3_q)
       CLASS_ADOPT_BEAT: begin
         decide_feed_update_s3.adopt = 1'b1;
         decide_feed_update_s3.write_expected = 1'b1;
@@ -470,12 +513,16 @@ module jfh_arb_decide
         decide_feed_update_s3.write_fill = 1'b1;
         decide_feed_update_s3.fill = val_s3_q.hdr.seq;
       end
+      // a refused change takes N to s, as its own range is not accepted
       CLASS_SESSION: begin
         decide_feed_update_s3.session_change = 1'b1;
         decide_feed_update_s3.take_head = 1'b1;
         decide_feed_update_s3.take_tail = 1'b1;
         decide_feed_update_s3.push_hole = cmp_s3_q.start_gt_one;
         decide_feed_update_s3.hole = {SEQ_ONE, val_s3_q.hdr.seq};
+        if (refused) begin
+          decide_feed_update_s3.range.last_end = val_s3_q.hdr.seq;
+        end
       end
       CLASS_BEAT: begin
         decide_feed_update_s3.write_expected = 1'b1;
@@ -524,7 +571,7 @@ module jfh_arb_decide
     decide_csr_evt_s3 = '0;
     if (valid_s3_q) begin
       decide_csr_evt_s3.duplicate = duplicate_s3_q;
-      decide_csr_evt_s3.overflow  = refused && !hold_refused;
+      decide_csr_evt_s3.overflow  = (refused && !hold_refused) || abandon_s3_q;
       decide_csr_evt_s3.trimmed   = refused ? '0 : trim_s3_q;
     end
   end

@@ -14,6 +14,9 @@ set_false_path -from [get_ports -quiet rst_n]
 set reset_flops [get_cells -quiet u_reset_sync.rst_sync_n*]
 if {[llength $reset_flops]} {
   set_false_path -from $reset_flops
+  # the unbuffered tree's slew would otherwise reach every gate that Yosys
+  # fed with the reset
+  set_disable_timing $reset_flops
 }
 set reset_net [get_nets -quiet rst_sync_n]
 if {[llength $reset_net]} {
