@@ -332,7 +332,12 @@ retries. When retries are exhausted, or at once when the feed's buffer quota
 refuses a frame, the head gap is declared lost: a GAP record for it follows
 every buffered message before it, and the loss is counted in ``LOST``. For
 a refusal, a hole already declared lost is no longer the head gap, so each
-refusal declares the oldest open hole not yet declared. A declaration names the epoch and the head gap it was made for. It waits while
+refusal declares the oldest open hole not yet declared. A hole that is not
+kept is no head gap until D reaches its start, so a refusal made while every
+older hole is declared and the oldest open hole is not kept declares
+nothing. That hole is requested after its hold, or declared by a later
+refusal, once it is the head gap. A declaration names the epoch and the
+head gap it was made for. It waits while
 a fill of the feed is in flight and then applies to the head gap [F, H) as
 it stands, or is dropped without a record when a fill has closed that gap or
 the session has changed. A declaration therefore never reaches a later hole
@@ -357,7 +362,9 @@ nor counted. It waits, like an in-order frame behind a GAP record, until the
 hole's GAP record has been handed to the output unit, and is then decided
 again as an in-order frame. In every other case, and when it is refused
 again, it is dropped, and a later frame reveals its range as a hole in its
-turn.
+turn. A frame still waiting when its feed is disabled is dropped and counted
+as an overflow at its END, and its hole's GAP record goes out before
+``BUSY`` clears.
 
 Each head gap ends in a fill or a GAP record within
 ``hold_ns + (retries + 1) * RECOV_TIMEOUT`` plus the rate limiter's wait,
