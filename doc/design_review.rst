@@ -230,8 +230,9 @@ that reveals a hole and the refused session change, the live head fill that
 ends past N, the drain's report of a hole past the hole FIFO, the in-order
 frame that waits for a GAP record, the enable and pair taken at word 7 with
 the disable that waits for frames decided before it, and the short and cut
-frames. The rows below are open. Each gives the fix proposed for the
-specification and the design, and no test covers it yet.
+frames. Each row gives the fix that the reader proposed, and its last
+column says what was done and which test covers it. RR-2, RR-8 and RR-9
+are open.
 
 .. list-table::
    :header-rows: 1
@@ -256,7 +257,9 @@ specification and the design, and no test covers it yet.
        then waits in its line buffer until the GAP record of that hole has
        been handed to the output unit, and is decided again. It then lies
        at F = N and is cut through as RR-2 proposes.
-     - to be written: top-level ``refuse_one_line``
+     - fixed as proposed: the refused frame waits uncounted for its hole's GAP
+       and is decided again. Top-level ``refuse_one_line``; unit test
+       ``arb_refused_wait``
    * - RR-2
      - The case of RR-1 with both lines, B 10 cycles behind A, and
        app_fh_tready low for 4 cycles from the handover of GAP first=1002
@@ -271,7 +274,11 @@ specification and the design, and no test covers it yet.
      - data loss
      - After the wait the frame is cut through behind the GAP: the output
        unit grants it as idle when the only segment it holds is that GAP.
-     - to be written: top-level ``refuse_gap_grant``
+     - open: the interface specification does not define an idle output. The
+       design counts the output as idle while the output unit can take a
+       record, so the frame is cut through behind the GAP and nothing is
+       lost. ``refuse_gap_stall`` expects the frame dropped and fails
+       (known failure)
    * - RR-3
      - Feed in session S1 with nothing buffered and no hole, QUOTA_KIB 0.
        A's S2 frame [1,5) is refused. B's copy, 3 cycles behind, waits for
@@ -286,7 +293,9 @@ specification and the design, and no test covers it yet.
        for a GAP record: while a GAP or SES record of the feed is on its
        way to the output with nothing of the feed buffered, an in-order
        frame waits until it has been handed to the output unit.
-     - to be written: top-level ``refuse_session_copy``
+     - fixed as proposed: the in-order wait also holds behind an SES record.
+       Top-level ``refuse_session_copy``; unit tests ``arb_record_stall``
+       and ``arb_refused_session``
    * - RR-4
      - S1 has hole [100,110) open and N = 200. A's S2 frame [50,60) is
        refused. The refusal rule opens a hole only while no other hole is
@@ -298,7 +307,8 @@ specification and the design, and no test covers it yet.
      - rules in conflict
      - State that at a session change the old epoch's holes do not count
        as open, because the change declares every one of them lost.
-     - to be written: top-level ``refuse_session_hole``
+     - fixed in the specification: the hole [1, s) is declared whatever holes
+       of the old epoch are open. Top-level ``refuse_session``
    * - RR-5
      - S1 keeps holes [101,102) and [103,104), [105,106) is past the FIFO,
        and [102,103), [104,105) and [106,110) are buffered. Fills close
@@ -314,7 +324,8 @@ specification and the design, and no test covers it yet.
      - data loss, request past N
      - The report carries the epoch of the D it was formed from, and
        jfh_arb ignores a report whose epoch is no longer the feed's.
-     - to be written: top-level ``report_session``
+     - the design drops a report whose epoch is no longer the feed's.
+       Top-level ``report_session``
    * - RR-6
      - Holes [101,102) and [103,104) are kept, [105,106) is not, and
        [102,103), [104,105) and [106,110) are buffered. The output is held,
@@ -330,7 +341,9 @@ specification and the design, and no test covers it yet.
      - data loss
      - While a hole past the FIFO has not been reported, a newly revealed
        hole is not kept either. The drain reports each in its turn.
-     - to be written: top-level ``keep_past_fifo``
+     - fixed in the specification, which now states the design's rule: once a
+       hole is not kept, no later hole is kept until the feed has no open
+       hole and nothing buffered. Top-level ``keep_past_fifo``
    * - RR-7
      - Pair 0 carries feed 0 (QUOTA_KIB 0) and feed 1, whose drained
        frames fill the output unit. Feed 0's heartbeat at 1004 is refused
@@ -347,7 +360,9 @@ specification and the design, and no test covers it yet.
      - The frame waits only when it would otherwise be cut through, that
        is while the output is idle. With the output busy it is decided at
        once, and a buffered frame drains after the GAP.
-     - to be written: top-level ``refuse_gap_stall``
+     - fixed as proposed: the frame waits only when it would be cut through.
+       Unit test ``arb_record_stall``. Top-level ``refuse_gap_stall`` covers
+       it too but fails on the open point of RR-2
    * - RR-8
      - Feed 0 with F = N = 100. B loses [100,110), and B's [110,120) of
        1,400 bytes is appended at cycle t and opens hole [100,110). A's
@@ -365,7 +380,8 @@ specification and the design, and no test covers it yet.
        access cycle is decided with the old enable at its holder's END,
        like every other frame whose word 7 came first. BUSY already covers
        a frame still to be decided with the old enable.
-     - to be written: top-level ``disable_deferred``
+     - open: the design follows the present rule, and top-level
+       ``disable_deferred_top`` checks that outcome
    * - RR-9
      - Feed 1 on pair 0 as feed 0 in RR-8, so A's [100,110) of feed 1 is
        deferred from t+20 to about t+168. Feed 0 on the same pair is idle,
@@ -380,7 +396,8 @@ specification and the design, and no test covers it yet.
      - Add to the 17-cycle condition that no frame of the feed whose word 7
        came before the write is still waiting to be decided, or count the
        17 cycles from the last such decision.
-     - to be written: top-level ``disable_busy_wait``
+     - open: top-level ``disable_busy_wait`` fails on the 17-cycle bound
+       (known failure)
    * - RR-10
      - A frame of feed 0 cut to 50 bytes, so its destination IP and port
        arrive and it ends in word 6. FEED_CTRL of feed 0, or LINE_CTRL of
@@ -390,7 +407,8 @@ specification and the design, and no test covers it yet.
      - outcome unstated
      - State the cycle at which a frame that ends before word 7 takes the
        enable and pair, for example its tlast.
-     - to be written: top-level ``short_enable``
+     - fixed in the specification: the cycle of the tlast takes the place of
+       word 7. Top-level ``short_enable``
    * - RR-11
      - F = N = 105. A's [100,110) straddles F, so messages 100 to 104 are
        trimmed, and is cut through. Its tlast falls inside message 103,
@@ -400,7 +418,7 @@ specification and the design, and no test covers it yet.
      - outcome unstated
      - State that an END carries s plus the trim as its seq whether or not
        a MSG record went out.
-     - to be written: top-level ``cut_trimmed``
+     - fixed in the specification as proposed. Top-level ``cut_trimmed``
 
 The reader also worked these rule texts without finding a fault: the live
 head fill that ends past N (step 9), with the other line's copy and a
