@@ -464,7 +464,8 @@ stood.
     nothing behind them. The specification gives this order (Session
     change) but the wait that keeps it only for a declared loss. The model
     now holds an in-order frame back while an epoch close is on its way with
-    nothing buffered, and the specification needs the same sentence.
+    nothing buffered. The specification has since gained that wait, and the
+    design follows it (top-level ``refuse_session_copy``).
 
 11. **In-order frame ahead of the GAP record of a refused frame's hole.**
     Stimulus, with the fourth plan: A's [1,2) cuts through, and B loses it
@@ -538,7 +539,9 @@ stood.
     holes overflows when one fill in flight closes both. The Microarchitecture
     manual (Page reservation) writes the refused frame's hole while the hole
     FIFO is empty and ``hole_overflow`` is clear, which such a fill allows,
-    and the Interface specification (Gaps and recovery) does not say whether
+    and the Interface specification (Gaps and recovery) did not say whether
     a hole that a fill in flight closed still counts as open for the
-    refused frame.
+    refused frame. It now counts as open, and the design opens no refused
+    frame's hole while a fill of the feed is in flight (unit test
+    ``arb_refused_under_fill``).
 

@@ -25,19 +25,19 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 
 | feature | top-level tests |
 |---|---|
-| 64-bit AXI4-Stream ingress per line with an FCS flag, Ethernet with one optional 802.1Q tag, IPv4 with header checksum, UDP and the feed framing | `basic`, `errors`, `pairs`, `cover_reqvlan`, `edge_sizes`, `cut_frame_bytes`, `line_cut_header`, `line_cut_area`, `line_cut_area_buffered` |
+| 64-bit AXI4-Stream ingress per line with an FCS flag, Ethernet with one optional 802.1Q tag, IPv4 with header checksum, UDP and the feed framing | `basic`, `errors`, `pairs`, `cover_reqvlan`, `edge_sizes`, `cut_frame_bytes`, `line_cut_header`, `line_cut_area`, `line_cut_area_buffered`, `short_enable` |
 | feed matching by group and port per pair, and by port range on the recovery line | `pairs`, `recover`, `edge_match`, `line_pair_move`, `line_pair_move_large` |
 | first-arrival arbitration per message range, with the losing line's copy deferred and replayed when the winner ends bad | `abort`, `abortbuf`, `sametime`, `skew`, `opposite`, `review_sr6`, `review_sr6_96`, `review_sr6_512`, `review_sr6_stall`, `edge_bothbad`, `edge_stress`, `cover_retry`, `append_abort_replay`, `abort_hole_copy`, `recovery_under_fill`, `recovery_order` |
-| message-level trimming of overlapping and straddling frames | `straddle`, `opposite`, `edge_sizes`, `edge_wrap`, `trim_straddle_inflight`, `trim_straddle_serial`, `fill_past_n`, `large_fill_past_n` |
+| message-level trimming of overlapping and straddling frames | `straddle`, `opposite`, `edge_sizes`, `edge_wrap`, `trim_straddle_inflight`, `trim_straddle_serial`, `fill_past_n`, `large_fill_past_n`, `cut_trimmed` |
 | serial sequence order across the 64-bit wrap, and across the 8-bit wrap of the proof build | `edge_wrap`, `proof_wrap`, `proof_dr2` |
-| paged gap buffer on fakeram7_256x256 macros with per-feed quotas, a reserved floor and a shared pool, with the requests of one cycle decided together | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill`, `cover_pressure`, `pool_pressure`, `pool_samecycle`, `pool_race`, `quota_zero`, `quota_one`, `proof_quota_zero` |
+| paged gap buffer on fakeram7_256x256 macros with per-feed quotas, a reserved floor and a shared pool, with the requests of one cycle decided together | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill`, `cover_pressure`, `pool_pressure`, `pool_samecycle`, `pool_race`, `quota_zero`, `quota_one`, `proof_quota_zero`, `refuse_twice`, `refuse_pairs`, `proof_refuse_twice`, `refuse_one_line`, `refuse_gap_stall` |
 | drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists`, `edge_dr1`, `edge_dr2`, `proof_switch`, `large_covered_head` |
-| gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `request_burst`, `hole_overtaken`, `large_hole_overtaken`, `proof_hole_overtaken` |
-| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog`, `disable_past_fifo`, `quota_zero`, `quota_one` |
+| gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `request_burst`, `hole_overtaken`, `large_hole_overtaken`, `proof_hole_overtaken`, `keep_past_fifo` |
+| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog`, `disable_past_fifo`, `quota_zero`, `quota_one`, `refuse_disable`, `refuse_session` |
 | heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
-| sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `session_readback` |
+| sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `session_readback`, `refuse_session`, `refuse_session_copy`, `report_session` |
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
-| APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable`, `line_disable_decided` |
+| APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable`, `line_disable_decided`, `disable_deferred_top`, `disable_busy_wait` |
 | reset in mid-traffic, and the first frame after reset | `reset`, `reset_first`, `edge_reset` |
 | all of the above at once on both pairs: skew, losses, aborts after cut-through, straddles, heartbeats, early, late and lost responses, a session change with a gap open, output stalls, quota refusals and a feed disabled and enabled again, drawn from the seed | `random_s1` to `random_s6` and the 19 further seeds of `RANDOM_SEEDS` in `dv/Makefile` |
 
@@ -320,35 +320,43 @@ failing.
   and not their ranges, so `FEED_RECOVERED` and `FEED_LOST` are exact at a
   disable or a session change only when every such hole has been reported
   by the drain or passed by fills up to gap_hi.
-- 23 of the seeds 1 to 200 of the random mix fail on a refused frame's
-  hole, among them `random_s3`, `random_s24`, `random_s161` and
-  `random_s171` of `RANDOM_SEEDS`. Both copies of a frame are refused 0 to
-  5 cycles apart (word 7 to word 7), and the first copy's refusal declares
-  the only open hole lost. The design still holds that hole open when the
-  second copy is decided, so the second copy opens no hole, and a later
-  frame reveals its range. The same sequences are reported lost, but in
-  one GAP record where the interface specification gives two, and later
-  than "at once". With the copies 6 or 7 cycles apart the hole opens as
-  specified. In `random_s119` the declared hole is one that was not kept,
-  and the second copy still opens no hole 29 cycles after the first, when
-  the declared hole's GAP record has already left the port.
-- The reference model commits a refused frame after its end, and can by
-  then have applied a loss that the frame's own refusal, or a later
-  refusal of the feed, declared, because that loss's GAP record reached the
-  scoreboard first. It then finds no hole open and opens the frame's hole,
-  where the interface specification gives none, since the declared head
-  gap still counted as open at the frame's decision. Seeds 62 and 163 of
-  the random mix fail on it, and the block gives the GAP records that the
-  specification gives.
-- A disable that comes after a refused frame's hole has committed and
-  before its loss is taken drops the hole: it is counted in `FEED_LOST`
-  with no GAP record, because the disable's close carries no range. Closing
-  this needs the range in `jfh_gapbuf`'s disable close. No test covers it.
-- With a quota too small for a session change's frame (for example
-  `QUOTA_KIB` 0), a session change cannot take effect, because the frame
-  that changes the session must be buffered. Every frame of the new
-  session is then refused, so the feed stops until it is disabled and
-  enabled again. No test covers it.
+- `refuse_gap_stall` fails on two open points of the interface
+  specification. It does not define when the pair's output is idle. The
+  design counts it as idle while the output unit can take a record, so a
+  refused frame that waited for its hole's GAP is cut through behind that
+  GAP while the application holds `app_fh_tready` low, and nothing is lost
+  (review row RR-2). The test takes a held GAP for an output that is not
+  idle and expects the frame refused and counted. And while the output is
+  held, a feed keeps at most its two kept holes declared, with one GAP on
+  its way, so later refused frames open no hole and their ranges leave in
+  one GAP record (`FEED_GAPS` and `FEED_LOST` 6 where the specification
+  gives 15). One GAP per refused frame would need storage that grows with
+  the length of the stall. Both points need the owner's decision.
+- `disable_busy_wait` fails (review row RR-9): a disabled feed with nothing
+  to deliver reads busy until its frames decided with the old enable are
+  decided, which for a heartbeat queued behind another feed's deferred
+  frame is about 23 cycles after that frame's holder ends, past the
+  register reference's 17-cycle bound. The register reference states both
+  rules, and they disagree in this case.
+- At a disable, a frame deferred by decision step 2 whose word 7 came
+  before the disable is dropped, while a later frame of the same line that
+  saw the old enable is delivered, so a range that arrived good can leave
+  as a GAP record (review row RR-8). The design follows the present rule,
+  and `disable_deferred_top` checks it.
+- A refused frame that waits for its hole's GAP waits as long as that GAP
+  cannot enter the output unit, and its line's later frames wait behind it
+  (found by reasoning, no test). A refused frame decided in the few cycles
+  in which both kept holes are declared but not yet removed opens no hole,
+  where the reference model would open one (found by reasoning; no seed of
+  the random mix reached it).
+- A heartbeat whose tlast comes in the cycle of its decision's second
+  stage is deferred and decided again, because that stage takes the END
+  status from a register. It is then decided with the enable of the
+  retry, so a disable whose access falls in those few cycles could apply
+  to it (found by reasoning, no test).
+- `jfh_recover` keeps its inputs `gb_rec_pressure` and
+  `arb_rec_loss_ready`, which it no longer uses, with a lint waiver, and
+  `jfh_arb` still forms `arb_rec_loss_ready`.
 - The enable a frame sees is that of its word 7, or for a frame deferred
   by decision step 2 that of the tlast of the frame it waits for. A frame
   queued behind a deferred frame of its own line keeps its word-7 enable,
@@ -411,18 +419,15 @@ failing.
   monitor is not yet tied to the frontier and drain point of each feed, and
   within a frame on `a_walk_count` of the output walker.
 - The Murphi models do not contain the enable and pair that a frame sees at
-  its word 7, and this release's rule changes have not had the design
-  review that the requirements ask for when the architecture changes.
-  Three counterexamples of the models (Protocol models, cases 10, 14 and 15)
-  are open and have no test. An in-order frame of a new session can cut
-  through ahead of the SES record of a session change that the quota
-  refused, because the interface specification holds an in-order frame back
-  only for the GAP record of a declared loss. A fill of a hole past the hole
-  FIFO moves F, so a later copy of a buffered range is accepted and skipped
-  where the interface specification counts it as a duplicate. A refused
-  frame's hole that is written while a fill in flight has emptied the hole
-  FIFO can fall off the FIFO at that fill's END bad and never reach a GAP
-  record.
+  its word 7, the wait of a refused frame for its hole's GAP, the wait
+  behind an SES record, or the two-hole limit of declared holes, which the
+  interface specification gained after the models were extended. One
+  counterexample of the models is open (Protocol models, case 14): a fill
+  of a hole past the hole FIFO moves F, so a later copy of a buffered range
+  is accepted and skipped where the interface specification counts it as
+  a duplicate; only `LINE_DUPLICATES` differs. The rules of this release
+  were reviewed (design review, RR-1 to RR-11), but the fixes made for that
+  review's rows were not reviewed again.
 - Mutant M08 (`||` to `&&` in the lock-overlap test of `jfh_arb_decide`)
   survives every top-level test that was tried. Only the unit test
   `arb_response_under_fill` kills it, which is its catching test. M05
@@ -433,6 +438,3 @@ failing.
   decision stages and the feed view, so no part of it is a storage array
   that a 1R1W macro could hold. Line buffers and frame header queues are in
   RAM.
-- At a session change, the old epoch's holes reach the drain through the
-  epoch close, which turns each into a GAP record, rather than as explicit
-  loss ranges.
