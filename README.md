@@ -93,18 +93,11 @@ summary.
 
 All figures come from the runs named. The simulation, coverage, proof and
 mutant figures were measured in one `.ci/run` (`make ci`) on a clean clone
-with an empty HOME, on 8 cores beside layout runs, in 42 minutes:
-lint, elaboration and the proofs passed, 233 tests passed and 0 failed
-with 11 known failures, the mutants gave 28 killed and 2 waived, and the coverage report
-below passed. That run was taken before the last change to the reference
-model, which opens a refused frame's hole only while no other hole is
-open, as the interface specification states, and times each GAP of the
-quota tests from the frame that revealed its hole. After it, `quota_one`
-and `random_s1` pass, and the 24 seeds of the random mix and every
-top-level test with quota or pool refusals were run again on the small
-build with the results given here. The synthesis and layout
-figures say which state of the design and which constraints they were
-taken on.
+with an empty HOME, on 8 cores beside a synthesis run, in 36 minutes:
+lint, elaboration and the proofs passed, 261 tests passed and 0 failed
+with 7 known failures, the mutants gave 28 killed and 2 waived, and the
+coverage report below passed. The synthesis and layout figures say which
+state of the design and which constraints they were taken on.
 
 | target | requirement | measured | make target, test |
 |---|---|---|---|
@@ -114,10 +107,10 @@ taken on.
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | missed: 4 cycles in `drain`, 3 in `drain_trim` and `drain_backlog`, and 5 in the unit stress test `gapbuf_dr12`; met: 2 cycles in `loss_behind_backlog` and `proof_switch`, 1 in `buffer_alldrain`, `drain_alternate` and `drain_lists`, 0 in `edge_dr1` and `edge_dr2`. The idle cycles before a record count from 20 cycles after its frame's tlast at the latest, the fewest cycles from a tlast to its first drained record that any test shows | `make test`, each test named |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | see Synthesis and Layout, and the known issues | `make synth`, `make pnr` |
-| random mix, small build | every record and counter as the model | 20 of the 25 seeds of `RANDOM_SEEDS` passed; `random_s3`, `random_s24`, `random_s119`, `random_s161` and `random_s171` fail (see the known issues) | `make test`, `random_s<n>` |
-| random mix over seeds 1 to 200, small build | every record and counter as the model | 175 passed and 25 failed. Seeds 3, 15, 24, 26, 44, 53, 56, 59, 82, 93, 100, 104, 109, 119, 121, 125, 127, 130, 137, 155, 161, 171 and 200 fail on a refused frame's hole (see the known issues), and seeds 62 and 163 on the reference model's refusal rule, where the block follows the interface specification | `make random-seeds SEEDS=200` |
-| random unit tests, seeds 1 to 200 | every check and assertion passes | `gapbuf_random` 200 of 200 at the small build and 200 of 200 at the proof build, `arb_random` and `arb_random_recovery` 200 of 200 each at the small build | `make unit-seeds` |
-| line and branch coverage of `rtl/` | 90 % each | lines 99.3 % and branches 98.8 % (both met); 98 of 99 cover bins hit, and the one unreachable bin excluded with its reason | `make coverage` |
+| random mix, small build | every record and counter as the model | 25 of the 25 seeds of `RANDOM_SEEDS` passed | `make test`, `random_s<n>` |
+| random mix over seeds 1 to 200, small build | every record and counter as the model | 200 of 200 passed, on the design before the line buffer took the decision's END status from a register; not repeated on this design | `make random-seeds SEEDS=200` |
+| random unit tests, seeds 1 to 200 | every check and assertion passes | `gapbuf_random` 200 of 200 at the small build and 200 of 200 at the proof build, `arb_random` and `arb_random_recovery` 200 of 200 each at the small build, on the design before this release's refusal rules; not repeated on this design | `make unit-seeds` |
+| line and branch coverage of `rtl/` | 90 % each | lines 99.5 % and branches 98.9 % (both met); 98 of 99 cover bins hit, and the one unreachable bin excluded with its reason | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI on an earlier design | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed, 2 waived (M05 and M20, see the known issues) | `make mutants` |
 
@@ -133,13 +126,13 @@ and on a cover bin that is neither hit nor excluded with its reason in
 | `jfh_line_rx` | 100 % | 99.3 % |
 | `jfh_arb` | 99.8 % | 99.8 % |
 | `jfh_gapbuf` | 98.9 % | 97.8 % |
-| `jfh_recover` | 97.6 % | 97.0 % |
+| `jfh_recover` | 100 % | 96.9 % |
 | `jfh_req_tx` | 100 % | 100 % |
 | `jfh_out` | 100 % | 100 % |
 | `jfh_csr` | 99.4 % | 100 % |
-| `rtl/` | 99.3 % | 98.8 % |
+| `rtl/` | 99.5 % | 98.9 % |
 
-24 lines and branch points are not reached. `doc/verification.rst` names
+22 lines and branch points are not reached. `doc/verification.rst` names
 the points of an earlier run by module and block, and the present list was
 not compared with it.
 
@@ -203,45 +196,40 @@ synthesis of a unit, because the reset tree is buffered only in layout.
 
 Synthesis uses Yosys with the slang front end on ASAP7 and OpenSTA at the
 slow corner, data pins only. The macros are black boxes from their LEF and
-Liberty files.
+Liberty files. In the whole build the reset synchronizer's output flop is
+left out of timing, because the reset tree is unbuffered before placement
+and its slew would otherwise reach every gate that Yosys fed with the
+reset.
 
 | unit | build | cells | flops | area (um2) | worst setup slack | make target |
 |---|---|---|---|---|---|---|
+| `jfh_top`, whole build | small | 877,817 | 94,829 | 207,804.0 | +329.9 ps | `make synth UNIT=jfh_top BUILD_SIZE=small` |
+| `jfh_arb` | small | 451,667 | 42,321 | 60,115.7 | -241.3 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_gapbuf` | small | 319,925 | 39,368 | 133,584.7 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
+| `jfh_recover` | small | 16,643 | 1,561 | 2,072.2 | +92.6 ps | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
 | `jfh_req_tx` | small | 3,066 | 493 | 431.2 | +632.6 ps | `make synth UNIT=jfh_req_tx BUILD_SIZE=small` |
 | `jfh_csr` | small | 24,709 | 4,259 | 3,718.8 | +330.0 ps | `make synth UNIT=jfh_csr BUILD_SIZE=small` |
 | `jfh_line_rx` (one line) | small | 6,681 | 791 | 876.1 | +210.3 ps | `make synth UNIT=jfh_line_rx BUILD_SIZE=small` |
 | `jfh_out` (one pair) | small | 13,338 | 1,435 | 1,668.7 | +103.4 ps | `make synth UNIT=jfh_out BUILD_SIZE=small` |
-| `jfh_recover` | small | 16,605 | 1,561 | 2,077.1 | -654.6 ps (missed) | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
-| `jfh_arb` | small | 437,941 | 40,848 | 58,524.2 | +15.9 ps | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
-| `jfh_gapbuf` | small | 308,799 | 38,336 | 132,092.7 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 
-`jfh_recover` misses on a path from `arb_feed_view` at its 1,280 ps input
-delay to `rec_arb_loss_valid` at its output delay, about 600 ps of logic
-between two ports. The view bits on that path leave `jfh_arb_feed` by
-646 ps, but other bits of the same bus arrive as late as 1,121 ps and end
-at flops, so one arrival for the bus cannot express the path. A register
-on the loss valid in `jfh_recover` would take it off. It has not been
-made.
-
-In `jfh_arb` the worst path is the cut-through header into `jfh_out`
-(`arb_out_ct_hdr`, +15.9 ps) from the decision's line register. The path
-from `rx_arb_hdr` at 400 ps through a line buffer's admission and candidate
-header, the lane's candidate choice and its buffer tree into the decision's
-registered serial compares (`cmp_s2_q`) keeps 69.2 ps. It missed by 1.2 ps
-in a synthesis of the same line buffer before the waits of refused and
-in-order frames, so its margin is within the spread between syntheses. In
-`jfh_gapbuf` the worst path is the drained header into `jfh_out`
-(`gb_out_hdr`, +48.4 ps), and every path that ends at one of its flops
-keeps +180 ps or more. The budgets at the `jfh_out`
-boundary come from module runs of `jfh_arb_decide`, `jfh_arb_reader`,
-`jfh_arb_feed`, `jfh_arb_feedtab` (with black-box feed entries),
-`jfh_gapbuf_emit`, `jfh_gapbuf_drain` and `jfh_out`. The whole block has
-not been synthesized under this constraint file.
+The whole build took 35 minutes and 3.3 GB. Its worst path runs from line
+B's receive entry pointer in a pair lane's line buffer into line A's line
+buffer RAM. Every unit of it keeps +329.9 ps or more, and its total
+negative slack is zero. A unit alone is timed against the budgets of the
+constraint file at its ports, so its figure differs from the same logic in
+the whole build. The `jfh_req_tx`, `jfh_csr`, `jfh_line_rx` and `jfh_out`
+rows were taken on the design before this release's refusal rules, which
+did not change those units. `jfh_arb` alone misses on paths between two
+of its ports, from `rx_arb_hdr` to `arb_rec_loss_ready` and from
+`out_arb_idle` to `arb_out_ct_hdr`, which the whole build times through
+the neighbouring units and meets. `arb_rec_loss_ready` is no longer used by
+`jfh_recover`.
 
 The runs below used the earlier constraints (every port at 640 ps maximum
 and 128 ps minimum delay from the ideal edge, no uncertainty, driving cell
 or load) and the design before this release's mends. They are the latest
-figures for the whole build and for the modules at the large build.
+figures at the large build, where no whole unit of `jfh_arb` or `jfh_gapbuf`
+has been synthesized.
 
 | unit | build | cells | flops | area (um2) | worst setup slack | make target |
 |---|---|---|---|---|---|---|
@@ -255,7 +243,6 @@ figures for the whole build and for the modules at the large build.
 | `jfh_gapbuf_link`, 16 readers | large | 5,932 | 61 | 9,422.9 | +243.7 ps | `make synth UNIT=jfh_gapbuf_link VERILOG_TOP_PARAMS="NREAD 16"` |
 | `jfh_gapbuf_free`, 18 release sources | large | 3,110 | 151 | 9,156.8 | +599.9 ps | `make synth UNIT=jfh_gapbuf_free VERILOG_TOP_PARAMS="NSOURCES 18"` |
 | `jfh_gapbuf_rsv`, 9 lanes and 9 release ports | large | 39,432 | 1,804 | 4,740.5 | +31.7 ps | `make synth UNIT=jfh_gapbuf_rsv VERILOG_TOP_PARAMS="NRELEASE 9"` |
-| `jfh_top`, whole build | small | 833,013 | 89,605 | 202,003.8 | -9.2 ps (missed) | `make synth UNIT=jfh_top BUILD_SIZE=small` |
 
 `jfh_gapbuf` as a whole does not fit in the machine's 23 GB at the large
 build, and `jfh_arb` as a whole stopped unfinished after 75 minutes there,
@@ -276,13 +263,19 @@ started from X in Icarus.
 
 | unit | cells | area (um2) | utilisation | setup slack | hold slack | router DRC | flow time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|
-| `jfh_req_tx` | 3,629 | 468.7 | 43.8 % | +483.6 ps | +14.0 ps | 0 | 49 min, 1.9 GB | `make pnr UNIT=jfh_req_tx` |
-| `jfh_line_rx` | 7,778 | 964.4 | 43.9 % | +127.8 ps | +13.6 ps | 0 | 48 min, 3.1 GB | `make pnr UNIT=jfh_line_rx` |
+| `jfh_req_tx` | 3,629 | 468.7 | 43.8 % | +483.6 ps | +14.0 ps | 0 | 16 min, 2.3 GB | `make pnr UNIT=jfh_req_tx` |
+| `jfh_line_rx` | 7,776 | 962.6 | 43.9 % | +113.2 ps | +12.4 ps | 0 | 18 min, 4.1 GB | `make pnr UNIT=jfh_line_rx` |
+| `jfh_recover` | 21,148 | 2,364.0 | 29.3 % | +56.0 ps | +10.5 ps | 0 | 35 min, 7.7 GB | `make pnr UNIT=jfh_recover` |
 | `jfh_out` | 14,380 | 1,736.9 | 42.4 % | +58.7 ps | +10.4 ps | 0 | 61 min, 4.9 GB | `make pnr UNIT=jfh_out` |
 | `jfh_csr` | 30,769 | 4,051.3 | 40.7 % | +204.3 ps | +2.1 ps | 0 | 124 min, 11.6 GB | `make pnr UNIT=jfh_csr` |
 
-The routed `jfh_csr` and `jfh_out` netlists (`jfh_out` in all pair
-instances of the small build) each pass the five gate tests `basic`,
+The `jfh_out` and `jfh_csr` layouts were taken before the named port
+arrivals between `jfh_arb`, `jfh_gapbuf`, `jfh_line_rx` and `jfh_recover`
+were added to the constraint file, which touch neither unit. The
+`jfh_recover` layout repairs hold to a 10 ps margin (278 hold buffers).
+The routed `jfh_csr`, `jfh_out`, `jfh_req_tx` and `jfh_recover` netlists
+(`jfh_out` in all pair instances of the small build) each pass the five
+gate tests `basic`,
 `pairs`, `abort`, `drain_alternate` and `recover` (`make gate`).
 `jfh_line_rx` has no gate test, because each of its instances has its own
 parameters and a netlist is laid out at one setting. `jfh_csr` and
@@ -383,35 +376,18 @@ failing.
   arrived as all ones, so it would expect an END with the end-of-session
   bit set where the design gives 0. Such frames end by word 7 and leave no
   record, so the difference does not show in any test.
-- The clock is missed. Under the present constraint file at the small
-  build, `jfh_recover` misses by 654.6 ps on a path from `arb_feed_view` to
-  `rec_arb_loss_valid` between two ports (see Synthesis). `jfh_arb` meets,
-  but its path from `rx_arb_hdr` through a line buffer's admission, the
-  candidate choice and its buffer tree into the decision's registered
-  serial compares (`cmp_s2_q`) keeps only 69.2 ps and missed by 1.2 ps in an
-  earlier synthesis. The arrival of `rec_arb_loss` in the
-  constraint file is that of the offer registers of `jfh_recover`, so a
-  change that gates the declaration again after them must move it. Under
-  the earlier constraints, on the design before this release's mends, pair
-  lane 7 alone at the large build missed by 177.3 ps on the `cmp_s2_q` path
-  above. Forming each line's serial compares from its own candidate and
-  table read would take the candidate choice off it. It was not made. The
-  whole build has not been synthesized under the present constraint file,
-  and the whole large build not at all:
-  `jfh_arb` as a whole stopped unfinished at 75 minutes and `jfh_gapbuf`
-  does not fit in memory.
+- The clock at the large build is not shown. The whole small build meets
+  390.625 MHz in synthesis (+329.9 ps), but `jfh_arb` alone misses by
+  241.3 ps on two port-to-port paths, and the whole large build has not
+  been synthesized: `jfh_arb` as a whole stopped unfinished at 75 minutes
+  and `jfh_gapbuf` does not fit in memory. Under the earlier constraints
+  pair lane 7 alone at the large build missed by 177.3 ps from
+  `rx_arb_hdr` into the decision's serial compares (`cmp_s2_q`).
 - Layout (`make pnr`) was not run for `jfh_arb` and `jfh_gapbuf`, at about
-  438,000 and 309,000 cells at the small build, past what a machine of
-  23 GB places and routes here. By the module runs, a build reduced to one
-  pair would still be past 100,000 cells. `jfh_recover` was not laid out
-  again after its change for the refused frame's hole and under the
-  present constraint file, because its router needs about 8.8 GB and could
-  not run beside the `jfh_csr` layout (11.6 GB) in the time; its last
-  layout and gate run were taken on an earlier design under the earlier
-  constraints and stand for neither. Release 1.0 is not named: the
-  requirements' release sign-off asks for a passing layout of every unit,
-  no negative slack and a synthesis of the full-size design, and none of
-  these holds.
+  450,000 and 320,000 cells at the small build, past what a machine of
+  23 GB places and routes here. Release 1.0 is not named: the requirements'
+  release sign-off asks for a passing layout of every unit and a synthesis
+  of the full-size design, and neither holds.
 - The proofs of properties 1 to 3 are bounded (15 steps with free traffic,
   70 steps through a full gap life, 16 steps in `jfh_gapbuf`). No
   k-induction closes: in `jfh_gapbuf` the step fails at k = 4 on the streams
