@@ -228,6 +228,14 @@ progress on it. ``gb_arb_drained_valid[pair]`` reports the feed of every
 buffered frame or marker that leaves its list, output or skipped, and
 ``jfh_arb`` counts the backlog down with it.
 
+``gb_arb_pass[pair]`` (``jfh_pass_t``) reports, registered once in
+``jfh_gapbuf``, each frame or marker of a buffered (append) list that the
+merger decides to output or skip, with its epoch, start and end, and each
+GAP and SES record that it decides, with the GAP's range and whether a loss
+range gave it. It comes at the merger's decision, ahead of the handover that
+``gb_arb_drained_valid`` reports, and ``jfh_arb`` uses it only to count the
+holes past the FIFO.
+
 Loss and close events
 ---------------------
 
@@ -288,7 +296,11 @@ longer fall back at a fill's END bad.
 It also ignores a report of a feed whose ``CLOSE_LOSS`` was on the channel
 in the cycle before, because the drain formed that report without the loss
 and it can cover the range declared lost. The drain reports the hole again
-once it has taken the loss.
+once it has taken the loss. A report is dropped as well when the feed's
+disable has closed it, in the cycle of that close, when no hole past the
+FIFO is counted, or when it ends at or before ``kept_hi``, because the
+feed's state has moved on since the drain formed it, and the hole is then
+counted by the drain's passes.
 
 Feed view and recovery
 ----------------------
@@ -310,18 +322,32 @@ is not counted again), ``filled`` when the head hole leaves the FIFO because
 F reached its end by fills (a fill that closes both kept holes reports the
 second in a later cycle), and ``dropped`` with the number of holes that a
 session change or a disable declares lost. That number counts the holes in
-the FIFO and the holes past it that the drain has not yet reported, which
-``jfh_arb`` counts up to 7 per feed. A hole that did not fit and that the drain
-never reported has been passed by fills when the backlog drains, so
-``jfh_arb`` counts such holes and reports one ``filled`` event for each, one
-per cycle, when ``hole_overflow`` clears. Every such hole ends at or before
-gap_hi, so the same events are reported as soon as F_fill reaches gap_hi
-with both locks free, which a response to the whole request does. A disable
-is closed only after the locks have been free for a cycle, so it never counts
-these holes as dropped. A fill that passes some of them and stops short of
-gap_hi leaves them counted, because ``jfh_arb`` keeps their number and not
-their ranges, and a disable or session change before the backlog drains then
-reports them as ``dropped``. A hole removed by a loss that ``jfh_recover``
+the FIFO. A hole past the FIFO is counted when it ends, which ``jfh_arb``
+learns from ``gb_arb_pass``. Each feed entry keeps ``unkept``, the number of
+open holes past the FIFO, and two points in serial order. ``base`` is the end
+of the feed's own records handed over: the buffered-list frames and markers
+and the GAP records that the drain reports, and D at each ``arb_gb_dset``,
+but not fills, which lie on the fill list. ``kept_hi`` lies at or after the
+end of every hole that went into the FIFO or was already counted, and before
+the end of every hole that ``unkept`` still counts, because a hole goes past
+the FIFO only behind the kept ones. A buffered-list frame or marker that
+starts after both points ends a hole past the FIFO that fills covered, and
+is counted as ``filled``. A GAP that ends after both ends such a hole as
+lost, which only a disable's drain gives, and is counted in ``dropped``.
+Either moves ``kept_hi`` to that end. A report of the drain takes the first
+such hole into the FIFO and moves ``kept_hi`` to its end. When F_fill
+reaches gap_hi with both locks free and the feed enabled, fills have passed
+every hole past the FIFO, so all of them are counted as ``filled``, one
+event per cycle, and ``kept_hi`` moves to gap_hi, so their passes are
+ignored when they come. This waits for a cycle with no pass or decision of
+the feed. At a session change ``unkept`` moves to ``old_unkept``. Each GAP
+of the old epoch that no loss range gave then counts one in ``dropped``, and
+the holes left at the old epoch's SES record count as ``filled``, because
+only fills can have passed them. Every hole past the FIFO is therefore
+counted once, and ``LOST`` equals the GAP records of the feed. ``unkept``
+is as wide as the backlog, because every open hole past the FIFO has a
+buffered frame or marker at its end that the drain has not passed.
+A hole removed by a loss that ``jfh_recover``
 declared is also counted in ``dropped``, in the cycle after ``jfh_arb``
 applied the declaration, so a declaration that ``jfh_arb`` drops as stale is
 never counted in ``LOST``.
@@ -576,8 +602,9 @@ Feed rules that settle open cases
   would make the old epoch's D look current.
 * The hole FIFO holds ``HOLE_DEPTH`` holes. When a hole does not fit,
   ``hole_overflow`` is set, and F_fill no longer jumps to N when the FIFO
-  empties, so F follows D. The flag clears when the backlog is zero and the
-  FIFO is empty.
+  empties, so F follows D. The flag clears when the backlog is zero, the
+  FIFO is empty and no hole past the FIFO is counted, as the passes of holes
+  that fills covered trail the backlog.
 * A feed's fill list has one owner from the decision of a fill until that
   fill has retired in ``jfh_gapbuf``. A fill of another lane for the same
   feed is deferred until then.

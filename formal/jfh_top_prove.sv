@@ -115,6 +115,8 @@ module jfh_top_prove
   logic [NFEEDS-1:0] gb_arb_loss_pending;
   logic gb_arb_hole_valid;
   jfh_hole_t gb_arb_hole;
+  logic [NPAIRS-1:0] gb_arb_pass_valid;
+  jfh_pass_t [NPAIRS-1:0] gb_arb_pass;
 
   // feed state and recovery
   jfh_feed_view_t [NFEEDS-1:0] arb_feed_view;
@@ -215,6 +217,8 @@ module jfh_top_prove
       .gb_arb_loss_pending(gb_arb_loss_pending),
       .gb_arb_hole_valid(gb_arb_hole_valid),
       .gb_arb_hole(gb_arb_hole),
+      .gb_arb_pass_valid(gb_arb_pass_valid),
+      .gb_arb_pass(gb_arb_pass),
       .arb_feed_view(arb_feed_view),
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
@@ -252,6 +256,8 @@ module jfh_top_prove
       .gb_arb_loss_pending(gb_arb_loss_pending),
       .gb_arb_hole_valid(gb_arb_hole_valid),
       .gb_arb_hole(gb_arb_hole),
+      .gb_arb_pass_valid(gb_arb_pass_valid),
+      .gb_arb_pass(gb_arb_pass),
       .gb_out_hdr_valid(gb_out_hdr_valid),
       .gb_out_hdr(gb_out_hdr),
       .out_gb_hdr_ready(out_gb_hdr_ready),
@@ -407,7 +413,7 @@ module jfh_top_prove
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      script_q <= script_e'(env_script);
+      script_q   <= script_e'(env_script);
       requests_q <= '0;
     end else if (rec_tx_valid && tx_rec_ready && (requests_q != '1)) begin
       requests_q <= requests_q + 1'b1;
@@ -430,8 +436,7 @@ module jfh_top_prove
     assign entry = script(script_q, line, int'(script_index_q[line]));
     assign ready = (gen_state_q[line] == GEN_IDLE) &&
         (int'(gen_space_q[line]) >= FRAME_SPACING - 1);
-    assign due = (line != REC_LINE) ||
-        (int'(requests_q) == ((script_q == SCRIPT_FIRST) ? 1 : 2));
+    assign due = (line != REC_LINE) || (int'(requests_q) == ((script_q == SCRIPT_FIRST) ? 1 : 2));
     assign stim_rx_go[line] = entry.valid && ready && due;
     assign stim_rx_feed[line] = '0;
     assign stim_rx_session[line] = entry.session;
@@ -662,15 +667,15 @@ module jfh_top_prove
           2'(g_pair[pair].u_out.u_item_fifo.read_ptr_q + 2'(i))];
     end
     assign item_count = g_pair[pair].u_out.u_item_fifo.count_q;
-    assign seg_head = g_pair[pair].u_out.fifo_beat_seg;
-    assign seg_valid = g_pair[pair].u_out.fifo_beat_seg_valid;
+    assign seg_head   = g_pair[pair].u_out.fifo_beat_seg;
+    assign seg_valid  = g_pair[pair].u_out.fifo_beat_seg_valid;
 
     always_comb begin
       if (rst_n) begin
         if (!beat_fresh) begin
           a_beat_open : assert (frame_open_q || held_msg_last);
-          a_beat_seg : assert (seg_valid && (seg_head.feed == (frame_open_q ? frame_feed_q :
-                                                                 out_user.feed)));
+          a_beat_seg :
+          assert (seg_valid && (seg_head.feed == (frame_open_q ? frame_feed_q : out_user.feed)));
           if (held_msg_last) begin
             a_beat_held_next : assert (beat_seq == out_user.seq + 1'b1);
           end else begin
@@ -681,7 +686,8 @@ module jfh_top_prove
           a_beat_closing : assert (held_end);
         end
         if (frame_open_q && (held_msg_last || held_msg_part)) begin
-          a_held_next : assert ((out_user.seq == frame_first_q + seq_t'(frame_msgs_q)) &&
+          a_held_next :
+          assert ((out_user.seq == frame_first_q + seq_t'(frame_msgs_q)) &&
                                 (out_user.feed == frame_feed_q));
         end
         // the END record of the frame in the beat stage carries the monitor's message count
@@ -933,8 +939,8 @@ module jfh_top_prove
   end
 
   // scenarios, on pair 0
-  logic  abort_seen_q;
-  seq_t  abort_seq_q;
+  logic abort_seen_q;
+  seq_t abort_seq_q;
   feed_t abort_feed_q;
   logic [NFEEDS-1:0] fill_retired_q;
   logic [NFEEDS-1:0] loss_taken_q;
@@ -996,7 +1002,9 @@ module jfh_top_prove
   logic session_hit;
 
   assign replay_hit = g_order[0].end_good && abort_seen_q &&
-      (fh_app_tuser[0].feed == abort_feed_q) && seq_at_or_before(fh_app_tuser[0].seq, abort_seq_q);
+      (fh_app_tuser[0].feed == abort_feed_q) && seq_at_or_before(
+      fh_app_tuser[0].seq, abort_seq_q
+  );
   assign fill_hit = g_order[0].end_good && fh_app_tuser[0].buffered &&
       fill_retired_q[fh_app_tuser[0].feed];
   assign loss_gap_hit = g_order[0].record_end && (fh_app_tuser[0].kind == REC_GAP) &&

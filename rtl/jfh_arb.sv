@@ -43,6 +43,8 @@ module jfh_arb
     input  logic         [NFEEDS-1:0] gb_arb_loss_pending,
     input  logic                      gb_arb_hole_valid,
     input  jfh_hole_t                 gb_arb_hole,
+    input  logic         [NPAIRS-1:0] gb_arb_pass_valid,
+    input  jfh_pass_t    [NPAIRS-1:0] gb_arb_pass,
 
     output jfh_feed_view_t [NFEEDS-1:0] arb_feed_view,
     output jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt,
@@ -320,6 +322,8 @@ module jfh_arb
       .gb_arb_loss_pending(gb_arb_loss_pending),
       .gb_arb_hole_valid(gb_arb_hole_valid),
       .gb_arb_hole(gb_arb_hole),
+      .gb_arb_pass_valid(gb_arb_pass_valid),
+      .gb_arb_pass(gb_arb_pass),
       .arb_feed_view(tab_view),
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),

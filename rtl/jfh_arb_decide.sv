@@ -199,7 +199,7 @@ module jfh_arb_decide
     // A head gap that an earlier refusal declared lost no longer counts as open, a hole whose
     // fill has not ended still does. Once every hole past the FIFO has been reported, the hole
     // goes into the FIFO even while later holes are not kept.
-    cmp.hole_room = (st.unkept == '0) && !st.head.valid && ((st.hole_count == '0) ||
+    cmp.hole_room = !st.unkept && !st.head.valid && ((st.hole_count == '0) ||
         ((st.hole_count == HOLE_COUNT_W'(1)) && st.hole_lose[st.hole_head]));
     cmp.start_gt_one = seq_before(SEQ_ONE, lane_decide_hdr_s1.seq);
     cmp.refused_wait = lane_decide_wait_s1;

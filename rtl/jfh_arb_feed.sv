@@ -21,19 +21,21 @@ module jfh_arb_feed
     input logic         [NRX-1:0] line_feed_done_valid,
     input jfh_arb_end_t [NRX-1:0] line_feed_done,
 
-    input logic                 tab_feed_loss_take,
-    input logic                 tab_feed_loss_epoch,
-    input seq_t                 tab_feed_loss_first,
-    input logic                 tab_feed_loss_sent,
-    input logic                 gb_arb_loss_pending,
-    input logic                 gb_arb_hole_valid,
-    input jfh_hole_t            gb_arb_hole,
-    input logic      [LANE_W:0] gb_feed_drained,
-    input logic      [LANE_W:0] gb_feed_retire_bad,
-    input logic      [LANE_W:0] gb_feed_retire_fill,
-    input logic      [LANE_W:0] gb_feed_retire_all,
-    input seq_t                 gb_arb_drain_seq,
-    input logic                 gb_arb_drain_epoch,
+    input logic                   tab_feed_loss_take,
+    input logic                   tab_feed_loss_epoch,
+    input seq_t                   tab_feed_loss_first,
+    input logic                   tab_feed_loss_sent,
+    input logic                   gb_arb_loss_pending,
+    input logic                   gb_arb_hole_valid,
+    input jfh_hole_t              gb_arb_hole,
+    input logic      [  LANE_W:0] gb_feed_drained,
+    input logic      [  LANE_W:0] gb_feed_retire_bad,
+    input logic      [  LANE_W:0] gb_feed_retire_fill,
+    input logic      [  LANE_W:0] gb_feed_retire_all,
+    input seq_t                   gb_arb_drain_seq,
+    input logic                   gb_arb_drain_epoch,
+    input logic      [NPAIRS-1:0] gb_arb_pass_valid,
+    input jfh_pass_t [NPAIRS-1:0] gb_arb_pass,
 
     input logic tab_feed_epoch_grant,
     input logic tab_feed_disable_grant,
@@ -88,6 +90,26 @@ module jfh_arb_feed
   logic tail_good;
   seq_t hole_end;
   logic unkept_passed;
+  logic unkept_clear;
+  logic [BACKLOG_W-1:0] unkept_q;
+  logic [BACKLOG_W-1:0] unkept_next;
+  logic [BACKLOG_W-1:0] old_unkept_q;
+  logic [BACKLOG_W-1:0] old_unkept_next;
+  seq_t kept_hi_q;
+  seq_t kept_hi_next;
+  seq_t base_q;
+  seq_t base_next;
+  logic base_epoch_q;
+  logic base_epoch_next;
+  logic [BACKLOG_W:0] recovered_q;
+  logic [BACKLOG_W:0] recovered_next;
+  logic pass_valid;
+  jfh_pass_t pass;
+  logic pass_current;
+  logic pass_beyond;
+  logic pass_after_base;
+  logic pass_dropped;
+  logic pass_recovered;
   logic report_valid_q;
   logic report_ready_q;
   logic report_epoch_q;
@@ -127,9 +149,26 @@ module jfh_arb_feed
 
   // Every hole past the FIFO lies before gap_hi, and only a fill moves F_fill past one the drain
   // has not reported, so once F_fill reaches gap_hi with the locks free all of them were filled.
-  assign unkept_passed = cur_q.overflow && (cur_q.unkept != '0) && (cur_q.hole_count == '0) &&
-      !cur_q.head.valid && !cur_q.tail.valid && seq_at_or_before(
+  // A disabled feed leaves them to the drain, whose GAP events may still be on their way.
+  assign unkept_passed = cur_q.overflow && (unkept_q != '0) && (cur_q.hole_count == '0) &&
+      !cur_q.head.valid && !cur_q.tail.valid && !cur_q.closed && seq_at_or_before(
       cur_q.gap_hi, cur_q.fill
+  );
+
+  // drain progress over the feed's buffered list
+  // Holes past the FIFO are told apart by position. Every hole taken into the FIFO or counted
+  // out ends at or before kept_hi, and every hole still counted in unkept ends after it, so a
+  // list frame or GAP that first reaches past base and past kept_hi ends such a hole.
+  assign pass = gb_arb_pass[csr_feed_cfg.pair];
+  assign pass_valid = gb_arb_pass_valid[csr_feed_cfg.pair] && (pass.feed == feed_t'(FEED));
+  assign pass_current = pass.epoch == cur_q.epoch;
+  assign pass_after_base = (base_epoch_q != pass.epoch) || seq_before(base_q, pass.last_end);
+  assign pass_beyond = (pass.kind == PASS_ENTRY) ? ((base_epoch_q != pass.epoch) || seq_before(
+      base_q, pass.first
+  )) && seq_before(
+      kept_hi_q, pass.first
+  ) : pass_after_base && seq_before(
+      kept_hi_q, pass.last_end
   );
 
   // a declaration applies only to the committed head hole of its epoch; each feed compares its
@@ -194,6 +233,40 @@ module jfh_arb_feed
     feed_tab_end_dset_lane = cur_q.tail.lane;
     feed_tab_end_dset = '0;
     slot = '0;
+    unkept_next = unkept_q;
+    old_unkept_next = old_unkept_q;
+    kept_hi_next = kept_hi_q;
+    base_next = base_q;
+    base_epoch_next = base_epoch_q;
+    recovered_next = recovered_q;
+    pass_dropped = 1'b0;
+    pass_recovered = 1'b0;
+
+    // a hole past the FIFO ends when the drain passes it, covered by fills or with its GAP, and
+    // the old epoch's holes past the FIFO end with its GAPs, or as passed at its SES
+    if (pass_valid) begin
+      if (pass_current) begin
+        if (pass_beyond && (unkept_q != '0)) begin
+          unkept_next = unkept_q - 1'b1;
+          kept_hi_next = (pass.kind == PASS_ENTRY) ? pass.first : pass.last_end;
+          pass_dropped = pass.kind == PASS_GAP;
+          pass_recovered = pass.kind == PASS_ENTRY;
+        end
+      end else if ((pass.kind == PASS_GAP) && !pass.loss && (old_unkept_q != '0)) begin
+        old_unkept_next = old_unkept_q - 1'b1;
+        pass_dropped = 1'b1;
+      end else if (pass.kind == PASS_SES) begin
+        recovered_next  = recovered_next + (BACKLOG_W + 1)'(old_unkept_q);
+        old_unkept_next = '0;
+      end
+      if (pass.kind == PASS_SES) begin
+        base_next = SEQ_ONE;
+        base_epoch_next = !pass.epoch;
+      end else if (pass_after_base) begin
+        base_next = pass.last_end;
+        base_epoch_next = pass.epoch;
+      end
+    end
 
     // head lock end
     if (head_end) begin
@@ -202,7 +275,7 @@ module jfh_arb_feed
           nx.hole_head = hole_slot(nx.hole_head, cur_q.head.popped);
           nx.hole_count = nx.hole_count - cur_q.head.popped;
           evt.filled = 1'b1;
-          nx.recovered_pending = nx.recovered_pending + (UNKEPT_W + 1)'(cur_q.head.popped - 1'b1);
+          recovered_next = recovered_next + (BACKLOG_W + 1)'(cur_q.head.popped - 1'b1);
         end
       end else begin
         nx.fill = cur_q.head.saved_fill;
@@ -218,12 +291,14 @@ module jfh_arb_feed
     if (tail_end) begin
       if (tail_good) begin
         if (cur_q.tail.session_change) begin
-          evt.dropped = HOLE_CNT_W'(nx.hole_count) + HOLE_CNT_W'(nx.unkept);
+          evt.dropped = HOLE_CNT_W'(nx.hole_count);
           nx.session = cur_q.tail.session;
           nx.epoch = !nx.epoch;
           nx.hole_count = '0;
           nx.overflow = 1'b0;
-          nx.unkept = '0;
+          old_unkept_next = unkept_next;
+          unkept_next = '0;
+          kept_hi_next = cur_q.tail.range.first;
           nx.expected = cur_q.tail.range.last_end;
           nx.fill = cur_q.tail.range.last_end;
           nx.gap_hi = cur_q.tail.range.last_end;
@@ -239,8 +314,14 @@ module jfh_arb_feed
           epoch_unbuffered_set = cur_q.tail.refused;
         end else begin
           evt.opened = cur_q.tail.pushed || cur_q.tail.unlisted;
-          if (cur_q.tail.unlisted && (nx.unkept != '1)) begin
-            nx.unkept = nx.unkept + 1'b1;
+          if (cur_q.tail.pushed) begin
+            kept_hi_next = cur_q.tail.range.first;
+          end
+          if (cur_q.tail.unlisted) begin
+            if (unkept_next == '0) begin
+              kept_hi_next = cur_q.tail.saved_expected;
+            end
+            unkept_next = unkept_next + 1'b1;
           end
 
           // a fill that closed the last hole stopped at the saved N
@@ -349,12 +430,14 @@ module jfh_arb_feed
 
         if (upd.session_change) begin
           if (upd.ended) begin
-            evt.dropped = HOLE_CNT_W'(nx.hole_count) + HOLE_CNT_W'(nx.unkept);
+            evt.dropped = HOLE_CNT_W'(nx.hole_count);
             nx.session = upd.session;
             nx.epoch = !nx.epoch;
             nx.hole_count = '0;
             nx.overflow = 1'b0;
-            nx.unkept = '0;
+            old_unkept_next = unkept_next;
+            unkept_next = '0;
+            kept_hi_next = upd.range.first;
             nx.expected = upd.range.last_end;
             nx.fill = upd.range.last_end;
             nx.gap_hi = upd.range.last_end;
@@ -378,8 +461,11 @@ module jfh_arb_feed
               nx.tail.pushed = 1'b0;
               nx.tail.unlisted = !upd.ended;
               evt.opened = upd.ended;
-              if (upd.ended && (nx.unkept != '1)) begin
-                nx.unkept = nx.unkept + 1'b1;
+              if (upd.ended) begin
+                if (unkept_next == '0) begin
+                  kept_hi_next = upd.hole.first;
+                end
+                unkept_next = unkept_next + 1'b1;
               end
             end else begin
               slot = hole_slot(nx.hole_head, nx.hole_count);
@@ -387,6 +473,9 @@ module jfh_arb_feed
               nx.hole_lose[slot] = upd.lose;
               nx.hole_count = nx.hole_count + 1'b1;
               evt.opened = upd.ended;
+              if (upd.ended) begin
+                kept_hi_next = upd.hole.last_end;
+              end
             end
             nx.gap_hi = upd.hole.last_end;
           end
@@ -395,7 +484,7 @@ module jfh_arb_feed
             nx.hole_head = hole_slot(nx.hole_head, upd.pop_holes);
             nx.hole_count = nx.hole_count - upd.pop_holes;
             evt.filled = 1'b1;
-            nx.recovered_pending = nx.recovered_pending + (UNKEPT_W + 1)'(upd.pop_holes - 1'b1);
+            recovered_next = recovered_next + (BACKLOG_W + 1)'(upd.pop_holes - 1'b1);
           end
           if (upd.write_expected) begin
             nx.expected = upd.expected;
@@ -429,25 +518,13 @@ module jfh_arb_feed
       end
     end
 
-    // hole found by the drain past the FIFO's depth, already counted when it was revealed
-    // a fill still on its way to the buffer can make the report stale
-    if (report_apply && (report_epoch == nx.epoch) && (nx.hole_count == '0) && seq_before(
-            feed_tab_frontier, report.last_end
-        )) begin
-      nx.holes[nx.hole_head] = {report_first, report.last_end};
-      nx.hole_lose[nx.hole_head] = 1'b0;
-      nx.hole_count = HOLE_COUNT_W'(1);
-      if (nx.unkept != '0) begin
-        nx.unkept = nx.unkept - 1'b1;
-      end
-      if (seq_before(nx.gap_hi, report.last_end)) begin
-        nx.gap_hi = report.last_end;
-      end
-    end
-
-    if (unkept_passed) begin
-      nx.recovered_pending = nx.recovered_pending + (UNKEPT_W + 1)'(nx.unkept);
-      nx.unkept = '0;
+    // Every hole past the FIFO lies before gap_hi, and they all count as recovered once F_fill
+    // reaches it. The count waits for a cycle with no drain event or decision of the feed.
+    unkept_clear = unkept_passed && !pass_valid && !lane_feed_update_valid_s3;
+    if (unkept_clear) begin
+      recovered_next = recovered_next + (BACKLOG_W + 1)'(unkept_q);
+      unkept_next = '0;
+      kept_hi_next = cur_q.gap_hi;
     end
 
     // backlog and fill ownership
@@ -457,16 +534,11 @@ module jfh_arb_feed
         nx.aborted - BACKLOG_W'(gb_feed_retire_bad) : '0;
     nx.fill_pending = nx.fill_pending - $bits(nx.fill_pending)'(gb_feed_retire_fill);
     nx.fill_owned = nx.fill_pending != '0;
-    // holes past the FIFO that the drain never reported were passed by fills, so they count as
-    // recovered once the backlog has drained, one event per cycle
-    if (nx.overflow && (nx.backlog == '0) && (nx.hole_count == '0) && !nx.tail.valid) begin
+    // Holes are kept again once the backlog has drained. The drain events of the holes past the
+    // FIFO that fills passed trail the backlog, so the flag also waits for them.
+    if (nx.overflow && (nx.backlog == '0) && (nx.hole_count == '0) && !nx.tail.valid &&
+        (unkept_next == '0)) begin
       nx.overflow = 1'b0;
-      nx.recovered_pending = nx.recovered_pending + (UNKEPT_W + 1)'(nx.unkept);
-      nx.unkept = '0;
-    end
-    if (!evt.filled && (nx.recovered_pending != '0)) begin
-      evt.filled = 1'b1;
-      nx.recovered_pending = nx.recovered_pending - 1'b1;
     end
 
     // line progress
@@ -501,20 +573,56 @@ module jfh_arb_feed
     // disable once no decision is in flight, the locks are free and every buffered frame has
     // joined its list
     // The drain ends a disable when the lists are empty, so a frame still on its way would be
-    // stranded, and a fill not yet listed would be covered by the disable's GAP. The locks must
-    // also have been free for a cycle, so that the holes past the FIFO that fills passed have
-    // been counted as recovered.
+    // stranded, and a fill not yet listed would be covered by the disable's GAP. The holes past
+    // the FIFO stay counted until the drain passes them, with a GAP or covered by fills.
     // The disable waits for a session change's close and for a loss in this cycle, as the close
     // carries the kept holes left after both.
     if (!csr_feed_cfg.enable && nx.started && !nx.closed && !cur_q.head.valid &&
         !cur_q.tail.valid && !nx.head.valid && !nx.tail.valid && (unjoined_next == '0) &&
         !tab_feed_decide_busy && !tab_feed_loss_take && !epoch_pending_q && !epoch_set) begin
       nx.closed = 1'b1;
-      evt.dropped = evt.dropped + HOLE_CNT_W'(nx.hole_count) + HOLE_CNT_W'(nx.unkept);
+      evt.dropped = evt.dropped + HOLE_CNT_W'(nx.hole_count);
       nx.hole_count = '0;
-      nx.unkept = '0;
       disable_set = 1'b1;
     end
+
+    // hole found by the drain past the FIFO's depth, already counted when it was revealed
+    // A fill still on its way to the buffer, a count of the holes as passed, or a disable's close
+    // can make the report stale.
+    if (report_apply && (report_epoch == nx.epoch) && !nx.closed && (nx.hole_count == '0) &&
+        (unkept_next != '0) && seq_before(
+            kept_hi_next, report.last_end
+        ) && seq_before(
+            feed_tab_frontier, report.last_end
+        )) begin
+      nx.holes[nx.hole_head] = {report_first, report.last_end};
+      nx.hole_lose[nx.hole_head] = 1'b0;
+      nx.hole_count = HOLE_COUNT_W'(1);
+      unkept_next = unkept_next - 1'b1;
+      kept_hi_next = report.last_end;
+      if (seq_before(nx.gap_hi, report.last_end)) begin
+        nx.gap_hi = report.last_end;
+      end
+    end
+
+    // counter events of the drain's passes, one recovery a cycle
+    evt.dropped = evt.dropped + HOLE_CNT_W'(pass_dropped);
+    recovered_next = recovered_next + (BACKLOG_W + 1)'(pass_recovered);
+    if (!evt.filled && (recovered_next != '0)) begin
+      evt.filled = 1'b1;
+      recovered_next = recovered_next - 1'b1;
+    end
+
+    // the drain point over the feed's own frames, set by jfh_arb where it sets D
+    if (feed_tab_end_dset_valid) begin
+      base_next = feed_tab_end_dset.seq;
+      base_epoch_next = feed_tab_end_dset.epoch;
+    end
+    if (feed_tab_update_dset_valid) begin
+      base_next = feed_tab_update_dset.seq;
+      base_epoch_next = feed_tab_update_dset.epoch;
+    end
+    nx.unkept = unkept_next != '0;
 
     if (csr_feed_clear) begin
       nx = '0;
@@ -522,6 +630,12 @@ module jfh_arb_feed
       epoch_set = 1'b0;
       epoch_unbuffered_set = 1'b0;
       disable_set = 1'b0;
+      unkept_next = '0;
+      old_unkept_next = '0;
+      kept_hi_next = '0;
+      base_next = '0;
+      base_epoch_next = 1'b0;
+      recovered_next = '0;
     end
   end
 
@@ -546,8 +660,20 @@ module jfh_arb_feed
       epoch_unbuffered_q <= 1'b0;
       report_valid_q <= 1'b0;
       report_ready_q <= 1'b0;
+      unkept_q <= '0;
+      old_unkept_q <= '0;
+      kept_hi_q <= '0;
+      base_q <= '0;
+      base_epoch_q <= 1'b0;
+      recovered_q <= '0;
     end else begin
       cur_q <= nx;
+      unkept_q <= unkept_next;
+      old_unkept_q <= old_unkept_next;
+      kept_hi_q <= kept_hi_next;
+      base_q <= base_next;
+      base_epoch_q <= base_epoch_next;
+      recovered_q <= recovered_next;
       unjoined_q <= csr_feed_clear ? '0 : unjoined_next;
       appends_q <= csr_feed_clear ? '0 : appends_next;
       epoch_wait_q <= csr_feed_clear ? '0 : epoch_wait_next;

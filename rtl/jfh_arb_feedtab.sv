@@ -39,6 +39,8 @@ module jfh_arb_feedtab
     input  logic        [NFEEDS-1:0] gb_arb_loss_pending,
     input  logic                     gb_arb_hole_valid,
     input  jfh_hole_t                gb_arb_hole,
+    input  logic        [NPAIRS-1:0] gb_arb_pass_valid,
+    input  jfh_pass_t   [NPAIRS-1:0] gb_arb_pass,
 
     output jfh_feed_view_t [NFEEDS-1:0] arb_feed_view,
     output jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt,
@@ -341,6 +343,8 @@ module jfh_arb_feedtab
         .feed_tab_report_pending(report_pending[f]),
         .gb_arb_hole_valid(hole_report_valid),
         .gb_arb_hole(gb_arb_hole),
+        .gb_arb_pass_valid(gb_arb_pass_valid),
+        .gb_arb_pass(gb_arb_pass),
         .gb_feed_drained(drained[f]),
         .gb_feed_retire_bad(retire_bad[f]),
         .gb_feed_retire_fill(retire_fill[f]),

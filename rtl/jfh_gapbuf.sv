@@ -31,6 +31,8 @@ module jfh_gapbuf
     output logic         [NFEEDS-1:0] gb_arb_loss_pending,
     output logic                      gb_arb_hole_valid,
     output jfh_hole_t                 gb_arb_hole,
+    output logic         [NPAIRS-1:0] gb_arb_pass_valid,
+    output jfh_pass_t    [NPAIRS-1:0] gb_arb_pass,
 
     output logic         [NPAIRS-1:0] gb_out_hdr_valid,
     output jfh_seg_hdr_t [NPAIRS-1:0] gb_out_hdr,
@@ -126,6 +128,10 @@ module jfh_gapbuf
   logic [NPAIRS-1:0] drain_feed_mode_done;
   logic [NPAIRS-1:0] drain_feed_mode_ses;
   feed_t [NPAIRS-1:0] drain_feed_mode_feed;
+  logic [NPAIRS-1:0] drain_pass_valid;
+  jfh_pass_t [NPAIRS-1:0] drain_pass;
+  logic [NPAIRS-1:0] pass_valid_q;
+  jfh_pass_t [NPAIRS-1:0] pass_q;
   logic [NPAIRS-1:0][1:0] drain_list_update_valid;
   feed_t [NPAIRS-1:0] drain_list_update_feed;
   pos_t [NPAIRS-1:0][1:0] drain_list_update_pos;
@@ -267,6 +273,8 @@ module jfh_gapbuf
         .drain_feed_mode_done(drain_feed_mode_done[pair]),
         .drain_feed_mode_ses(drain_feed_mode_ses[pair]),
         .drain_feed_mode_feed(drain_feed_mode_feed[pair]),
+        .drain_feed_pass_valid(drain_pass_valid[pair]),
+        .drain_feed_pass(drain_pass[pair]),
         .drain_list_update_valid(drain_list_update_valid[pair]),
         .drain_list_update_feed(drain_list_update_feed[pair]),
         .drain_list_update_pos(drain_list_update_pos[pair]),
@@ -806,5 +814,25 @@ module jfh_gapbuf
   assign gb_arb_loss_pending = loss_pending_q | loss_next_q;
   assign gb_arb_hole_valid = hole_valid_q;
   assign gb_arb_hole = hole_q;
+
+  // drain passes, registered to keep the drain's decision off jfh_arb's hole counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_valid_q <= '0;
+    end else begin
+      pass_valid_q <= drain_pass_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < NPAIRS; pair++) begin
+      if (drain_pass_valid[pair]) begin
+        pass_q[pair] <= drain_pass[pair];
+      end
+    end
+  end
+
+  assign gb_arb_pass_valid = pass_valid_q;
+  assign gb_arb_pass = pass_q;
 
 endmodule

@@ -28,6 +28,8 @@ module jfh_gapbuf_drain
     output logic                   drain_feed_mode_done,
     output logic                   drain_feed_mode_ses,
     output feed_t                  drain_feed_mode_feed,
+    output logic                   drain_feed_pass_valid,
+    output jfh_pass_t              drain_feed_pass,
     output logic      [       1:0] drain_list_update_valid,
     output feed_t                  drain_list_update_feed,
     output pos_t      [       1:0] drain_list_update_pos,
@@ -767,6 +769,39 @@ module jfh_gapbuf_drain
         ((cur_q.act.kind == ACT_SES) || (cur_q.act.kind == ACT_DONE));
     drain_feed_mode_ses = (cur_q.act.kind == ACT_SES);
     drain_feed_mode_feed = cur_q.feed;
+  end
+
+  // passes over the buffered list and GAP and SES records, for the hole counts of jfh_arb
+  always_comb begin
+    drain_feed_pass_valid = 1'b0;
+    drain_feed_pass = '{
+        feed: cur_q.feed,
+        epoch: epoch_q,
+        kind: PASS_GAP,
+        loss: 1'b1,
+        first: point_q,
+        last_end: loss_target
+    };
+    if (do_loss) begin
+      drain_feed_pass_valid = 1'b1;
+    end else if (do_record && (cur_q.act.kind == ACT_GAP)) begin
+      drain_feed_pass_valid = 1'b1;
+      drain_feed_pass.loss = cur_q.act.loss;
+      drain_feed_pass.first = cur_q.act.first;
+      drain_feed_pass.last_end = cur_q.act.target;
+    end else if (do_record && (cur_q.act.kind == ACT_SES)) begin
+      drain_feed_pass_valid = 1'b1;
+      drain_feed_pass.kind  = PASS_SES;
+      drain_feed_pass.loss  = 1'b0;
+    end else if ((do_emit || do_skip) && (sel == LIST_BUF) && !cur_q.act.silent) begin
+      drain_feed_pass_valid = 1'b1;
+      drain_feed_pass.kind = PASS_ENTRY;
+      drain_feed_pass.loss = 1'b0;
+      drain_feed_pass.epoch = head_hdr[LIST_BUF].epoch;
+      drain_feed_pass.first = head_hdr[LIST_BUF].seq;
+      drain_feed_pass.last_end = head_marker[LIST_BUF] ? head_hdr[LIST_BUF].seq :
+          head_end[LIST_BUF];
+    end
   end
 
   // segment tokens in output order

@@ -233,15 +233,30 @@ package jfh_pkg;
   } jfh_feed_view_t;
 
   // hole life cycle events, per feed and cycle
-  // a session change or a disable drops the kept holes and up to 2 ** UNKEPT_W - 1 holes past them
-  localparam int UNKEPT_W = 3;
-  localparam int HOLE_CNT_W = $clog2(HOLE_DEPTH + 2 ** UNKEPT_W);
+  // a close drops the kept holes, and a loss and a GAP of a hole past them can meet it
+  localparam int HOLE_CNT_W = $clog2(HOLE_DEPTH + 3);
 
   typedef struct packed {
     logic opened;
     logic filled;
     logic [HOLE_CNT_W-1:0] dropped;
   } jfh_hole_evt_t;
+
+  // drain progress over the buffered list of a feed, per pair and cycle
+  typedef enum logic [1:0] {
+    PASS_ENTRY = 2'd0,
+    PASS_GAP   = 2'd1,
+    PASS_SES   = 2'd2
+  } jfh_pass_kind_e;
+
+  typedef struct packed {
+    feed_t feed;
+    logic epoch;
+    jfh_pass_kind_e kind;
+    logic loss;
+    seq_t first;
+    seq_t last_end;
+  } jfh_pass_t;
 
   // recovery requests
   typedef struct packed {

@@ -98,6 +98,8 @@ module jfh_top
   logic [NFEEDS-1:0] gb_arb_loss_pending;
   logic gb_arb_hole_valid;
   jfh_hole_t gb_arb_hole;
+  logic [NPAIRS-1:0] gb_arb_pass_valid;
+  jfh_pass_t [NPAIRS-1:0] gb_arb_pass;
 
   // feed state and recovery
   jfh_feed_view_t [NFEEDS-1:0] arb_feed_view;
@@ -191,6 +193,8 @@ module jfh_top
       .gb_arb_loss_pending(gb_arb_loss_pending),
       .gb_arb_hole_valid(gb_arb_hole_valid),
       .gb_arb_hole(gb_arb_hole),
+      .gb_arb_pass_valid(gb_arb_pass_valid),
+      .gb_arb_pass(gb_arb_pass),
       .arb_feed_view(arb_feed_view),
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
@@ -228,6 +232,8 @@ module jfh_top
       .gb_arb_loss_pending(gb_arb_loss_pending),
       .gb_arb_hole_valid(gb_arb_hole_valid),
       .gb_arb_hole(gb_arb_hole),
+      .gb_arb_pass_valid(gb_arb_pass_valid),
+      .gb_arb_pass(gb_arb_pass),
       .gb_out_hdr_valid(gb_out_hdr_valid),
       .gb_out_hdr(gb_out_hdr),
       .out_gb_hdr_ready(out_gb_hdr_ready),

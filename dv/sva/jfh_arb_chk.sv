@@ -197,7 +197,7 @@ module jfh_arb_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         update_valid_s3[l] && update_s3[l].lose && update_s3[l].push_hole &&
         !update_s3[l].session_change |->
-        (state[update_feed_s3[l]].unkept == '0) && ((state[update_feed_s3[l]].hole_count == '0) ||
+        !state[update_feed_s3[l]].unkept && ((state[update_feed_s3[l]].hole_count == '0) ||
         ((state[update_feed_s3[l]].hole_count == HOLE_COUNT_W'(1)) &&
          state[update_feed_s3[l]].hole_lose[state[update_feed_s3[l]].hole_head])));
 

@@ -45,6 +45,8 @@ module jfh_arb_tb;
   logic           [NFEEDS-1:0] gb_arb_loss_pending;
   logic                        gb_arb_hole_valid;
   jfh_hole_t                   gb_arb_hole;
+  logic           [NPAIRS-1:0] gb_arb_pass_valid;
+  jfh_pass_t      [NPAIRS-1:0] gb_arb_pass;
   jfh_feed_view_t [NFEEDS-1:0] arb_feed_view;
   jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt;
   logic                        rec_arb_loss_valid;
@@ -91,6 +93,8 @@ module jfh_arb_tb;
       .gb_arb_loss_pending (gb_arb_loss_pending),
       .gb_arb_hole_valid   (gb_arb_hole_valid),
       .gb_arb_hole         (gb_arb_hole),
+      .gb_arb_pass_valid   (gb_arb_pass_valid),
+      .gb_arb_pass         (gb_arb_pass),
       .arb_feed_view       (arb_feed_view),
       .arb_rec_hole_evt    (arb_rec_hole_evt),
       .rec_arb_loss_valid  (rec_arb_loss_valid),
@@ -219,9 +223,9 @@ module jfh_arb_tb;
   end
   // feed enables as the block saw them one cycle back
   bit   enable_before     [NFEEDS];
-  int   expect_close_feed [$];
-  seq_t expect_close_first[$];
-  seq_t expect_close_end  [$];
+  int   expect_close_feed [     $];
+  seq_t expect_close_first[     $];
+  seq_t expect_close_end  [     $];
 
   function automatic void fail(string message);
     errors++;
@@ -576,6 +580,27 @@ module jfh_arb_tb;
     end
   endfunction
 
+  // the drain's pass over a buffered frame or marker of the append list, or a GAP or SES record
+  function automatic void drain_pass(int p, int f, bit epoch, jfh_pass_kind_e kind, bit loss,
+                                     seq_t first, seq_t last_end);
+    gb_arb_pass_valid[p] <= 1'b1;
+    gb_arb_pass[p] <= '{
+        feed: feed_t'(f),
+        epoch: epoch,
+        kind: kind,
+        loss: loss,
+        first: first,
+        last_end: last_end
+    };
+  endfunction
+
+  function automatic void drain_entry(int p, int f, int list, jfh_arb_frame head);
+    if (list == 1) begin
+      drain_pass(p, f, gb_list_epoch[f][list][0], PASS_ENTRY, 1'b0, head.seq,
+                 (head.count == 0) ? head.seq : head.end_seq());
+    end
+  endfunction
+
   // gap buffer drain model, one step per pair and cycle
   function automatic void drain_step(int p);
     for (int k = 0; k < NFEEDS; k++) begin
@@ -597,6 +622,7 @@ module jfh_arb_tb;
             )) || (head.count != 0 && seq_at_or_before(
                 head.end_seq(), gb_drain[f]
             ))) begin
+          drain_entry(p, f, best, head);
           void'(gb_list[f][best].pop_front());
           void'(gb_list_epoch[f][best].pop_front());
           gb_arb_drained_valid[p] <= 1'b1;
@@ -606,10 +632,12 @@ module jfh_arb_tb;
           out_next_feed[p] = f + 1;
           return;
         end
-        if (seq_at_or_before(head.seq, gb_drain[f]) ||
-            (gb_close_mode[f] != 0 && !(gb_loss[f] && gb_loss_first[f] == gb_drain[f]))) begin
+        if (seq_at_or_before(
+                head.seq, gb_drain[f]
+            ) || (gb_close_mode[f] != 0 && !(gb_loss[f] && gb_loss_first[f] == gb_drain[f]))) begin
           if (seq_before(gb_drain[f], head.seq)) begin
             deliver(f, gb_drain_epoch[f], gb_drain[f], head.seq, "close GAP");
+            drain_pass(p, f, gb_drain_epoch[f], PASS_GAP, 1'b0, gb_drain[f], head.seq);
             stream_gaps[f]++;
             gap_log_first[f].push_back(gb_drain[f]);
             gap_log_end[f].push_back(head.seq);
@@ -618,6 +646,7 @@ module jfh_arb_tb;
             out_next_feed[p] = f + 1;
             return;
           end
+          drain_entry(p, f, best, head);
           void'(gb_list[f][best].pop_front());
           void'(gb_list_epoch[f][best].pop_front());
           deliver(f, gb_drain_epoch[f], gb_drain[f], head.end_seq(), "drained frame");
@@ -634,6 +663,7 @@ module jfh_arb_tb;
       end
       if (gb_loss[f] && gb_drain[f] == gb_loss_first[f]) begin
         deliver(f, gb_drain_epoch[f], gb_loss_first[f], gb_loss_end[f], "loss GAP");
+        drain_pass(p, f, gb_drain_epoch[f], PASS_GAP, 1'b1, gb_loss_first[f], gb_loss_end[f]);
         stream_gaps[f]++;
         gap_log_first[f].push_back(gb_loss_first[f]);
         gap_log_end[f].push_back(gb_loss_end[f]);
@@ -647,6 +677,7 @@ module jfh_arb_tb;
         return;
       end
       if (gb_close_mode[f] == 1 && best < 0 && !gb_loss[f]) begin
+        drain_pass(p, f, gb_drain_epoch[f], PASS_SES, 1'b0, gb_drain[f], seq_t'(1));
         stream_sessions[f]++;
         stream_epoch[f] = ~stream_epoch[f];
         stream_next[f] = seq_t'(1);
@@ -1002,8 +1033,11 @@ module jfh_arb_tb;
         first = m.frontier(gb_drain[loss_feed], gb_drain_epoch[loss_feed]);
         // without the reference decisions only the delivered stream judges the close
         if (check_decisions && (m.hole_start.size() == 0 || rec_arb_loss.epoch != m.epoch ||
-                                seq_before(rec_arb_loss.first, m.hole_start[0]) ||
-                                seq_at_or_before(m.hole_end[0], rec_arb_loss.first))) begin
+                                seq_before(
+                rec_arb_loss.first, m.hole_start[0]
+            ) || seq_at_or_before(
+                m.hole_end[0], rec_arb_loss.first
+            ))) begin
           losses_dropped++;
         end else if (check_decisions) begin
           expect_close_feed.push_back(loss_feed);
@@ -1128,6 +1162,7 @@ module jfh_arb_tb;
 
       for (int p = 0; p < NPAIRS; p++) begin
         gb_arb_drained_valid[p] <= 1'b0;
+        gb_arb_pass_valid[p] <= 1'b0;
         if (out_drain_busy[p] > 0) out_drain_busy[p]--;
         if (!out_in_cut[p] && out_drain_busy[p] == 0 && !out_hold[p] && !arb_out_ct_start[p]) begin
           drain_step(p);
@@ -1176,8 +1211,11 @@ module jfh_arb_tb;
           1: begin
             jfh_frame_hdr_t hdr;
             // the line matches with the enable and pair of the word 7 cycle, which has just ended
-            if (!csr_feed_cfg[rx_frame[l].feed].enable || (l != REC_LINE &&
-                pair_of_feed(rx_frame[l].feed) != pair_of_line(l))) begin
+            if (!csr_feed_cfg[rx_frame[l].feed].enable || (l != REC_LINE && pair_of_feed(
+                    rx_frame[l].feed
+                ) != pair_of_line(
+                    l
+                ))) begin
               rx_frame[l].ignored = 1'b1;
               rx_frame[l].decided = 1'b1;
               rx_frame[l].ended = 1'b1;
@@ -1225,6 +1263,7 @@ module jfh_arb_tb;
       gb_arb_wr_word_ready <= '0;
       gb_arb_retire_valid <= '0;
       gb_arb_drained_valid <= '0;
+      gb_arb_pass_valid <= '0;
       gb_arb_loss_pending <= '0;
       out_arb_idle <= '0;
       out_arb_ct_ready <= '0;
@@ -1601,9 +1640,9 @@ module jfh_arb_tb;
       gb_drained_count[f] = 0;
       for (int k = 0; k < 3; k++) closes_seen[f][k] = 0;
       closes_ranges[f] = 0;
-      seen_opened[f]  = 0;
-      seen_filled[f]  = 0;
-      seen_dropped[f] = 0;
+      seen_opened[f]   = 0;
+      seen_filled[f]   = 0;
+      seen_dropped[f]  = 0;
       enable_before[f] = 1'b0;
     end
     for (int l = 0; l < NRX; l++) begin

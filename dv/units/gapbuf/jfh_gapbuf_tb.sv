@@ -36,6 +36,8 @@ module jfh_gapbuf_tb;
   logic            [NFEEDS-1:0] gb_arb_loss_pending;
   logic                         gb_arb_hole_valid;
   jfh_hole_t                    gb_arb_hole;
+  logic            [NPAIRS-1:0] gb_arb_pass_valid;
+  jfh_pass_t       [NPAIRS-1:0] gb_arb_pass;
   logic            [NPAIRS-1:0] gb_out_hdr_valid;
   jfh_seg_hdr_t    [NPAIRS-1:0] gb_out_hdr;
   logic            [NPAIRS-1:0] out_gb_hdr_ready;
@@ -76,6 +78,8 @@ module jfh_gapbuf_tb;
       .gb_arb_loss_pending (gb_arb_loss_pending),
       .gb_arb_hole_valid   (gb_arb_hole_valid),
       .gb_arb_hole         (gb_arb_hole),
+      .gb_arb_pass_valid   (gb_arb_pass_valid),
+      .gb_arb_pass         (gb_arb_pass),
       .gb_out_hdr_valid    (gb_out_hdr_valid),
       .gb_out_hdr          (gb_out_hdr),
       .out_gb_hdr_ready    (out_gb_hdr_ready),
