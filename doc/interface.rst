@@ -342,8 +342,11 @@ a fill of the feed is in flight and then applies to the head gap [F, H) as
 it stands, or is dropped without a record when a fill has closed that gap or
 the session has changed. A declaration therefore never reaches a later hole
 or a hole of a newer epoch. A hole
-that closes by fills is counted in ``RECOVERED``. Each request frame is
-counted in ``REQUESTS``.
+that closes by fills is counted in ``RECOVERED``. A hole that is not kept is
+counted in ``RECOVERED`` or ``LOST`` when D passes it, or in ``RECOVERED``
+as soon as fills have passed every such hole, so each hole is counted once
+and a feed at rest reads ``GAPS`` = ``RECOVERED`` + ``LOST``, with ``LOST``
+equal to its GAP records. Each request frame is counted in ``REQUESTS``.
 
 A frame or heartbeat whose pages the buffer refuses is dropped and counted
 as an overflow of its line, with the one exception below. When it reveals a
