@@ -323,6 +323,13 @@ module jfh_arb_feed
             end
             unkept_next = unkept_next + 1'b1;
           end
+          // A live fill that moved N covered every open hole. Its range lies on the fill list, so
+          // the buffered list breaks at N with no hole there.
+          if (cur_q.tail.fill_list) begin
+            recovered_next = recovered_next + (BACKLOG_W + 1)'(unkept_next);
+            unkept_next = '0;
+            kept_hi_next = cur_q.tail.range.last_end;
+          end
 
           // a fill that closed the last hole stopped at the saved N
           if (!cur_q.tail.pushed && !nx.overflow && (nx.fill == cur_q.tail.saved_expected) &&
@@ -425,6 +432,7 @@ module jfh_arb_feed
           nx.tail.cut = upd.cut;
           nx.tail.session_change = upd.session_change;
           nx.tail.refused = upd.lose;
+          nx.tail.fill_list = upd.fill_list;
           nx.tail.session = upd.session;
         end
 
@@ -489,6 +497,11 @@ module jfh_arb_feed
           if (upd.write_expected) begin
             nx.expected = upd.expected;
           end
+          if (upd.ended && upd.fill_list && upd.write_expected) begin
+            recovered_next = recovered_next + (BACKLOG_W + 1)'(unkept_next);
+            unkept_next = '0;
+            kept_hi_next = upd.range.last_end;
+          end
           // the tail lock may have ended since the decision read it
           if (upd.write_fill) begin
             nx.fill = !upd.fill_to_expected ? upd.fill :
@@ -519,12 +532,13 @@ module jfh_arb_feed
     end
 
     // Every hole past the FIFO lies before gap_hi, and they all count as recovered once F_fill
-    // reaches it. The count waits for a cycle with no drain event or decision of the feed.
+    // reaches it. The count waits for a cycle with no drain event or decision of the feed, and
+    // kept_hi moves to F_fill, past any break of the buffered list that fills covered.
     unkept_clear = unkept_passed && !pass_valid && !lane_feed_update_valid_s3;
     if (unkept_clear) begin
       recovered_next = recovered_next + (BACKLOG_W + 1)'(unkept_q);
       unkept_next = '0;
-      kept_hi_next = cur_q.gap_hi;
+      kept_hi_next = cur_q.fill;
     end
 
     // backlog and fill ownership

@@ -47,6 +47,7 @@ package jfh_arb_pkg;
     logic cut;
     logic session_change;
     logic refused;
+    logic fill_list;
     session_t session;
   } jfh_arb_tail_lock_t;
 
