@@ -326,27 +326,38 @@ the FIFO. A hole past the FIFO is counted when it ends, which ``jfh_arb``
 learns from ``gb_arb_pass``. Each feed entry keeps ``unkept``, the number of
 open holes past the FIFO, and two points in serial order. ``base`` is the end
 of the feed's own records handed over: the buffered-list frames and markers
-and the GAP records that the drain reports, and D at each ``arb_gb_dset``,
-but not fills, which lie on the fill list. ``kept_hi`` lies at or after the
-end of every hole that went into the FIFO or was already counted, and before
-the end of every hole that ``unkept`` still counts, because a hole goes past
-the FIFO only behind the kept ones. A buffered-list frame or marker that
-starts after both points ends a hole past the FIFO that fills covered, and
-is counted as ``filled``. A GAP that ends after both ends such a hole as
-lost, which only a disable's drain gives, and is counted in ``dropped``.
-Either moves ``kept_hi`` to that end. A report of the drain takes the first
-such hole into the FIFO and moves ``kept_hi`` to its end. When F_fill
-reaches gap_hi with both locks free and the feed enabled, fills have passed
-every hole past the FIFO, so all of them are counted as ``filled``, one
-event per cycle, and ``kept_hi`` moves to gap_hi, so their passes are
-ignored when they come. This waits for a cycle with no pass or decision of
-the feed. At a session change ``unkept`` moves to ``old_unkept``. Each GAP
-of the old epoch that no loss range gave then counts one in ``dropped``, and
-the holes left at the old epoch's SES record count as ``filled``, because
-only fills can have passed them. Every hole past the FIFO is therefore
-counted once, and ``LOST`` equals the GAP records of the feed. ``unkept``
-is as wide as the backlog, because every open hole past the FIFO has a
-buffered frame or marker at its end that the drain has not passed.
+and the GAP records that the drain reports, 1 of the new epoch at an SES
+record, and D at each ``arb_gb_dset``, but not fills, which lie on the fill
+list. ``kept_hi`` lies at or after the end of every hole that went into the
+FIFO or was already counted, and before the end of every hole that
+``unkept`` still counts, because a hole goes past the FIFO only behind the
+kept ones. It moves to the end of each hole that enters the FIFO at its
+frame's END good, a refused frame's hole included, to the start of a hole
+that goes past the FIFO while ``unkept`` is zero, and to s at a session
+change, so it never lags the open holes by more than their span, which keeps
+the serial compares of the proof build's 8-bit sequence right. A
+buffered-list frame or marker of the current epoch that starts after both
+points ends a hole past the FIFO that fills covered, and is counted as
+``filled``. A GAP that ends after both ends such a hole as lost, which only a
+disable's drain gives, and is counted in ``dropped``. Either moves
+``kept_hi`` to that end. A report of the drain takes the first such hole
+into the FIFO and moves ``kept_hi`` to its end. When F_fill reaches gap_hi
+with both locks free and the feed enabled, fills have passed every hole past
+the FIFO, so all of them are counted as ``filled``, one event per cycle, and
+``kept_hi`` moves to F_fill, so their passes are ignored when they come. This
+waits for a cycle with no pass or decision of the feed. A live fill that ends
+past N does the same at its END good, with ``kept_hi`` at its end: its range
+lies on the fill list, so the buffered list breaks at the old N where no hole
+is. At a session change ``unkept`` moves to ``old_unkept``. Each GAP of the
+old epoch that no loss range gave then counts one in ``dropped``, and the
+holes left at the old epoch's SES record count as ``filled``, because only
+fills can have passed them. Every hole past the FIFO is therefore counted
+once, and ``LOST`` equals the GAP records of the feed. A pass, a decision and
+a frame's END that meet in one cycle all apply, the pass first, and an END
+bad leaves ``unkept`` as it is, because a hole is counted past the FIFO only
+at its frame's END good. ``unkept`` is as wide as the backlog, because every
+open hole past the FIFO has a buffered frame or marker at its end that the
+drain has not passed.
 A hole removed by a loss that ``jfh_recover``
 declared is also counted in ``dropped``, in the cycle after ``jfh_arb``
 applied the declaration, so a declaration that ``jfh_arb`` drops as stale is
