@@ -432,3 +432,161 @@ frame that waits for it; the enable and pair taken at word 7 for frames on
 the old and the new pair; the short-frame bound of 60 and 64 bytes against
 the field offsets; and the records of a cut frame, with wire bytes, zero
 fill and no record for a message whose length is not whole.
+
+Review of the hole counts past the FIFO
+---------------------------------------
+
+The counting of holes past the hole FIFO was reviewed by a reader who had
+only the requirements, the plan, the interface specification (gaps and
+recovery, session change, enable and disable, drain point and the port) and
+the microarchitecture manual's sections on the drain point, the drain's hole
+report, the feed view and the feed rules. The reader worked the pass
+channel, the points base and kept_hi, the counts unkept and old_unkept, the
+count of holes that fills passed and the drop of a stale report, and read no
+RTL or testbench and ran nothing. Each row gives the fix that the reader
+proposed. HC-4 is older than this change but lies on the same path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - label
+     - failing case
+     - severity
+     - proposed fix
+     - covering test or run
+   * - HC-1
+     - Line A carries [100,102), [103,104), [105,106), [107,110),
+       [110,112), [112,115) and [116,120). Line B lags and carries
+       [102,112) as one frame. [100,102) is cut through (D = base = 102)
+       and app_fh_tready is then held low. A's frames keep [102,103) and
+       [104,105) and leave [106,107) past the FIFO (unkept = 1, gap_hi =
+       107). B's [102,112) is a live head fill past N (step 9), so it
+       closes every hole and sets F_fill and N to 112, and the count of
+       holes that fills passed takes [106,107) as filled (kept_hi = 107).
+       A's [112,115) is appended because data is buffered, and A's
+       [116,120) opens [115,116), which is not kept for the same reason
+       (unkept = 1). When the output runs, the fill takes D to 112 and the
+       covered frames are skipped. The pass of [112,115) starts after base
+       (110) and after kept_hi (107), so it is counted as a hole that fills
+       covered. [115,116) goes into RECOVERED and unkept drops to 0. At
+       D = 115 the drain reports [115,116), and jfh_arb drops the report
+       because no hole past the FIFO is counted. The hole never enters the
+       FIFO, so it is neither requested nor declared and D stays at 115.
+       If the quiet cycle for the count comes only after A's [116,120),
+       the pass of [107,110) counts [106,107) and the pass of [112,115)
+       still counts [115,116). A later disable sends GAP first=115 count=1,
+       which is counted in LOST as well, so GAPS reads 4 against
+       RECOVERED + LOST = 5.
+     - hang, wrong counter
+     - The break [110,112) in the buffered list is no hole, because the
+       fill moved N. At the END good of a live head fill that ends past N,
+       count every hole past the FIFO as filled and move kept_hi to the
+       fill's end, in the step that closes the kept holes and without
+       waiting for a quiet cycle.
+     - open
+   * - HC-2
+     - The requirement's corner case of a session change with a sequence
+       reset while a gap is open. Session S1 with D = base = 1000 and
+       app_fh_tready held low. A loses 1000, 1002 and 1004, and its
+       [1001,1002), [1003,1004) and [1005,1010) keep [1000,1001) and
+       [1002,1003) (kept_hi = 1003) and leave [1004,1005) past the FIFO.
+       A's frame [50,60) of S2 changes the session at its END good. The
+       kept holes go with CLOSE_EPOCH, unkept moves to old_unkept, and
+       [1,50) opens. It is not kept, because data is buffered, so unkept
+       is 1. The manual moves neither base nor kept_hi at the change. The
+       old epoch drains with its GAP records and SES, and D becomes 1. The
+       drain then reports [1,50), and jfh_arb drops the report because 50
+       lies before kept_hi (1003). If the point rules also take the old
+       epoch's passes, the GAP of [1004,1005) ends after both points, is
+       counted a second time in dropped and takes unkept to 0, and the
+       report is dropped for that reason instead. [1,50) never enters the
+       FIFO, refusals mark nothing because the oldest open hole lies past
+       the FIFO, and nothing of S2 drains until a disable, whose GAP
+       first=1 count=49 ends before kept_hi and is not counted in LOST.
+     - hang
+     - At a session change set base and kept_hi to 1 in the new epoch, and
+       apply the point rules only to passes of the feed's current epoch,
+       so that the old epoch is counted through old_unkept alone.
+     - open
+   * - HC-3
+     - Proof build, 8-bit sequence. Feed 0 shares the pair's output with
+       feed 1, whose drained frames keep it busy, so feed 0's frames are
+       buffered and its backlog does not empty. With F = N = 10, A loses
+       10, 20 and 30, so [10,11) and [20,21) are kept and [30,31) is not
+       (gap_hi = 31). A response [10,40) fills all three. F_fill becomes
+       40, and [30,31) is counted as filled with kept_hi set to 31, by the
+       count of holes that fills passed or by the pass of [31,40).
+       hole_overflow stays set while the backlog lasts, and frames [40,50)
+       to [150,160) are appended and drain. Both lines lose 160, and A's
+       [161,170) opens [160,161), which is not kept (unkept = 1). At D =
+       160, F is still correct (160 lies after 40), and the drain reports
+       [160,161). Over 8 bits 161 lies before 31 (31 - 161 is 126 modulo
+       256), so the report ends at or before kept_hi and is dropped. The
+       hole is never requested or declared and D stays at 160. B's copy of
+       [160,161), if it arrives before D reaches 160, is dropped by step
+       11.
+     - hang (proof build)
+     - Keep kept_hi within the window of live sequences. Whenever a pass
+       or a D set moves base past kept_hi, move kept_hi to base. No hole
+       that unkept still counts ends at or before base, so the rule for
+       kept_hi still holds.
+     - open
+   * - HC-4
+     - The case of HC-3 without the loss at 160. F_fill stays at 40 while
+       hole_overflow is set, and F = max(F_fill, D), as the specification's
+       "the larger of the end of the last kept hole to close and D". Once D
+       reaches 170, 170 lies before 40 over 8 bits (40 - 170 is 126 modulo
+       256), so F becomes 40. A's next frame [190,200) then ends before F
+       (40 - 200 is 96), is taken as a duplicate by step 7 and dropped,
+       and so is B's copy and every later frame of both lines until the
+       sequence comes round again, without a GAP record.
+     - data loss without GAP (proof build)
+     - While hole_overflow is set, move F_fill to D whenever D passes it,
+       so that F never compares points half the sequence space apart.
+     - open
+   * - HC-5
+     - Holes [101,102) and [103,104) are kept and [105,106) is not, with
+       [102,103), [104,105) and [106,110) buffered and the output held. A
+       response [101,110) fills all three, and the count of holes that
+       fills passed sets kept_hi to gap_hi = 106. hole_overflow stays set.
+       A's [112,115) is refused by the quota with unkept zero and the FIFO
+       empty, so it pushes [110,112) with its lose mark and N becomes 112.
+       The manual moves kept_hi only at a counted pass, at a report and at
+       that count, so kept_hi stays 106. The loss is declared and counted
+       in dropped, and its GAP, emitted after the buffered data below 110,
+       ends after base (110) and after kept_hi (106). The point rule
+       counts it in dropped a second time and takes unkept below zero, so
+       LOST reads 2 against one GAP record and hole_overflow never clears.
+     - wrong counter
+     - State that every hole that enters the FIFO, from a decision, a
+       refusal or a report, moves kept_hi to its end, and apply the GAP
+       point rule only to GAP records that no loss range gave.
+     - open
+
+The reader also worked these cases without finding a fault: a fill from D
+that covers the start of a hole past the FIFO, followed by the drain's
+report of the rest, which is pushed from F and counted once in the FIFO;
+one response that covers two holes past the FIFO and the frames between
+them, counted by the passes or by the count of holes that fills passed,
+whose late passes then start at or before gap_hi; that count with a pass or
+a report in flight, the report ending at or before F; a report held behind
+a fill of the same hole, ignored after the fill's END good and pushed after
+its END bad; heartbeat markers at the end of holes past the FIFO, filled
+and lost, and a marker followed by a frame with the same start; a cut-through
+frame between buffered ones, whose decision needs a zero backlog, so every
+earlier pass has arrived and its D set comes before the later passes; the
+order of a pass, a report and the handover, in which the pass of the frame
+before a hole always comes before the report of that hole; a disable with
+holes past the FIFO that are filled, partly filled or open, each counted
+once, and a report in the cycle of the close, which is dropped; a session
+change without a sequence reset, with old-epoch holes past the FIFO filled
+before the change or sent as GAP records; and the 8-bit order of base,
+which every pass and D set moves. The manual does not say how a pass and a
+decision's table write combine on unkept in one cycle, how a pass meets the
+END good of a session change in the same cycle, whether an END bad restores
+an unkept count that a pass has changed since the decision, or whether the
+holes dropped at a disable are counted from the FIFO as it stands at the
+close or as captured when the close became pending, against a report pushed
+in between. These cases were worked on the reading that both updates apply
+and that the FIFO at the close is counted, and the manual should state it.
