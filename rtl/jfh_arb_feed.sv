@@ -107,6 +107,8 @@ module jfh_arb_feed
   jfh_pass_t pass;
   logic pass_current;
   logic pass_beyond;
+  logic pass_entry_beyond;
+  logic pass_gap_beyond;
   logic pass_after_base;
   logic pass_dropped;
   logic pass_recovered;
@@ -163,13 +165,14 @@ module jfh_arb_feed
   assign pass_valid = gb_arb_pass_valid[csr_feed_cfg.pair] && (pass.feed == feed_t'(FEED));
   assign pass_current = pass.epoch == cur_q.epoch;
   assign pass_after_base = (base_epoch_q != pass.epoch) || seq_before(base_q, pass.last_end);
-  assign pass_beyond = (pass.kind == PASS_ENTRY) ? ((base_epoch_q != pass.epoch) || seq_before(
+  assign pass_entry_beyond = ((base_epoch_q != pass.epoch) || seq_before(
       base_q, pass.first
   )) && seq_before(
       kept_hi_q, pass.first
-  ) : pass_after_base && seq_before(
-      kept_hi_q, pass.last_end
   );
+  // a loss range is always a kept hole
+  assign pass_gap_beyond = !pass.loss && pass_after_base && seq_before(kept_hi_q, pass.last_end);
+  assign pass_beyond = (pass.kind == PASS_ENTRY) ? pass_entry_beyond : pass_gap_beyond;
 
   // a declaration applies only to the committed head hole of its epoch; each feed compares its
   // own entry so the serial compares do not sit behind the feed multiplexer
