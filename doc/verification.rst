@@ -637,8 +637,7 @@ disable_past_fifo    nine holes with a hole FIFO of two, frames 80 cycles apart 
                      from the rules alike
 ===================  ==============================================================  =================
 
-Each runs in under 14,000 cycles. ``disable_past_fifo`` fails on this
-design, on the counter fault given in the known-failure list.
+Each runs in under 14,000 cycles.
 
 ``cut_frame_bytes`` sends frames of four 13-byte or four 31-byte messages,
 untagged and tagged, cut at chosen bytes of the message area (inside a

@@ -306,13 +306,6 @@ failing.
   cycles after its own frame's tlast, so 2 of the 4 cycles count.
   Meeting the target needs a shorter path from a commit or a stream switch
   to the drain channel, which has not been tried.
-- `disable_past_fifo` fails: two holes past the hole FIFO that fills passed
-  short of the highest hole are counted lost at the disable, so
-  `FEED_RECOVERED` reads 5 and `FEED_LOST` 4 where the rules give 7 and 2.
-  The records are right. `jfh_arb` keeps the number of holes past the FIFO
-  and not their ranges, so `FEED_RECOVERED` and `FEED_LOST` are exact at a
-  disable or a session change only when every such hole has been reported
-  by the drain or passed by fills up to gap_hi.
 - `refuse_gap_stall` fails on two open points of the interface
   specification. It does not define when the pair's output is idle. The
   design counts it as idle while the output unit can take a record, so a
@@ -388,6 +381,14 @@ failing.
   23 GB places and routes here. Release 1.0 is not named: the requirements'
   release sign-off asks for a passing layout of every unit and a synthesis
   of the full-size design, and neither holds.
+- At the proof build's 8-bit sequence, F_fill stays at the end of the last
+  kept hole to close while holes are not kept and the backlog never empties.
+  Once D has drained 128 sequences past it, F = max(F_fill, D) compares the
+  two across half the sequence space and falls back to F_fill, and later
+  frames of both lines are dropped as duplicates without a GAP record
+  (review row HC-4, found by reasoning). The 64-bit builds would need D to
+  run 2^63 sequences past F_fill. Moving F_fill to D whenever D passes it
+  would mend it, and has not been made.
 - The proofs of properties 1 to 3 are bounded (15 steps with free traffic,
   70 steps through a full gap life, 16 steps in `jfh_gapbuf`). No
   k-induction closes: in `jfh_gapbuf` the step fails at k = 4 on the streams
