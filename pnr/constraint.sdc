@@ -68,12 +68,13 @@ foreach port {rx_arb_word_valid rx_arb_word rx_arb_hdr_valid rx_arb_hdr} {
 }
 
 # The reservation answers, retires, drain reports, drain points, loss and
-# hole state and quota pressure of jfh_gapbuf leave its flops (109 to 190 ps
-# in its synthesis), so the feed table of jfh_arb gets the rest.
+# hole state, drain passes and quota pressure of jfh_gapbuf leave its flops
+# (109 to 190 ps in its synthesis), so the feed table of jfh_arb gets the
+# rest.
 foreach port {
   gb_arb_rsv_ok gb_arb_retire_valid gb_arb_retire gb_arb_drained_valid gb_arb_drained_feed
   gb_arb_drain_seq gb_arb_drain_epoch gb_arb_loss_pending gb_arb_hole_valid gb_arb_hole
-  gb_rec_pressure
+  gb_arb_pass_valid gb_arb_pass gb_rec_pressure
 } {
   dict set port_arrival $port 400
 }
