@@ -950,6 +950,36 @@ refuse_session_copy     ``quota_kib`` 0, session S1 with nothing buffered; line 
 Every refusal test fails on this design, on the faults given in the
 known-failure list.
 
+The disable tests build their frames in the same way for feed 0 alone on
+line A of pair 1 (pair 0 in the proof build), with line B disabled and the
+server silent, so that a hole past the hole FIFO is still open when the feed
+is disabled. Each round enables the feed afresh and checks its records, the
+increase of its counters, its request and ``FEED_STATUS`` against the
+interface specification (Enable and disable), besides the model.
+
+======================  ==============================================================  ==================
+test                    what it checks                                                  covers
+======================  ==============================================================  ==================
+disable_report          ``hold_ns`` 300, ``retries`` 3; line A carries [b, b+2),        Enable and
+                        [b+6, b+7), [b+10, b+11) and [b+14, b+16), each 12 cycles       disable, Gaps and
+                        after the previous ``tlast``, so [b+2, b+6) and [b+7, b+10)     recovery
+                        are kept, [b+11, b+14) is not, and the request first=b+2
+                        count=4 leaves at once. ``FEED_CTRL`` clears ENABLE 32 to 55
+                        cycles after the last ``tlast``, with the output held in
+                        every other round from before the access phase to 60 cycles
+                        after it (24 rounds). The stream is b and b+1, GAP first=b+2
+                        count=4, b+6, GAP first=b+7 count=3, b+10, GAP first=b+11
+                        count=3, b+14 and b+15, all before ``BUSY`` reads clear.
+                        ``FEED_GAPS`` and ``FEED_LOST`` add 3, ``FEED_REQUESTS`` 1
+                        and ``FEED_RECOVERED`` 0, and once the drain has ended
+                        ``FEED_STATUS`` has ENABLED, BUSY and GAP clear, also 100
+                        cycles later
+proof_disable_report    ``disable_report`` on the proof build, with 4-byte messages     Enable and
+                        and b from 16 to 196                                            disable
+======================  ==============================================================  ==================
+
+Both fail on this design, on the fault given in the known-failure list.
+
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as

@@ -780,6 +780,7 @@ class jfh_tests;
   `include "jfh_tb_tests_line.svh"
   `include "jfh_tb_tests_review2.svh"
   `include "jfh_tb_tests_refuse.svh"
+  `include "jfh_tb_tests_disable.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -830,6 +831,7 @@ class jfh_tests;
         if (!handled) run_line(name, handled);
         if (!handled) run_review2(name, handled);
         if (!handled) run_refuse(name, handled);
+        if (!handled) run_disable(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
