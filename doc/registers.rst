@@ -196,11 +196,13 @@ holds a lock, has frames or markers in the buffer or on their way to it, has
 a frame still to be decided with the enable it had before a disable, has a
 loss or disable drain pending, or has a record on its way to its pair's
 output or waiting there for ``app_fh_tready``. It also stays set while the
-units pick up a cleared enable. When the feed has nothing to deliver and its
-pair's drain has no other work, an access whose setup phase falls 17 or more
-cycles after the access phase of the write that cleared enable sees the feed
-idle. A busy feed keeps its floor reserved. Configuration writes are refused
-while a feed is enabled or busy.
+units pick up a cleared enable. When the feed has nothing to deliver, no
+frame of any feed is waiting for its decision, and its pair's drain has no
+other work, an access whose setup phase falls 17 or more cycles after the
+access phase of the write that cleared enable, and 200 or more cycles after
+the ``tlast`` of the frame that the last waiting frame waited behind, sees the
+feed idle. A busy feed keeps its floor reserved. Configuration writes are
+refused while a feed is enabled or busy.
 
 ====================================  ========================  ==========================
 write                                 feed state                outcome

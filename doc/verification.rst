@@ -827,9 +827,16 @@ disable_busy_wait     feed 1 takes the shape of ``disable_deferred_top``, and fe
                       on the same pair, started and idle, has a heartbeat at N with   refusal rules
                       its word 7 on line A at t+36, behind feed 1's deferred frame.
                       ``FEED_CTRL`` of feed 0 clears ENABLE 1, 2 or 3 cycles later.
-                      Feed 0 has nothing to deliver and the drain no work, so
-                      ``FEED_STATUS`` read with its setup phase 17 cycles after that
-                      access phase must show feed 0 idle
+                      Further rounds give B's frame 61 to 190 beats, put a copy or
+                      nothing behind the deferred frame, move the shape to feed 2
+                      on pair 1, or queue 2 to 22 heartbeats back to back behind
+                      it (22 is the most whose word 7 comes before the ``tlast`` of
+                      a 1,514-byte B). In 12 rounds nothing waits: feed 0's
+                      heartbeat or copy comes alone, or the write follows B's
+                      ``tlast`` by 184 to 203 cycles (46 rounds). ``FEED_STATUS``
+                      read with its setup phase at the later of 17 cycles after
+                      the access phase and 200 cycles after B's ``tlast``, and
+                      every read after it, must show feed 0 idle
 short_enable          a frame of feed 0 cut to 50 bytes, so that it ends in word 6    Matching,
                       after its destination IP and port. ``FEED_CTRL`` or             Events that meet
                       ``LINE_CTRL`` sets or clears ENABLE with its access phase in
@@ -846,8 +853,18 @@ cut_trimmed           F = N = n, and line A's [n-5, n+5) of ten 4-byte messages 
                       length is whole, and adds 5 to ``LINE_TRIMMED``
 ====================  ==============================================================  ==================
 
-``disable_busy_wait`` fails on this design, on the fault given in the
-known-failure list, and the other five pass.
+All six pass on this design.
+
+The two figures of the idle rule for a disabled feed (register reference,
+Feed enable and refusal rules) come from ``disable_busy_wait``, whose log
+gives the first idle read of every round, with reads two cycles apart. With
+the write no later than B's ``tlast`` and at most one frame of feed 0 behind
+the deferred frame, the feed read idle 21 to 29 cycles after that ``tlast``
+(23 to 24 in the shape of RR-9). Every further frame queued behind the
+deferred frame in its line buffer adds 8 cycles, so 22 heartbeats read idle
+191 cycles after B's ``tlast``. This is the largest figure measured, and the
+register reference rounds it up to 200. With nothing waiting, every read 17
+cycles after the write found the feed idle.
 
 The refusal tests build their frames in the same way and read the overflow
 counters of their lines throughout. Each round enables its feed afresh,

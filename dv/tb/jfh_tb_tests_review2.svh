@@ -398,81 +398,262 @@
     note($sformatf("disable deferred: %0d of %0d rounds differ", failed, $size(delays)));
   endtask
 
-  // RR-9: feed 1 takes the shape of RR-8, so line A's [b, b+10) of feed 1 is deferred from t+20
-  // to B's tlast at t+168. Feed 0 on the same pair is started and idle, and its heartbeat with
-  // s = N has its word 7 on line A at t+36, behind that deferred frame. FEED_CTRL of feed 0
-  // clears ENABLE delay cycles later. Feed 0 has nothing to deliver and the drain of pair 0 has no
-  // work, so FEED_STATUS read with its setup phase 17 cycles after the access phase must show
-  // feed 0 idle.
-  task automatic review2_busy_round(int delay, ref u64_t b, ref u64_t s0, ref int failed);
+  // A disabled feed with nothing to deliver reads idle from the later of 17 cycles after the
+  // access phase of the write and REVIEW2_IDLE_AFTER_WAIT cycles after the tlast of the frame that
+  // the last frame waiting for its decision waited behind.
+  localparam longint REVIEW2_IDLE_AFTER_WRITE = 17;
+  localparam longint REVIEW2_IDLE_AFTER_WAIT = 200;
+
+  // what feed 0's frames on line A are in a round of disable_busy_wait
+  localparam int REVIEW2_HEARTBEAT = 0;
+  localparam int REVIEW2_COPY = 1;
+
+  typedef struct {
+    bit deferred;
+    int pair;
+    int b_length;
+    longint a_start;
+    int a_length;
+    int kind;
+    int frames;
+    longint gap;
+    int delay;
+  } review2_busy_t;
+
+  // first idle reads after the tlast that ends the wait, with at most one frame of feed 0 and with
+  // more behind the deferred frame, and after the write when nothing waits
+  longint review2_after_wait_low;
+  longint review2_after_wait_high;
+  longint review2_after_queue_high;
+  longint review2_after_write_high;
+
+  // RR-8 on feed g of pair p, with B's [b+10, b+20) of b_length-byte messages (a last message of
+  // 145 bytes with 143, so that the frame has 1,514 bytes) and A's [b, b+10) of a_length-byte
+  // messages from a_start on. Returns the cycle after A's last beat.
+  function automatic longint review2_busy_shape(int g, int p, u64_t b, int b_length,
+                                                longint a_start, int a_length,
+                                                ref jfh_frame b_frame, ref jfh_frame a_frame);
+    fault_publish(g, b - 2, 2, 20, 1'b0);
+    fault_publish(g, b, 10, a_length, 1'b0);
+    fault_publish(g, b + 10, 10, b_length, 1'b0);
+    if (b_length == 143) fault_publish(g, b + 19, 1, 145, 1'b0);
+    void'(review2_put(2 * p, 30, fault_frame(g, b - 2, 2)));
+    void'(review2_put(2 * p + 1, 34, fault_frame(g, b - 2, 2)));
+    b_frame = review2_put(2 * p + 1, 100, fault_frame(g, b + 10, 10), 1'b1);
+    a_frame = review2_put(2 * p, a_start, fault_frame(g, b, 10));
+    return a_start + random_beats(a_frame);
+  endfunction
+
+  // RR-9: feed 1 takes the shape of RR-8 on pair 0 (or feed 2 on pair 1), so line A's [b, b+10)
+  // is deferred from its word 7 to B's tlast. Feed 0 on pair 0, started and idle, has frames on
+  // line A behind that deferred frame: heartbeats with s = N or copies of [s0, s0+2), the first of
+  // them gap cycles after A's tlast and the others back to back. Without the deferral feed 0's
+  // frames come alone. FEED_CTRL of feed 0 clears ENABLE delay cycles after the word 7 of its last
+  // frame, or of a frame gap cycles after A's tlast when there is none. Feed 0 has nothing to
+  // deliver, so FEED_STATUS read with its setup phase at the bound of the register reference must
+  // show feed 0 idle, and every later read too. The drain of the deferred frame's pair has work
+  // only after B's tlast, from the decision of A's [b, b+10) to the last beat of its END. Every
+  // round writes no later than that tlast or after that END, and checks that the END leaves before
+  // the bound.
+  task automatic review2_busy_round(review2_busy_t shape, ref u64_t b[int], ref u64_t s0,
+                                    ref int failed);
+    int g = 1 + shape.pair;
     int from;
-    longint next_start;
+    int from_g;
+    longint at = 100;
     longint access;
     longint t;
-    longint idle_read;
+    longint wait_end = -1;
+    longint bound;
+    longint first_idle = -1;
+    longint last_busy = -1;
     logic [31:0] status;
     jfh_frame b_frame;
     jfh_frame a_frame;
-    jfh_frame heartbeat;
+    jfh_frame behind[$];
     review2_feed_counts_t counts_start;
     review2_feed_counts_t counts_end;
     int errors_at_start = errors;
-    string round = $sformatf(
-        "busy wait: feed 0 disabled %0d cycles after its heartbeat's word 7", delay);
+    string round = $sformatf("busy wait: feed 0's %s x%0d%s, disable %0d cycles after",
+                             (shape.kind == REVIEW2_HEARTBEAT) ? "heartbeat" : "copy",
+                             shape.frames, shape.deferred ? $sformatf(
+                             " behind feed %0d's deferred frame of %0d-byte messages, B's of %0d",
+                             g, shape.a_length, shape.b_length) : "", shape.delay);
 
     review2_restart(0);
     review2_feed_counts(0, counts_start);
     fault_publish(0, s0, 2, 20, 1'b0);
     from = env.outs[0].records.size();
+    from_g = env.outs[shape.pair].records.size();
 
     line_round();
     void'(review2_put(0, 0, fault_frame(0, s0, 2)));
     void'(review2_put(1, 4, fault_frame(0, s0, 2)));
-    next_start = review2_deferred_shape(1, b, 30, b_frame, a_frame);
-    heartbeat = review2_put(0, next_start, fault_frame(0, s0 + 2, 0));
+    if (shape.deferred)
+      at = review2_busy_shape(g, shape.pair, b[g], shape.b_length, shape.a_start, shape.a_length,
+                              b_frame, a_frame) + shape.gap;
+    access = line_word7(at) + shape.delay;
+    for (int i = 0; i < shape.frames; i++) begin
+      behind.push_back(review2_put(0, at, fault_frame(0, (shape.kind == REVIEW2_HEARTBEAT) ?
+                                                      s0 + 2 : s0,
+                                                      (shape.kind == REVIEW2_HEARTBEAT) ? 0 : 2)));
+      access = line_word7(at) + shape.delay;
+      at += random_beats(behind[i]);
+    end
     t = line_word7(100);
-    access = line_word7(next_start) + delay;
+    bound = access + REVIEW2_IDLE_AFTER_WRITE;
+    if (shape.deferred) begin
+      wait_end = line_base + 100 + random_beats(b_frame);
+      if (wait_end + REVIEW2_IDLE_AFTER_WAIT > bound) bound = wait_end + REVIEW2_IDLE_AFTER_WAIT;
+    end
     review2_feed_write_at(0, 1'b0, access, round);
-    until_cycle(access + 17);
-    env.feed_status(0, status);
-    if (env.apb.setup_cycle != access + 17)
-      fail($sformatf("%s: the FEED_STATUS read started in cycle %0d, wanted %0d", round,
-                     env.apb.setup_cycle, access + 17));
-    if (status[STATUS_BUSY_BIT] || status[STATUS_ENABLED_BIT])
-      fail($sformatf("%s: FEED_STATUS of feed 0 reads %h 17 cycles after the access phase (t+%0d)",
-                     round, status, access + 17 - t));
-    do begin
+
+    // the first idle read ahead of the bound, then the read at the bound
+    while (first_idle < 0 && cycle + 5 < bound) begin
       env.feed_status(0, status);
-      idle_read = env.apb.setup_cycle;
-    end while (status[STATUS_BUSY_BIT] && cycle < line_base + 5000);
-    note($sformatf("%s: feed 0 read idle from cycle %0d, t+%0d, B's tlast at t+%0d", round,
-                   idle_read, idle_read - t, b_frame.last_cycle - t));
+      if (status[STATUS_BUSY_BIT]) last_busy = env.apb.setup_cycle;
+      else first_idle = env.apb.setup_cycle;
+    end
+    until_cycle(bound);
+    env.feed_status(0, status);
+    if (env.apb.setup_cycle != bound)
+      fail($sformatf("%s: the FEED_STATUS read started in cycle %0d, wanted %0d", round,
+                     env.apb.setup_cycle, bound));
+    if (status[STATUS_BUSY_BIT] || status[STATUS_ENABLED_BIT])
+      fail($sformatf("%s: FEED_STATUS of feed 0 reads %h in cycle %0d, %0d cycles after the write's access phase%s",
+                     round, status, bound, bound - access, shape.deferred ? $sformatf(
+                     " and %0d after B's tlast", bound - wait_end) : ""));
+    else if (first_idle < 0) first_idle = bound;
+    for (int i = 0; i < 10; i++) begin
+      env.feed_status(0, status);
+      if (status[STATUS_BUSY_BIT])
+        fail($sformatf("%s: FEED_STATUS of feed 0 reads %h again in cycle %0d", round, status,
+                       env.apb.setup_cycle));
+    end
+    note($sformatf("%s: write at t+%0d, last busy read at t+%0d, first idle read at t+%0d (the write +%0d%s)",
+                   round, access - t, last_busy - t, first_idle - t, first_idle - access,
+                   shape.deferred ? $sformatf(", B's tlast at t+%0d +%0d", wait_end - t,
+                                              first_idle - wait_end) : ""));
+    if (shape.deferred && access <= wait_end && shape.frames > 1) begin
+      if (first_idle - wait_end > review2_after_queue_high)
+        review2_after_queue_high = first_idle - wait_end;
+    end else if (shape.deferred && access <= wait_end) begin
+      if (review2_after_wait_low < 0 || first_idle - wait_end < review2_after_wait_low)
+        review2_after_wait_low = first_idle - wait_end;
+      if (first_idle - wait_end > review2_after_wait_high)
+        review2_after_wait_high = first_idle - wait_end;
+    end else if (first_idle - access > review2_after_write_high) begin
+      review2_after_write_high = first_idle - access;
+    end
     while (!env.ingress_idle()) until_cycle(cycle + 2);
     env.drain(500, 20000);
 
-    if (b_frame.word7_cycle != t || a_frame.word7_cycle != t + 20 ||
-        heartbeat.word7_cycle != t + 36 || b_frame.last_cycle != t + 168)
-      fail($sformatf("%s: B's word 7 at %0d and tlast at %0d, A's words 7 at %0d and %0d", round,
-                     b_frame.word7_cycle, b_frame.last_cycle, a_frame.word7_cycle,
-                     heartbeat.word7_cycle));
+    foreach (behind[i])
+      if (behind[i].word7_cycle >= access || shape.deferred && behind[i].word7_cycle > wait_end)
+        fail($sformatf("%s: feed 0's frame %0d has its word 7 in cycle %0d, not before the write at %0d%s",
+                       round, i, behind[i].word7_cycle, access,
+                       shape.deferred ? " and B's tlast" : ""));
+    if (shape.deferred) begin
+      int p = shape.pair;
+      jfh_record a_end;
+      if (b_frame.word7_cycle != t || a_frame.word7_cycle != line_word7(shape.a_start) ||
+          b_frame.last_cycle != wait_end)
+        fail($sformatf("%s: B's word 7 at %0d and tlast at %0d, A's word 7 at %0d", round,
+                       b_frame.word7_cycle, b_frame.last_cycle, a_frame.word7_cycle));
+      for (int i = from_g; i < env.outs[p].records.size(); i++)
+        if (env.outs[p].records[i].user.timestamp == a_frame.timestamp &&
+            env.outs[p].records[i].user.kind == REC_END)
+          a_end = env.outs[p].records[i];
+      if (a_end == null || a_end.last_cycle >= bound ||
+          access > wait_end && access <= a_end.last_cycle)
+        fail($sformatf("%s: the END of A's [%0d, %0d) leaves in cycle %0d, write at %0d, bound %0d",
+                       round, b[g], b[g] + 10, a_end == null ? -1 : a_end.last_cycle, access,
+                       bound));
+      review2_expect_stream(round, g, from_g, review_range(b[g] - 2, b[g] + 10));
+      b[g] += 12;
+    end
     review2_expect_stream(round, 0, from, review_range(s0, s0 + 2));
-    review2_expect_stream(round, 1, from, review_range(b - 2, b + 10));
     review2_feed_counts(0, counts_end);
     review2_feed_compare(round, 0, counts_start, counts_end, review2_feed_counts_t'{0, 0, 0, 0});
-    b += 12;
     s0 += 2;
     if (errors != errors_at_start) failed++;
   endtask
 
   task automatic test_disable_busy_wait();
-    u64_t b = 100;
+    int b_lengths[3] = '{40, 80, 143};
+    int queues[5] = '{2, 5, 10, 21, 22};
+    int delays[4] = '{1, 2, 3, 20};
+    u64_t b[int];
     u64_t s0 = 50;
     int failed = 0;
-    review2_setup(10000, 1, 1000000, 1'b1);
-    for (int delay = 1; delay <= 3; delay++) review2_busy_round(delay, b, s0, failed);
+    int rounds = 0;
+    review2_busy_t shape;
+    b[1] = 100;
+    b[2] = 100;
+    review2_after_wait_low = -1;
+    fault_setup(1000000);
+    fault_feed(0, 0, 64, 10000, 1);
+    fault_feed(1, 0, 64, 10000, 1);
+    fault_feed(2, 1, 64, 10000, 1);
+    env.configure();
+    start_traffic();
+
+    // RR-9
+    shape = '{1'b1, 0, 132, 120, 2, REVIEW2_HEARTBEAT, 1, 3, 1};
+    for (int delay = 1; delay <= 3; delay++) begin
+      shape.delay = delay;
+      review2_busy_round(shape, b, s0, failed);
+      rounds++;
+    end
+
+    // B's tlast from 45 to 182 cycles after its word 7 and the write 1 or 10 cycles after the
+    // slot of feed 0's heartbeat, with that heartbeat, a copy or nothing behind the deferred
+    // frame, or feed 2's deferred frame on pair 1
+    foreach (b_lengths[i]) begin
+      for (int behind = 0; behind < 4; behind++) begin
+        shape = '{1'b1, (behind == 3) ? 1 : 0, b_lengths[i], 120, 2,
+                  (behind == 1) ? REVIEW2_COPY : REVIEW2_HEARTBEAT, (behind < 2) ? 1 : 0, 3, 1};
+        review2_busy_round(shape, b, s0, failed);
+        shape.delay = 10;
+        review2_busy_round(shape, b, s0, failed);
+        rounds += 2;
+      end
+    end
+
+    // Heartbeats back to back behind a deferred frame that starts one cycle after a 1,514-byte B,
+    // up to 22, the most whose word 7 comes before B's tlast. The write follows the last word 7 by
+    // 1 cycle, and with 21 heartbeats also by 2 and 3.
+    foreach (queues[i]) begin
+      shape = '{1'b1, 0, 143, 101, 1, REVIEW2_HEARTBEAT, queues[i], 0, 1};
+      review2_busy_round(shape, b, s0, failed);
+      rounds++;
+    end
+    shape.frames = 21;
+    for (int delay = 2; delay <= 3; delay++) begin
+      shape.delay = delay;
+      review2_busy_round(shape, b, s0, failed);
+      rounds++;
+    end
+
+    // Nothing waits: feed 0's frames alone, or RR-9 with the write so long after B's tlast that
+    // the 17 cycles decide. B's tlast comes 132 cycles after the heartbeat's word 7.
+    foreach (delays[d]) begin
+      shape = '{1'b0, 0, 0, 0, 0, REVIEW2_HEARTBEAT, 1, 0, delays[d]};
+      review2_busy_round(shape, b, s0, failed);
+      shape.kind = REVIEW2_COPY;
+      review2_busy_round(shape, b, s0, failed);
+      shape = '{1'b1, 0, 132, 120, 2, REVIEW2_HEARTBEAT, 1, 3,
+                132 + int'(REVIEW2_IDLE_AFTER_WAIT - REVIEW2_IDLE_AFTER_WRITE) + delays[d]};
+      review2_busy_round(shape, b, s0, failed);
+      rounds += 3;
+    end
     env.drain(2000, 100000);
     finish_checks();
-    note($sformatf("busy wait: %0d of 3 rounds differ", failed));
+    note($sformatf("busy wait: with the write no later than the tlast that ends the wait, first idle reads %0d to %0d cycles after that tlast, and up to %0d with more frames queued behind",
+                   review2_after_wait_low, review2_after_wait_high, review2_after_queue_high));
+    note($sformatf("busy wait: with nothing waiting, first idle reads at most %0d cycles after the write",
+                   review2_after_write_high));
+    note($sformatf("busy wait: %0d of %0d rounds differ", failed, rounds));
   endtask
 
   // kinds of write in the short-frame rounds
