@@ -231,8 +231,8 @@ ends past N, the drain's report of a hole past the hole FIFO, the in-order
 frame that waits for a GAP record, the enable and pair taken at word 7 with
 the disable that waits for frames decided before it, and the short and cut
 frames. Each row gives the fix that the reader proposed, and its last
-column says what was done and which test covers it. RR-2, RR-8 and RR-9
-are open.
+column says what was done and which test covers it. RR-2 and RR-8 are
+open.
 
 .. list-table::
    :header-rows: 1
@@ -396,8 +396,10 @@ are open.
      - Add to the 17-cycle condition that no frame of the feed whose word 7
        came before the write is still waiting to be decided, or count the
        17 cycles from the last such decision.
-     - open: top-level ``disable_busy_wait`` fails on the 17-cycle bound
-       (known failure)
+     - fixed in the register reference: the 17-cycle bound holds when no
+       frame of any feed waits for its decision, and after such a wait from
+       200 cycles after the tlast of the frame it waits for. Top-level
+       ``disable_busy_wait``
    * - RR-10
      - A frame of feed 0 cut to 50 bytes, so its destination IP and port
        arrive and it ends in word 6. FEED_CTRL of feed 0, or LINE_CTRL of

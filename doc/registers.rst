@@ -199,9 +199,12 @@ output or waiting there for ``app_fh_tready``. It also stays set while the
 units pick up a cleared enable. When the feed has nothing to deliver, no
 frame of any feed is waiting for its decision, and its pair's drain has no
 other work, an access whose setup phase falls 17 or more cycles after the
-access phase of the write that cleared enable, and 200 or more cycles after
-the ``tlast`` of the frame that the last waiting frame waited behind, sees the
-feed idle. A busy feed keeps its floor reserved. Configuration writes are
+access phase of the write that cleared enable sees the feed idle. A frame
+waits for its decision while it is deferred until another frame's END, and
+so do the frames queued behind it in its line buffer. When such frames were
+waiting at the write, the same holds for an access that also falls 200 or
+more cycles after the ``tlast`` of the frame whose END they wait for. A busy
+feed keeps its floor reserved. Configuration writes are
 refused while a feed is enabled or busy.
 
 ====================================  ========================  ==========================

@@ -318,12 +318,6 @@ failing.
   one GAP record (`FEED_GAPS` and `FEED_LOST` 6 where the specification
   gives 15). One GAP per refused frame would need storage that grows with
   the length of the stall. Both points need the owner's decision.
-- `disable_busy_wait` fails (review row RR-9): a disabled feed with nothing
-  to deliver reads busy until its frames decided with the old enable are
-  decided, which for a heartbeat queued behind another feed's deferred
-  frame is about 23 cycles after that frame's holder ends, past the
-  register reference's 17-cycle bound. The register reference states both
-  rules, and they disagree in this case.
 - At a disable, a frame deferred by decision step 2 whose word 7 came
   before the disable is dropped, while a later frame of the same line that
   saw the old enable is delivered, so a range that arrived good can leave
