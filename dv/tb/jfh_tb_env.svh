@@ -1043,6 +1043,64 @@ class jfh_env;
     note($sformatf("feed %0d idle %0d cycles after disable", f, cycle - start));
   endtask
 
+  // cycles that the check at rest waits for a feed with no hole open to leave busy
+  localparam longint REST_WAIT = 5000;
+
+  // At rest, not busy and with no hole open, every hole that a feed counted in FEED_GAPS has
+  // closed by fills or been declared lost, and every loss has a GAP record of its own. An enable
+  // does not clear the counters, so the GAP records are counted from the last reset on. A
+  // disabled feed that is idle has declared every hole lost.
+  task automatic check_rest();
+    for (int f = 0; f < NFEEDS; f++) begin
+      logic [31:0] status;
+      longint gaps;
+      longint recovered;
+      longint lost;
+      longint records = 0;
+      longint start = cycle;
+      jfh_feed_state st = model.state[f];
+      if (model.feed_setup[f].enable && model.has_hole(f)) begin
+        note($sformatf("rest check: feed %0d skipped, the model's hole [%0d, %0d) is open", f,
+                       st.hole_start[0], st.hole_end[0]));
+        continue;
+      end
+      feed_status(f, status);
+      while (status[STATUS_BUSY_BIT] && !(status[STATUS_ENABLED_BIT] && status[STATUS_GAP_BIT]) &&
+             cycle - start < REST_WAIT) begin
+        repeat (50) @(negedge vif.clk);
+        feed_status(f, status);
+      end
+      if (status[STATUS_BUSY_BIT] || status[STATUS_ENABLED_BIT] && status[STATUS_GAP_BIT]) begin
+        note($sformatf("rest check: feed %0d skipped, FEED_STATUS %h shows it %s", f, status,
+                       status[STATUS_BUSY_BIT] ? "busy" : "with a head gap"));
+        continue;
+      end
+      if (status[STATUS_GAP_BIT])
+        fail($sformatf("feed %0d disabled and idle: FEED_STATUS %h still shows a head gap", f,
+                       status));
+      if (!status[STATUS_ENABLED_BIT] && model.has_hole(f))
+        fail($sformatf("feed %0d disabled and idle: the model's hole [%0d, %0d) had no GAP record",
+                       f, st.hole_start[0], st.hole_end[0]));
+      read_counter(feed_reg(f, FEED_GAPS), gaps);
+      read_counter(feed_reg(f, FEED_RECOVERED), recovered);
+      read_counter(feed_reg(f, FEED_LOST), lost);
+      foreach (outs[p])
+      foreach (outs[p].records[i])
+      if (outs[p].records[i].user.kind == REC_GAP && int'(outs[p].records[i].user.feed) == f &&
+          outs[p].records[i].last_cycle >= reset_release_cycle)
+        records++;
+      if (gaps == 0 && lost == 0 && records == 0) continue;
+      note($sformatf("rest check: feed %0d FEED_GAPS %0d, FEED_RECOVERED %0d, FEED_LOST %0d, %0d GAP records",
+                     f, gaps, recovered, lost, records));
+      if (gaps != recovered + lost)
+        fail($sformatf("feed %0d at rest: FEED_GAPS %0d is not FEED_RECOVERED %0d plus FEED_LOST %0d",
+                       f, gaps, recovered, lost));
+      if (lost != records)
+        fail($sformatf("feed %0d at rest: FEED_LOST %0d against %0d GAP records at the output", f,
+                       lost, records));
+    end
+  endtask
+
   task automatic read_counter(logic [ADDR_W-1:0] addr, output longint value);
     logic [31:0] low;
     logic [31:0] high;

@@ -780,6 +780,7 @@ class jfh_tests;
   `include "jfh_tb_tests_line.svh"
   `include "jfh_tb_tests_review2.svh"
   `include "jfh_tb_tests_refuse.svh"
+  `include "jfh_tb_tests_holes.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -830,10 +831,17 @@ class jfh_tests;
         if (!handled) run_line(name, handled);
         if (!handled) run_review2(name, handled);
         if (!handled) run_refuse(name, handled);
+        if (!handled) run_holes(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
     env.flush_range_checks();
+    // the polls of the overflow counters share the APB, so they stop first
+    overflow_polling = 1'b0;
+    random_polling = 1'b0;
+    refuse_polling = 1'b0;
+    final_phase = 1'b1;
+    env.check_rest();
     env.req.close();
   endtask
 endclass
