@@ -39,6 +39,8 @@ REVIEW2_TESTS := report_session keep_past_fifo disable_deferred_top disable_busy
                  cut_trimmed
 REFUSE_TESTS := refuse_twice refuse_pairs refuse_disable refuse_session refuse_one_line \
                 refuse_gap_stall refuse_session_copy
+HOLES_TESTS := unkept_rounds unkept_long_frame unkept_session_passed unkept_disable_passed
+LARGE_TESTS += large_unkept_rounds
 # the constrained-random mix runs in CI at seeds 1 to 5, each as a test of its own, and at the
 # seeds after them that found a fault listed in known_failures.txt
 RANDOM_SEEDS := 1 2 3 4 5 6 22 24 30 40 42 46 50 63 67 76 80 102 119 148 150 161 171 175 189
@@ -46,7 +48,7 @@ RANDOM_TESTS := $(addprefix random_s,$(RANDOM_SEEDS))
 COVER_TESTS += cover_report cover_retry cover_losstail
 # the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
 PROOF_TESTS := proof_dr2 proof_wrap proof_switch proof_quota_zero proof_hole_overtaken \
-               proof_refuse_twice
+               proof_refuse_twice proof_unkept_rounds
 SMALL_TESTS += $(REVIEW_TESTS) $(BUFFER_TESTS) $(RULE_TESTS) $(DRAIN_TESTS) $(HAZARD_TESTS) \
                $(COVER_TESTS) $(EDGE_TESTS) $(SURVIVOR_TESTS)
 SMALL_TESTS += $(SESSION_TESTS)
@@ -57,6 +59,7 @@ SMALL_TESTS += $(FAULT_TESTS)
 SMALL_TESTS += $(LINE_TESTS)
 SMALL_TESTS += $(REVIEW2_TESTS)
 SMALL_TESTS += $(REFUSE_TESTS)
+SMALL_TESTS += $(HOLES_TESTS)
 SMALL_TESTS += $(RANDOM_TESTS)
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
