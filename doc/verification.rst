@@ -84,6 +84,13 @@ count to the design, each from the observation point named.
   stream, as the sequence after the feed's last END good or GAP, so it sees D
   later than the block does, by at most the lead that the interface
   specification gives under Drain point and the port.
+* The model keeps the range of every open hole, kept or not, with no limit on
+  their number. A hole counts in ``GAPS`` at the END good of the frame that
+  reveals it, in ``RECOVERED`` when a fill closes it or reaches past its end,
+  kept or not, and in ``LOST`` when it is declared lost or a session change
+  finds it open. The losses of a disabled feed are taken from its GAP
+  records, each of which must match the model's head gap, and a disabled feed
+  that has gone idle must leave none of the model's holes open.
 * A request carries the range that the head gap had when it was issued, at
   most 6 cycles before its first beat is valid, however long
   ``req_fh_tready`` then holds it. The model decides a frame at its ingress
@@ -200,6 +207,17 @@ must start at the next uncommitted sequence and match the model's head gap,
 or a range that a session change declared lost. An SES record restarts the
 feed at sequence 1. At the end of a test every feed must have delivered up to
 the model's N, and every counter read over APB must equal the model.
+
+After every test the testbench checks each feed at rest, that is not busy and
+with no hole open. Every hole counted in ``FEED_GAPS`` has then closed by
+fills or been declared lost, so ``FEED_GAPS`` must equal ``FEED_RECOVERED``
+plus ``FEED_LOST``, and every loss has a GAP record of its own, so
+``FEED_LOST`` must equal the feed's GAP records at the output. An enable does
+not clear the counters, so the records are counted from the last reset. The
+check waits up to 5,000 cycles for a feed to leave busy. A feed that is still
+busy, or that is enabled with a hole open in the model or a head gap in
+``FEED_STATUS``, is skipped, and the log names it and the reason. A disabled
+feed that is idle must not show a head gap.
 
 The bound checker ``jfh_top_chk`` watches the ports of ``jfh_top``: quiet
 outputs in reset, ``fh_mac_tready`` high from the first cycle after reset,
@@ -950,6 +968,61 @@ refuse_session_copy     ``quota_kib`` 0, session S1 with nothing buffered; line 
 Every refusal test fails on this design, on the faults given in the
 known-failure list.
 
+The tests of holes past the hole FIFO build their frames in the same way on
+feed 0 of pair 0, with messages of one byte. Each compares what a round adds
+to ``FEED_GAPS``, ``FEED_RECOVERED``, ``FEED_LOST`` and the feed's GAP records
+with the counts that Gaps and recovery gives the round, and the model's counts
+with the same figures. Each runs in under 10,000 cycles.
+
+=====================  ==============================================================  =================
+test                   what it checks                                                  covers
+=====================  ==============================================================  =================
+unkept_rounds          ``retries`` 3, ``hold_ns`` 500, ``RECOV_TIMEOUT`` 2000, and a   Gaps and
+                       server that answers every request with one frame. Line A        recovery, holes
+                       sends [n, n+2) and then [n+2, n+122), which ends with an FCS    past the FIFO
+                       error. From 2 cycles after its start line B sends twelve
+                       heartbeats back to back at n+2+9k (k = 1 to 12), which wait
+                       behind A's frame, and both lines then send [n+122, n+124).
+                       At A's END bad the heartbeats open twelve holes and the last
+                       frame a thirteenth, two kept and eleven past the FIFO. In two
+                       rounds every sequence is delivered once, no GAP is sent, each
+                       request covers every open hole, ``FEED_GAPS`` and
+                       ``FEED_RECOVERED`` read 26 and ``FEED_LOST`` 0
+large_unkept_rounds    ``unkept_rounds`` on the large build                            holes past the
+                                                                                       FIFO
+proof_unkept_rounds    ``unkept_rounds`` on the proof build with [n+2, n+32) and       holes past the
+                       nine heartbeats 10 cycles apart at n+2+3k, so that the header   FIFO
+                       queue of line B holds the waiting ones. Each round opens ten
+                       holes, eight past the FIFO, whose markers and response fit in
+                       7 of the 8 pages, and the second round crosses the 8-bit wrap;
+                       ``FEED_GAPS`` and ``FEED_RECOVERED`` 20, ``FEED_LOST`` 0
+unkept_long_frame      ``hold_ns`` 10,000, so that the first request follows all of    holes past the
+                       line B's traffic. Line A's [n+2, n+364) ends with an FCS        FIFO
+                       error, and line B sends a heartbeat at n+3+3i and a frame
+                       [n+4+3i, n+5+3i) for i = 0 to 119, back to back, each opening
+                       a hole of one sequence, and the last frame opens a 241st. One
+                       response fills the two kept holes and passes the others;
+                       ``FEED_GAPS`` and ``FEED_RECOVERED`` 241, ``FEED_LOST`` 0
+unkept_session_passed  a silent server and a long hold. From a fresh enable line A     Gaps and
+                       keeps [b+1, b+6) and [b+79, b+95) and leaves [b+100, b+118)     recovery,
+                       past the FIFO. Line B fills the first, and then [b+79, b+118)   Session change
+                       closes the second and passes the third. Line A then opens
+                       [b+120, b+130), [b+132, b+140), [b+142, b+150) and
+                       [b+152, b+900), during B's second fill (none kept) or after
+                       its drain (two kept), and a frame [1, 4) of a newer session
+                       ends the round. The stream is b to b+119, a GAP for each
+                       later hole between its frames, SES, and 1 to 5; each of the
+                       two rounds adds 7 to ``FEED_GAPS``, 3 to ``FEED_RECOVERED``
+                       and 4 to ``FEED_LOST``, with four GAP records
+unkept_disable_passed  the rounds of ``unkept_session_passed`` ended by a disable      Enable and
+                       instead of the session change, with the four GAP records        disable
+                       before ``BUSY`` clears, and the feed's counters against the
+                       model as well
+=====================  ==============================================================  =================
+
+Every test of holes past the hole FIFO fails on this design, on the faults
+given in the known-failure list.
+
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
@@ -1075,8 +1148,8 @@ Not yet covered
 ---------------
 
 Only ``proof_wrap``, ``proof_dr2``, ``proof_switch``, ``proof_quota_zero``,
-``proof_hole_overtaken`` and ``proof_refuse_twice`` run the proof build at
-the top level.
+``proof_hole_overtaken``, ``proof_refuse_twice`` and ``proof_unkept_rounds``
+run the proof build at the top level.
 Every top-level test except the random mix runs with one seed. The random
 tests of the ``jfh_gapbuf`` and ``jfh_arb`` unit testbenches run at a few
 fixed seeds in CI, and ``make unit-seeds`` runs them at seeds 1 to 200 outside
