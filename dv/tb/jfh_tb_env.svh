@@ -1051,6 +1051,7 @@ class jfh_env;
   // does not clear the counters, so the GAP records are counted from the last reset on. A
   // disabled feed that is idle has declared every hole lost.
   task automatic check_rest();
+    int skipped = 0;
     for (int f = 0; f < NFEEDS; f++) begin
       logic [31:0] status;
       longint gaps;
@@ -1062,6 +1063,7 @@ class jfh_env;
       if (model.feed_setup[f].enable && model.has_hole(f)) begin
         note($sformatf("rest check: feed %0d skipped, the model's hole [%0d, %0d) is open", f,
                        st.hole_start[0], st.hole_end[0]));
+        skipped++;
         continue;
       end
       feed_status(f, status);
@@ -1073,6 +1075,7 @@ class jfh_env;
       if (status[STATUS_BUSY_BIT] || status[STATUS_ENABLED_BIT] && status[STATUS_GAP_BIT]) begin
         note($sformatf("rest check: feed %0d skipped, FEED_STATUS %h shows it %s", f, status,
                        status[STATUS_BUSY_BIT] ? "busy" : "with a head gap"));
+        skipped++;
         continue;
       end
       if (status[STATUS_GAP_BIT])
@@ -1099,6 +1102,8 @@ class jfh_env;
         fail($sformatf("feed %0d at rest: FEED_LOST %0d against %0d GAP records at the output", f,
                        lost, records));
     end
+    note($sformatf("rest check: %0d of %0d feeds at rest, %0d skipped", NFEEDS - skipped, NFEEDS,
+                   skipped));
   endtask
 
   task automatic read_counter(logic [ADDR_W-1:0] addr, output longint value);
