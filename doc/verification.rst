@@ -1012,8 +1012,6 @@ proof_disable_report    ``disable_report`` on the proof build, with 4-byte messa
                         and b from 16 to 196                                            disable
 ======================  ==============================================================  ==================
 
-Both fail on this design, on the fault given in the known-failure list.
-
 The tests of holes past the hole FIFO build their frames in the same way on
 feed 0 of pair 0, with messages of one byte. Each compares what a round adds
 to ``FEED_GAPS``, ``FEED_RECOVERED``, ``FEED_LOST`` and the feed's GAP records
