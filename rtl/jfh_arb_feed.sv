@@ -120,6 +120,8 @@ module jfh_arb_feed
   logic report_present;
   logic report_ready;
   logic report_apply;
+  logic [HOLE_COUNT_W-1:0] report_count;
+  logic [HOLE_PTR_W-1:0] report_slot;
   logic report_epoch;
   jfh_arb_range_t report;
   seq_t report_first;
@@ -135,7 +137,9 @@ module jfh_arb_feed
   assign report_ready = report_present && !cur_q.head.valid;
   assign report = report_arrive ? {gb_arb_hole.first, gb_arb_hole.last_end} : report_q;
   assign report_epoch = report_arrive ? gb_arb_hole.epoch : report_epoch_q;
-  assign report_apply = report_ready && !tab_feed_write_busy &&
+  // A report also waits out a loss taken in its cycle, which keeps the loss's table match off
+  // the report's path.
+  assign report_apply = report_ready && !tab_feed_write_busy && !tab_feed_loss_take &&
       (report_ready_q || !tab_feed_read_busy);
   assign report_first = seq_before(
       report.first, feed_tab_frontier
@@ -514,6 +518,9 @@ module jfh_arb_feed
       end
     end
 
+    report_count = nx.hole_count;
+    report_slot  = nx.hole_head;
+
     // declared loss of the head gap, and its GAP until it has been handed to the output
     if (!tab_feed_loss_sent && !gb_arb_loss_pending) begin
       nx.loss_unsent = 1'b0;
@@ -606,14 +613,14 @@ module jfh_arb_feed
     // hole found by the drain past the FIFO's depth, already counted when it was revealed
     // A fill still on its way to the buffer, a count of the holes as passed, or a disable's close
     // can make the report stale.
-    if (report_apply && (report_epoch == nx.epoch) && !nx.closed && (nx.hole_count == '0) &&
+    if (report_apply && (report_epoch == nx.epoch) && !nx.closed && (report_count == '0) &&
         (unkept_next != '0) && seq_before(
             kept_hi_next, report.last_end
         ) && seq_before(
             feed_tab_frontier, report.last_end
         )) begin
-      nx.holes[nx.hole_head] = {report_first, report.last_end};
-      nx.hole_lose[nx.hole_head] = 1'b0;
+      nx.holes[report_slot] = {report_first, report.last_end};
+      nx.hole_lose[report_slot] = 1'b0;
       nx.hole_count = HOLE_COUNT_W'(1);
       unkept_next = unkept_next - 1'b1;
       kept_hi_next = report.last_end;
