@@ -1246,6 +1246,7 @@ class jfh_env;
   // request held by tready goes out unchanged. The model decides a frame at its ingress end, a
   // few cycles ahead of the block, so the views of 12 cycles before the offer are accepted.
   localparam longint REQUEST_ISSUE_WINDOW = 12;
+  localparam longint WAITED_DECIDE_CYCLES = 200;
 
   function void track_requests(bit by_port = 1'b0);
     longint keep_from = (req.offered ? req.offer_cycle : cycle) - 4 * REQUEST_ISSUE_WINDOW;
@@ -1373,6 +1374,10 @@ class jfh_env;
     foreach (request_views[f][i]) begin
       jfh_request_view view = request_views[f][i];
       longint upto = (i + 1 < request_views[f].size()) ? request_views[f][i+1].since - 1 : cycle;
+      // The model decides every frame that waited for one END in that cycle, and the block
+      // decides them in turn, within the bound that the register reference gives after a wait.
+      if (i + 1 < request_views[f].size() && request_views[f][i+1].since == view.since)
+        upto = view.since + WAITED_DECIDE_CYCLES;
       if (upto < from || view.since > to) continue;
       if (view.valid && view.first == first && view.session == session &&
           (view.count == count || request_upto && view.count > count))
