@@ -1374,10 +1374,22 @@ class jfh_env;
     foreach (request_views[f][i]) begin
       jfh_request_view view = request_views[f][i];
       longint upto = (i + 1 < request_views[f].size()) ? request_views[f][i+1].since - 1 : cycle;
-      // The model decides every frame that waited for one END in that cycle, and the block
-      // decides them in turn, within the bound that the register reference gives after a wait.
-      if (i + 1 < request_views[f].size() && request_views[f][i+1].since == view.since)
-        upto = view.since + WAITED_DECIDE_CYCLES;
+      // Frames that wait for an END, and the frames queued behind them on their line, are decided
+      // in turn within the bound that the register reference gives after a wait, while the model
+      // decides each at its own end. A head gap that later holes only lengthened, with F
+      // unchanged, therefore stays a possible request for that long.
+      if (view.valid) begin
+        longint grown = upto;
+        for (int j = i + 1; j < request_views[f].size(); j++) begin
+          jfh_request_view next = request_views[f][j];
+          if (!next.valid || next.first != view.first || next.session != view.session ||
+              next.count < view.count)
+            break;
+          grown = (j + 1 < request_views[f].size()) ? request_views[f][j+1].since - 1 : cycle;
+        end
+        if (grown > upto) upto = (grown < upto + WAITED_DECIDE_CYCLES) ? grown :
+            upto + WAITED_DECIDE_CYCLES;
+      end
       if (upto < from || view.since > to) continue;
       if (view.valid && view.first == first && view.session == session &&
           (view.count == count || request_upto && view.count > count))
