@@ -611,9 +611,11 @@ module jfh_arb_feed
     end
 
     // hole found by the drain past the FIFO's depth, already counted when it was revealed
-    // A fill still on its way to the buffer, a count of the holes as passed, or a disable's close
-    // can make the report stale.
-    if (report_apply && (report_epoch == nx.epoch) && !nx.closed && (report_count == '0) &&
+    // A fill still on its way to the buffer, a count of the holes as passed, or a disable can
+    // make the report stale. A feed whose enable is clear leaves the hole to its close, which
+    // keeps the close's own conditions off the report's path.
+    if (report_apply && (report_epoch == nx.epoch) && csr_feed_cfg.enable && !cur_q.closed &&
+        (report_count == '0) &&
         (unkept_next != '0) && seq_before(
             kept_hi_next, report.last_end
         ) && seq_before(
