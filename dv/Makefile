@@ -63,6 +63,8 @@ SMALL_TESTS += $(REFUSE_TESTS)
 SMALL_TESTS += $(DISABLE_TESTS)
 SMALL_TESTS += $(HOLES_TESTS)
 SMALL_TESTS += $(RANDOM_TESTS)
+SMALL_TESTS += review_hc1 review_hc2 review_hc5
+PROOF_TESTS += proof_review_hc3 proof_review_hc4
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv
