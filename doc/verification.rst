@@ -883,6 +883,104 @@ deferred frame in its line buffer adds 8 cycles, so 22 heartbeats read idle
 register reference rounds it up to 200. With nothing waiting, every read 17
 cycles after the write found the feed idle.
 
+The hole-count tests take the cases of the review of the hole counts past
+the FIFO (design review, HC-1 to HC-5) to the top level. They build their
+frames in the same way for feed 0 of pair 0, with line B enabled and silent
+except where a case gives it a frame, and each round starts from a feed that
+was disabled until idle and enabled again. ``hold_ns`` is 2,000,
+``RECOV_TIMEOUT`` 4,000 ns and ``retries`` 1 unless the table says
+otherwise, ``REQ_RATE`` is 0, ``req_fh_tready`` is always high, and the
+server answers a request 200 cycles later (100 in the proof build) or stays
+silent. A round waits for its feed to come to rest, that is, for its records
+to reach the expected N and for ``FEED_STATUS`` to show no head gap and no
+lock. The wait is bounded by the loss bound of Gaps and recovery,
+``hold_ns + (retries + 1) * RECOV_TIMEOUT``, counted from the later of the
+last frame's ``tlast`` and the release of the output, plus 1,000 cycles for
+the drain of the data before the gap and the request's way out. At rest the
+round checks its stream, what it added to ``FEED_GAPS``, ``FEED_REQUESTS``,
+``FEED_RECOVERED`` and ``FEED_LOST`` against the rules, that ``FEED_GAPS``
+rose by ``FEED_RECOVERED`` plus ``FEED_LOST``, and that ``FEED_LOST`` rose by
+the number of GAP records. Every record and counter is also scored against
+the model. Where the output is held past the last frame, the log also notes
+whether ``FEED_STATUS`` shows a head gap just before the release.
+
+====================  ==============================================================  ==================
+test                  what it checks                                                  covers
+====================  ==============================================================  ==================
+review_hc1            line A carries [100,102), [103,104), [105,106), [107,110),      Gaps and recovery,
+                      [110,112), [112,115) and [116,120), and line B [102,112) after  decision step 9
+                      A's [107,110), a live head fill past N that closes both kept
+                      holes and [106,107) past the hole FIFO. A's [110,112) is then
+                      a duplicate, and its [116,120) opens [115,116) past the FIFO.
+                      A's last three frames start 160 cycles into the round, or 112
+                      or 126, where they wait for B's END, or 140, where the first
+                      has its word 7 two cycles after B's ``tlast``. The output is
+                      held after [100,102) until 190, 300 or 1,500 cycles into the
+                      round, or runs, each with the server answering or silent, and
+                      the release is also swept from 150 to 450 cycles in steps of
+                      25 with the server answering (60 rounds). The stream is 100 to
+                      119, with 115 from the server or in GAP first=115 count=1,
+                      ``FEED_GAPS`` adds 4, ``FEED_RECOVERED`` 4 or 3, ``FEED_LOST``
+                      0 or 1, and ``FEED_REQUESTS`` 1 or 2
+review_hc2            session S1 at D = 1000 with the output held. Line A loses       Session change,
+                      1000, 1002 and 1004, so [1000,1001) and [1002,1003) are kept    Gaps and recovery
+                      and [1004,1005) lies past the hole FIFO, and A's [50,60) of a
+                      newer session S2, 124, 140 or 300 cycles into the round,
+                      changes the session and opens [1,50). The output is released
+                      200, 300, 400, 600, 1,000 or 1,500 cycles into the round, with
+                      the server answering or silent (36 rounds). The stream is 990
+                      to 999, GAP first=1000 count=1, 1001, GAP first=1002 count=1,
+                      1003, GAP first=1004 count=1, 1005 to 1009, SES, then 1 to 49
+                      from the server or GAP first=1 count=49, then 50 to 63.
+                      ``FEED_GAPS`` adds 4, ``FEED_LOST`` 3 or 4 and
+                      ``FEED_RECOVERED`` 1 or 0
+proof_review_hc3      proof build, ``QUOTA_KIB`` 2, ``RECOV_TIMEOUT`` 3,000 ns. With  Gaps and recovery
+                      F and N at 10, line A loses 10, 20 and 30, and a response       at 8 bits
+                      [10,40) fills the kept holes and [30,31) past the hole FIFO.
+                      The output is held for 80 cycles and then ready one cycle in
+                      three, while A sends frames of ten messages every 32 cycles
+                      from [40,50) on, so that the feed's data stays buffered. The
+                      test fails unless each frame from the fifth segment on is
+                      decided before the END of the segment four before it has left
+                      the port, since the output unit holds at most three segments.
+                      Both lines lose 160, and A's [161,170) opens [160,161) past
+                      the FIFO. D then reaches 160, where at 8 bits 161 lies before
+                      the 31 that the response passed. The server fills [160,161)
+                      after one request, and [170,200) follows. The stream is 5 to
+                      199, and ``FEED_GAPS`` and ``FEED_RECOVERED`` add 4
+proof_review_hc4      the same without the loss at 160, with A's frames on to         Gaps and recovery
+                      [290,300), which is [34,44) on the wire. At least four frames   at 8 bits
+                      must be decided with data buffered after the port's D passed
+                      180, so that D lies more than half the space past 40 at their
+                      decisions. Every frame is delivered (5 to 255 and 0 to 43),
+                      with no GAP and no duplicate
+review_hc5            ``hold_ns`` 1,000, ``RECOV_TIMEOUT`` 1,000 ns, with frames      quota refusal,
+                      committed and records scored 48 cycles late and the overflow    Gaps and recovery
+                      counters read throughout, as in the refusal tests below. Holes
+                      [101,102) and [103,104) are kept and [105,106) is not, with
+                      [102,103), [104,105) and [106,110) buffered and the output
+                      held, and a response [101,110) fills all three. Line A's
+                      [112,115) has its word 7 4, 8, 16, 40 or 150 cycles after the
+                      response's ``tlast`` and is refused with no hole open, so it
+                      opens [110,112). In the row's own shape [100,101) is cut
+                      through before the hold, ``QUOTA_KIB`` is 1 and [112,115)
+                      takes five pages. In the other, [80,81) is cut through and
+                      [81,101) is buffered in five frames of 8 rows, so that pages
+                      stay taken, under ``QUOTA_KIB`` 2 with [112,115) of six pages.
+                      The output is released 900 or 1,600 cycles into the round (20
+                      rounds), and line B's [112,115) follows 600 cycles later. The
+                      test fails unless line A's [112,115) is refused. The stream
+                      runs to 109, then GAP first=110 count=2 within ``hold_ns`` of
+                      the release, then 112 to 114. ``FEED_GAPS`` adds 4,
+                      ``FEED_RECOVERED`` 3 and ``FEED_LOST`` 1 with one GAP record,
+                      line A's overflows 1, and no request is sent
+====================  ==============================================================  ==================
+
+All five pass on this design. In ``proof_review_hc4`` the data stayed
+buffered through five decisions made after the port's D had passed 180, and
+every frame was delivered, so the loss that HC-4 works out from the
+microarchitecture manual does not occur at the ports.
+
 The refusal tests build their frames in the same way and read the overflow
 counters of their lines throughout. Each round enables its feed afresh,
 places every frame at a chosen cycle, and checks the feed's records of the
@@ -1192,8 +1290,9 @@ Not yet covered
 ---------------
 
 Only ``proof_wrap``, ``proof_dr2``, ``proof_switch``, ``proof_quota_zero``,
-``proof_hole_overtaken``, ``proof_refuse_twice`` and ``proof_unkept_rounds``
-run the proof build at the top level.
+``proof_hole_overtaken``, ``proof_refuse_twice``, ``proof_unkept_rounds``,
+``proof_review_hc3`` and ``proof_review_hc4`` run the proof build at the top
+level.
 Every top-level test except the random mix runs with one seed. The random
 tests of the ``jfh_gapbuf`` and ``jfh_arb`` unit testbenches run at a few
 fixed seeds in CI, and ``make unit-seeds`` runs them at seeds 1 to 200 outside
