@@ -446,7 +446,8 @@ report, the feed view and the feed rules. The reader worked the pass
 channel, the points base and kept_hi, the counts unkept and old_unkept, the
 count of holes that fills passed and the drop of a stale report, and read no
 RTL or testbench and ran nothing. Each row gives the fix that the reader
-proposed. HC-4 is older than this change but lies on the same path.
+proposed, and the last column what was done. HC-4 is older than this
+change but lies on the same path, and is open.
 
 .. list-table::
    :header-rows: 1
@@ -486,7 +487,10 @@ proposed. HC-4 is older than this change but lies on the same path.
        count every hole past the FIFO as filled and move kept_hi to the
        fill's end, in the step that closes the kept holes and without
        waiting for a quiet cycle.
-     - open
+     - fixed as proposed: a live fill past N counts the holes past the FIFO as
+       filled at its END good and moves kept_hi to its end. Top-level
+       ``review_hc1``, which also passes on the design before the fix, so
+       it may not reach the row's state
    * - HC-2
      - The requirement's corner case of a session change with a sequence
        reset while a gap is open. Session S1 with D = base = 1000 and
@@ -510,7 +514,10 @@ proposed. HC-4 is older than this change but lies on the same path.
      - At a session change set base and kept_hi to 1 in the new epoch, and
        apply the point rules only to passes of the feed's current epoch,
        so that the old epoch is counted through old_unkept alone.
-     - open
+     - no fault in the design: the new epoch's first hole is always kept,
+       kept_hi moves to s at the change, and the old epoch's passes count
+       only through old_unkept; the manual now says so. Top-level
+       ``review_hc2``
    * - HC-3
      - Proof build, 8-bit sequence. Feed 0 shares the pair's output with
        feed 1, whose drained frames keep it busy, so feed 0's frames are
@@ -533,7 +540,9 @@ proposed. HC-4 is older than this change but lies on the same path.
        or a D set moves base past kept_hi, move kept_hi to base. No hole
        that unkept still counts ends at or before base, so the rule for
        kept_hi still holds.
-     - open
+     - no fault in the design: kept_hi moves to the start of a hole that goes
+       past the FIFO while none is counted, which the manual now states.
+       Proof-build ``proof_review_hc3``
    * - HC-4
      - The case of HC-3 without the loss at 160. F_fill stays at 40 while
        hole_overflow is set, and F = max(F_fill, D), as the specification's
@@ -546,7 +555,9 @@ proposed. HC-4 is older than this change but lies on the same path.
      - data loss without GAP (proof build)
      - While hole_overflow is set, move F_fill to D whenever D passes it,
        so that F never compares points half the sequence space apart.
-     - open
+     - open, older than this change and listed in the known issues;
+       proof-build ``proof_review_hc4`` passes, so its stimulus does not
+       reach the row's state or the row's reasoning does not hold
    * - HC-5
      - Holes [101,102) and [103,104) are kept and [105,106) is not, with
        [102,103), [104,105) and [106,110) buffered and the output held. A
@@ -564,7 +575,9 @@ proposed. HC-4 is older than this change but lies on the same path.
      - State that every hole that enters the FIFO, from a decision, a
        refusal or a report, moves kept_hi to its end, and apply the GAP
        point rule only to GAP records that no loss range gave.
-     - open
+     - no fault in the design: every hole that enters the FIFO moves kept_hi
+       to its end, and a GAP that a loss range gave is left out of the
+       rule. Top-level ``review_hc5``
 
 The reader also worked these cases without finding a fault: a fill from D
 that covers the start of a hole past the FIFO, followed by the drain's
