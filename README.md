@@ -380,7 +380,9 @@ failing.
   Once D has drained 128 sequences past it, F = max(F_fill, D) compares the
   two across half the sequence space and falls back to F_fill, and later
   frames of both lines are dropped as duplicates without a GAP record
-  (review row HC-4, found by reasoning). The 64-bit builds would need D to
+  (review row HC-4, found by reasoning). The directed proof-build test
+  `proof_review_hc4` passes, so either its stimulus does not reach that
+  state or the reasoning does not hold. The 64-bit builds would need D to
   run 2^63 sequences past F_fill. Moving F_fill to D whenever D passes it
   would mend it, and has not been made.
 - The proofs of properties 1 to 3 are bounded (15 steps with free traffic,
