@@ -1249,11 +1249,12 @@ class jfh_env;
   localparam longint WAITED_DECIDE_CYCLES = 200;
 
   function void track_requests(bit by_port = 1'b0);
-    longint keep_from = (req.offered ? req.offer_cycle : cycle) - 4 * REQUEST_ISSUE_WINDOW;
-    if (request_check_offers.size() > 0 && request_check_offers[0] < keep_from)
-      keep_from = request_check_offers[0] - 4 * REQUEST_ISSUE_WINDOW;
-    if (range_checks.size() > 0 && range_checks[0].since < keep_from)
-      keep_from = range_checks[0].since - 4 * REQUEST_ISSUE_WINDOW;
+    longint keep_margin = 4 * REQUEST_ISSUE_WINDOW + WAITED_DECIDE_CYCLES;
+    longint keep_from = (req.offered ? req.offer_cycle : cycle) - keep_margin;
+    if (request_check_offers.size() > 0 && request_check_offers[0] - keep_margin < keep_from)
+      keep_from = request_check_offers[0] - keep_margin;
+    if (range_checks.size() > 0 && range_checks[0].since - keep_margin < keep_from)
+      keep_from = range_checks[0].since - keep_margin;
     for (int f = 0; f < NFEEDS; f++) begin
       jfh_feed_state st = model.state[f];
       jfh_request_view view;
@@ -1315,6 +1316,12 @@ class jfh_env;
         return 1'b1;
       end
     end
+    if (view == null && check.feed == trace_feed)
+      foreach (request_views[check.feed][i])
+        note($sformatf("request view of feed %0d from cycle %0d: valid %0d first %0d count %0d",
+                       check.feed, request_views[check.feed][i].since,
+                       request_views[check.feed][i].valid, request_views[check.feed][i].first,
+                       request_views[check.feed][i].count));
     if (view == null)
       fail($sformatf(
            "request of feed %0d first %0d count %0d session %h offered at cycle %0d: the model's head gap was never that from %0d cycles before to %0d after",
