@@ -1162,9 +1162,6 @@ unkept_disable_passed  the rounds of ``unkept_session_passed`` ended by a disabl
                        model as well
 =====================  ==============================================================  =================
 
-Every test of holes past the hole FIFO fails on this design, on the faults
-given in the known-failure list.
-
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
