@@ -104,6 +104,7 @@ module jfh_arb_feed
   logic [BACKLOG_W:0] recovered_q;
   logic [BACKLOG_W:0] recovered_next;
   logic pass_valid;
+  logic pass_pair_valid_q;
   jfh_pass_t pass;
   logic pass_current;
   logic pass_beyond;
@@ -165,8 +166,22 @@ module jfh_arb_feed
   // Holes past the FIFO are told apart by position. Every hole taken into the FIFO or counted
   // out ends at or before kept_hi, and every hole still counted in unkept ends after it, so a
   // list frame or GAP that first reaches past base and past kept_hi ends such a hole.
-  assign pass = gb_arb_pass[csr_feed_cfg.pair];
-  assign pass_valid = gb_arb_pass_valid[csr_feed_cfg.pair] && (pass.feed == feed_t'(FEED));
+  // the pass of the feed's pair is registered here, off the pair select of the configuration
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_pair_valid_q <= 1'b0;
+    end else begin
+      pass_pair_valid_q <= gb_arb_pass_valid[csr_feed_cfg.pair] && !csr_feed_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gb_arb_pass_valid[csr_feed_cfg.pair]) begin
+      pass <= gb_arb_pass[csr_feed_cfg.pair];
+    end
+  end
+
+  assign pass_valid = pass_pair_valid_q && (pass.feed == feed_t'(FEED));
   assign pass_current = pass.epoch == cur_q.epoch;
   assign pass_after_base = (base_epoch_q != pass.epoch) || seq_before(base_q, pass.last_end);
   assign pass_entry_beyond = ((base_epoch_q != pass.epoch) || seq_before(
