@@ -166,6 +166,9 @@ package jfh_model_pkg;
     int hole_id[$];
     int hole_serial;
     bit hole_overflow;
+    // the last hole past the FIFO that became the head gap, and the port cycle of that D
+    int promoted_hole;
+    longint promoted_cycle;
     longint drain_cycle[$];
     u64_t drain_point[$];
     u64_t lost_first[$];
@@ -445,8 +448,13 @@ package jfh_model_pkg;
       u64_t reached;
       if (!st.hole_overflow || st.epoch_draining || st.drain_point.size() == 0) return;
       reached = frontier_at(f, st.drain_cycle[$]);
-      if (st.hole_start.size() > 0 && !st.hole_in_fifo[0] && reached == st.hole_start[0]) begin
+      // A loss or fill of the kept hole before it takes F_fill to its start at once, but the
+      // hole becomes the head gap only when D reaches its start.
+      if (st.hole_start.size() > 0 && !st.hole_in_fifo[0] && reached == st.hole_start[0] &&
+          not_later(st.hole_start[0], st.drain_point[$])) begin
         st.hole_in_fifo[0] = 1'b1;
+        st.promoted_hole = st.hole_id[0];
+        st.promoted_cycle = st.drain_cycle[$];
         st.frontier = reached;
         if (!st.hole_open_valid) begin
           st.hole_open_valid = 1'b1;
@@ -1117,7 +1125,8 @@ package jfh_model_pkg;
         // A hole past the FIFO's depth is no head gap until D reaches it, so a refusal before
         // then declares nothing. The port shows D late, and a GAP record that the block sent on
         // its earlier D is applied when it is seen.
-        if (hole < 0 && (!st.hole_in_fifo[0] || earlier(frontier_at(f, due), st.hole_start[0])))
+        if (hole < 0 && (!st.hole_in_fifo[0] || earlier(frontier_at(f, due), st.hole_start[0]) ||
+                         (st.hole_id[0] == st.promoted_hole && due < st.promoted_cycle)))
           continue;
         start = st.hole_start[0];
         declare_loss(f, first, last_end, due);
