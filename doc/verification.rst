@@ -137,8 +137,11 @@ count to the design, each from the observation point named.
   is then taken as decided while that gap was open. A refusal while the
   oldest hole lies past the FIFO and D, as the record stream shows it by the
   refusal's cycle, has not reached its start declares nothing either,
-  because that hole is not yet the head gap. The block's D leads the port,
-  so a GAP record that it sends for such a hole is applied when it is seen.
+  because that hole is not yet the head gap. This holds also when a loss or
+  fill of the kept hole before it has already taken F to that start, since
+  the hole becomes the head gap only when D reaches it. The block's D leads
+  the port, so a GAP record that it sends for such a hole is applied when it
+  is seen.
   Several declarations can fall due at once when the model catches up, and
   the model's head gap after each of them is kept as a view that a request
   may match. The GAP record must then carry the declared range, which starts
