@@ -103,6 +103,7 @@ module jfh_arb_feed
   logic base_epoch_next;
   logic [BACKLOG_W:0] recovered_q;
   logic [BACKLOG_W:0] recovered_next;
+  logic convert_all;
   logic pass_valid;
   logic pass_pair_valid_q;
   jfh_pass_t pass;
@@ -261,6 +262,7 @@ module jfh_arb_feed
     base_next = base_q;
     base_epoch_next = base_epoch_q;
     recovered_next = recovered_q;
+    convert_all = 1'b0;
     pass_dropped = 1'b0;
     pass_recovered = 1'b0;
 
@@ -348,8 +350,8 @@ module jfh_arb_feed
           // A live fill that moved N covered every open hole. Its range lies on the fill list, so
           // the buffered list breaks at N with no hole there.
           if (cur_q.tail.fill_list) begin
-            recovered_next = recovered_next + (BACKLOG_W + 1)'(unkept_next);
-            unkept_next = '0;
+            convert_all  = 1'b1;
+            unkept_next  = '0;
             kept_hi_next = cur_q.tail.range.last_end;
           end
 
@@ -520,8 +522,8 @@ module jfh_arb_feed
             nx.expected = upd.expected;
           end
           if (upd.ended && upd.fill_list && upd.write_expected) begin
-            recovered_next = recovered_next + (BACKLOG_W + 1)'(unkept_next);
-            unkept_next = '0;
+            convert_all  = 1'b1;
+            unkept_next  = '0;
             kept_hi_next = upd.range.last_end;
           end
           // the tail lock may have ended since the decision read it
@@ -561,8 +563,8 @@ module jfh_arb_feed
     // kept_hi moves to F_fill, past any break of the buffered list that fills covered.
     unkept_clear = unkept_passed && !pass_valid && !lane_feed_update_valid_s3;
     if (unkept_clear) begin
-      recovered_next = recovered_next + (BACKLOG_W + 1)'(unkept_q);
-      unkept_next = '0;
+      convert_all  = 1'b1;
+      unkept_next  = '0;
       kept_hi_next = cur_q.fill;
     end
 
@@ -648,8 +650,14 @@ module jfh_arb_feed
 
     // counter events of the drain's passes, one recovery a cycle
     evt.dropped = evt.dropped + HOLE_CNT_W'(pass_dropped);
-    recovered_next = recovered_next + (BACKLOG_W + 1)'(pass_recovered);
-    if (!evt.filled && (recovered_next != '0)) begin
+    // A count of every hole past the FIFO as passed takes in the pass of its cycle, whose
+    // recovery it includes. Only a GAP's loss is left out.
+    if (convert_all) begin
+      recovered_next = recovered_next + (BACKLOG_W + 1)'(unkept_q) - (BACKLOG_W + 1)'(pass_dropped);
+    end else begin
+      recovered_next = recovered_next + (BACKLOG_W + 1)'(pass_recovered);
+    end
+    if (!evt.filled && (recovered_q != '0)) begin
       evt.filled = 1'b1;
       recovered_next = recovered_next - 1'b1;
     end
