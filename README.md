@@ -206,8 +206,8 @@ reset.
 |---|---|---|---|---|---|---|
 | `jfh_top`, whole build | small | 877,817 | 94,829 | 207,804.0 | +329.9 ps | `make synth UNIT=jfh_top BUILD_SIZE=small` |
 | `jfh_arb` | small | 451,667 | 42,321 | 60,115.7 | -241.3 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
-| `jfh_gapbuf` | small | 319,925 | 39,368 | 133,584.7 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
-| `jfh_recover` | small | 16,643 | 1,561 | 2,072.2 | +92.6 ps | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
+| `jfh_gapbuf` | small | 322,004 | 39,640 | 133,810.2 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
+| `jfh_recover` | small | 16,674 | 1,553 | 2,078.4 | +92.6 ps | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
 | `jfh_req_tx` | small | 3,066 | 493 | 431.2 | +632.6 ps | `make synth UNIT=jfh_req_tx BUILD_SIZE=small` |
 | `jfh_csr` | small | 24,709 | 4,259 | 3,718.8 | +330.0 ps | `make synth UNIT=jfh_csr BUILD_SIZE=small` |
 | `jfh_line_rx` (one line) | small | 6,681 | 791 | 876.1 | +210.3 ps | `make synth UNIT=jfh_line_rx BUILD_SIZE=small` |
@@ -266,14 +266,18 @@ started from X in Icarus.
 |---|---|---|---|---|---|---|---|---|
 | `jfh_req_tx` | 3,629 | 468.7 | 43.8 % | +483.6 ps | +14.0 ps | 0 | 16 min, 2.3 GB | `make pnr UNIT=jfh_req_tx` |
 | `jfh_line_rx` | 7,776 | 962.6 | 43.9 % | +113.2 ps | +12.4 ps | 0 | 18 min, 4.1 GB | `make pnr UNIT=jfh_line_rx` |
-| `jfh_recover` | 21,148 | 2,364.0 | 29.3 % | +56.0 ps | +10.5 ps | 0 | 35 min, 7.7 GB | `make pnr UNIT=jfh_recover` |
+| `jfh_recover` | 20,887 | 2,336.5 | 29.0 % | +76.8 ps | +14.4 ps | 0 | 48 min, 7.5 GB | `make pnr UNIT=jfh_recover` |
 | `jfh_out` | 14,380 | 1,736.9 | 42.4 % | +58.7 ps | +10.4 ps | 0 | 61 min, 4.9 GB | `make pnr UNIT=jfh_out` |
 | `jfh_csr` | 30,769 | 4,051.3 | 40.7 % | +204.3 ps | +2.1 ps | 0 | 124 min, 11.6 GB | `make pnr UNIT=jfh_csr` |
 
 The `jfh_out` and `jfh_csr` layouts were taken before the named port
 arrivals between `jfh_arb`, `jfh_gapbuf`, `jfh_line_rx` and `jfh_recover`
-were added to the constraint file, which touch neither unit. The
-`jfh_recover` layout repairs hold to a 10 ps margin (278 hold buffers).
+were added to the constraint file, which touch neither unit. `jfh_recover`
+was laid out again, first time through, for the narrower count of dropped
+holes in its hole events; the later constraint change names only ports of
+`jfh_arb` and `jfh_gapbuf`. The other laid-out units use none of the types
+that changed, so their RTL is as it was laid out. The `jfh_recover` layout
+repairs hold to a 10 ps margin.
 The routed `jfh_csr`, `jfh_out`, `jfh_req_tx` and `jfh_recover` netlists
 (`jfh_out` in all pair instances of the small build) each pass the five
 gate tests `basic`,
