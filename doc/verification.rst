@@ -84,6 +84,13 @@ count to the design, each from the observation point named.
   stream, as the sequence after the feed's last END good or GAP, so it sees D
   later than the block does, by at most the lead that the interface
   specification gives under Drain point and the port.
+* The model keeps the range of every open hole, kept or not, with no limit on
+  their number. A hole counts in ``GAPS`` at the END good of the frame that
+  reveals it, in ``RECOVERED`` when a fill closes it or reaches past its end,
+  kept or not, and in ``LOST`` when it is declared lost or a session change
+  finds it open. The losses of a disabled feed are taken from its GAP
+  records, each of which must match the model's head gap, and a disabled feed
+  that has gone idle must leave none of the model's holes open.
 * A request carries the range that the head gap had when it was issued, at
   most 6 cycles before its first beat is valid, however long
   ``req_fh_tready`` then holds it. The model decides a frame at its ingress
@@ -137,8 +144,11 @@ count to the design, each from the observation point named.
   is then taken as decided while that gap was open. A refusal while the
   oldest hole lies past the FIFO and D, as the record stream shows it by the
   refusal's cycle, has not reached its start declares nothing either,
-  because that hole is not yet the head gap. The block's D leads the port,
-  so a GAP record that it sends for such a hole is applied when it is seen.
+  because that hole is not yet the head gap. This holds also when a loss or
+  fill of the kept hole before it has already taken F to that start, since
+  the hole becomes the head gap only when D reaches it. The block's D leads
+  the port, so a GAP record that it sends for such a hole is applied when it
+  is seen.
   Several declarations can fall due at once when the model catches up, and
   the model's head gap after each of them is kept as a view that a request
   may match. The GAP record must then carry the declared range, which starts
@@ -200,6 +210,17 @@ must start at the next uncommitted sequence and match the model's head gap,
 or a range that a session change declared lost. An SES record restarts the
 feed at sequence 1. At the end of a test every feed must have delivered up to
 the model's N, and every counter read over APB must equal the model.
+
+After every test the testbench checks each feed at rest, that is not busy and
+with no hole open. Every hole counted in ``FEED_GAPS`` has then closed by
+fills or been declared lost, so ``FEED_GAPS`` must equal ``FEED_RECOVERED``
+plus ``FEED_LOST``, and every loss has a GAP record of its own, so
+``FEED_LOST`` must equal the feed's GAP records at the output. An enable does
+not clear the counters, so the records are counted from the last reset. The
+check waits up to 5,000 cycles for a feed to leave busy. A feed that is still
+busy, or that is enabled with a hole open in the model or a head gap in
+``FEED_STATUS``, is skipped, and the log names it and the reason. A disabled
+feed that is idle must not show a head gap.
 
 The bound checker ``jfh_top_chk`` watches the ports of ``jfh_top``: quiet
 outputs in reset, ``fh_mac_tready`` high from the first cycle after reset,
@@ -637,8 +658,7 @@ disable_past_fifo    nine holes with a hole FIFO of two, frames 80 cycles apart 
                      from the rules alike
 ===================  ==============================================================  =================
 
-Each runs in under 14,000 cycles. ``disable_past_fifo`` fails on this
-design, on the counter fault given in the known-failure list.
+Each runs in under 14,000 cycles.
 
 ``cut_frame_bytes`` sends frames of four 13-byte or four 31-byte messages,
 untagged and tagged, cut at chosen bytes of the message area (inside a
@@ -827,9 +847,16 @@ disable_busy_wait     feed 1 takes the shape of ``disable_deferred_top``, and fe
                       on the same pair, started and idle, has a heartbeat at N with   refusal rules
                       its word 7 on line A at t+36, behind feed 1's deferred frame.
                       ``FEED_CTRL`` of feed 0 clears ENABLE 1, 2 or 3 cycles later.
-                      Feed 0 has nothing to deliver and the drain no work, so
-                      ``FEED_STATUS`` read with its setup phase 17 cycles after that
-                      access phase must show feed 0 idle
+                      Further rounds give B's frame 61 to 190 beats, put a copy or
+                      nothing behind the deferred frame, move the shape to feed 2
+                      on pair 1, or queue 2 to 22 heartbeats back to back behind
+                      it (22 is the most whose word 7 comes before the ``tlast`` of
+                      a 1,514-byte B). In 12 rounds nothing waits: feed 0's
+                      heartbeat or copy comes alone, or the write follows B's
+                      ``tlast`` by 184 to 203 cycles (46 rounds). ``FEED_STATUS``
+                      read with its setup phase at the later of 17 cycles after
+                      the access phase and 200 cycles after B's ``tlast``, and
+                      every read after it, must show feed 0 idle
 short_enable          a frame of feed 0 cut to 50 bytes, so that it ends in word 6    Matching,
                       after its destination IP and port. ``FEED_CTRL`` or             Events that meet
                       ``LINE_CTRL`` sets or clears ENABLE with its access phase in
@@ -846,8 +873,116 @@ cut_trimmed           F = N = n, and line A's [n-5, n+5) of ten 4-byte messages 
                       length is whole, and adds 5 to ``LINE_TRIMMED``
 ====================  ==============================================================  ==================
 
-``disable_busy_wait`` fails on this design, on the fault given in the
-known-failure list, and the other five pass.
+All six pass on this design.
+
+The two figures of the idle rule for a disabled feed (register reference,
+Feed enable and refusal rules) come from ``disable_busy_wait``, whose log
+gives the first idle read of every round, with reads two cycles apart. With
+the write no later than B's ``tlast`` and at most one frame of feed 0 behind
+the deferred frame, the feed read idle 21 to 29 cycles after that ``tlast``
+(23 to 24 in the shape of RR-9). Every further frame queued behind the
+deferred frame in its line buffer adds 8 cycles, so 22 heartbeats read idle
+191 cycles after B's ``tlast``. This is the largest figure measured, and the
+register reference rounds it up to 200. With nothing waiting, every read 17
+cycles after the write found the feed idle.
+
+The hole-count tests take the cases of the review of the hole counts past
+the FIFO (design review, HC-1 to HC-5) to the top level. They build their
+frames in the same way for feed 0 of pair 0, with line B enabled and silent
+except where a case gives it a frame, and each round starts from a feed that
+was disabled until idle and enabled again. ``hold_ns`` is 2,000,
+``RECOV_TIMEOUT`` 4,000 ns and ``retries`` 1 unless the table says
+otherwise, ``REQ_RATE`` is 0, ``req_fh_tready`` is always high, and the
+server answers a request 200 cycles later (100 in the proof build) or stays
+silent. A round waits for its feed to come to rest, that is, for its records
+to reach the expected N and for ``FEED_STATUS`` to show no head gap and no
+lock. The wait is bounded by the loss bound of Gaps and recovery,
+``hold_ns + (retries + 1) * RECOV_TIMEOUT``, counted from the later of the
+last frame's ``tlast`` and the release of the output, plus 1,000 cycles for
+the drain of the data before the gap and the request's way out. At rest the
+round checks its stream, what it added to ``FEED_GAPS``, ``FEED_REQUESTS``,
+``FEED_RECOVERED`` and ``FEED_LOST`` against the rules, that ``FEED_GAPS``
+rose by ``FEED_RECOVERED`` plus ``FEED_LOST``, and that ``FEED_LOST`` rose by
+the number of GAP records. Every record and counter is also scored against
+the model. Where the output is held past the last frame, the log also notes
+whether ``FEED_STATUS`` shows a head gap just before the release.
+
+====================  ==============================================================  ==================
+test                  what it checks                                                  covers
+====================  ==============================================================  ==================
+review_hc1            line A carries [100,102), [103,104), [105,106), [107,110),      Gaps and recovery,
+                      [110,112), [112,115) and [116,120), and line B [102,112) after  decision step 9
+                      A's [107,110), a live head fill past N that closes both kept
+                      holes and [106,107) past the hole FIFO. A's [110,112) is then
+                      a duplicate, and its [116,120) opens [115,116) past the FIFO.
+                      A's last three frames start 160 cycles into the round, or 112
+                      or 126, where they wait for B's END, or 140, where the first
+                      has its word 7 two cycles after B's ``tlast``. The output is
+                      held after [100,102) until 190, 300 or 1,500 cycles into the
+                      round, or runs, each with the server answering or silent, and
+                      the release is also swept from 150 to 450 cycles in steps of
+                      25 with the server answering (60 rounds). The stream is 100 to
+                      119, with 115 from the server or in GAP first=115 count=1,
+                      ``FEED_GAPS`` adds 4, ``FEED_RECOVERED`` 4 or 3, ``FEED_LOST``
+                      0 or 1, and ``FEED_REQUESTS`` 1 or 2
+review_hc2            session S1 at D = 1000 with the output held. Line A loses       Session change,
+                      1000, 1002 and 1004, so [1000,1001) and [1002,1003) are kept    Gaps and recovery
+                      and [1004,1005) lies past the hole FIFO, and A's [50,60) of a
+                      newer session S2, 124, 140 or 300 cycles into the round,
+                      changes the session and opens [1,50). The output is released
+                      200, 300, 400, 600, 1,000 or 1,500 cycles into the round, with
+                      the server answering or silent (36 rounds). The stream is 990
+                      to 999, GAP first=1000 count=1, 1001, GAP first=1002 count=1,
+                      1003, GAP first=1004 count=1, 1005 to 1009, SES, then 1 to 49
+                      from the server or GAP first=1 count=49, then 50 to 63.
+                      ``FEED_GAPS`` adds 4, ``FEED_LOST`` 3 or 4 and
+                      ``FEED_RECOVERED`` 1 or 0
+proof_review_hc3      proof build, ``QUOTA_KIB`` 2, ``RECOV_TIMEOUT`` 3,000 ns. With  Gaps and recovery
+                      F and N at 10, line A loses 10, 20 and 30, and a response       at 8 bits
+                      [10,40) fills the kept holes and [30,31) past the hole FIFO.
+                      The output is held for 80 cycles and then ready one cycle in
+                      three, while A sends frames of ten messages every 32 cycles
+                      from [40,50) on, so that the feed's data stays buffered. The
+                      test fails unless each frame from the fifth segment on is
+                      decided before the END of the segment four before it has left
+                      the port, since the output unit holds at most three segments.
+                      Both lines lose 160, and A's [161,170) opens [160,161) past
+                      the FIFO. D then reaches 160, where at 8 bits 161 lies before
+                      the 31 that the response passed. The server fills [160,161)
+                      after one request, and [170,200) follows. The stream is 5 to
+                      199, and ``FEED_GAPS`` and ``FEED_RECOVERED`` add 4
+proof_review_hc4      the same without the loss at 160, with A's frames on to         Gaps and recovery
+                      [290,300), which is [34,44) on the wire. At least four frames   at 8 bits
+                      must be decided with data buffered after the port's D passed
+                      180, so that D lies more than half the space past 40 at their
+                      decisions. Every frame is delivered (5 to 255 and 0 to 43),
+                      with no GAP and no duplicate
+review_hc5            ``hold_ns`` 1,000, ``RECOV_TIMEOUT`` 1,000 ns, with frames      quota refusal,
+                      committed and records scored 48 cycles late and the overflow    Gaps and recovery
+                      counters read throughout, as in the refusal tests below. Holes
+                      [101,102) and [103,104) are kept and [105,106) is not, with
+                      [102,103), [104,105) and [106,110) buffered and the output
+                      held, and a response [101,110) fills all three. Line A's
+                      [112,115) has its word 7 4, 8, 16, 40 or 150 cycles after the
+                      response's ``tlast`` and is refused with no hole open, so it
+                      opens [110,112). In the row's own shape [100,101) is cut
+                      through before the hold, ``QUOTA_KIB`` is 1 and [112,115)
+                      takes five pages. In the other, [80,81) is cut through and
+                      [81,101) is buffered in five frames of 8 rows, so that pages
+                      stay taken, under ``QUOTA_KIB`` 2 with [112,115) of six pages.
+                      The output is released 900 or 1,600 cycles into the round (20
+                      rounds), and line B's [112,115) follows 600 cycles later. The
+                      test fails unless line A's [112,115) is refused. The stream
+                      runs to 109, then GAP first=110 count=2 within ``hold_ns`` of
+                      the release, then 112 to 114. ``FEED_GAPS`` adds 4,
+                      ``FEED_RECOVERED`` 3 and ``FEED_LOST`` 1 with one GAP record,
+                      line A's overflows 1, and no request is sent
+====================  ==============================================================  ==================
+
+All five pass on this design. In ``proof_review_hc4`` the data stayed
+buffered through five decisions made after the port's D had passed 180, and
+every frame was delivered, so the loss that HC-4 works out from the
+microarchitecture manual does not occur at the ports.
 
 The refusal tests build their frames in the same way and read the overflow
 counters of their lines throughout. Each round enables its feed afresh,
@@ -949,6 +1084,86 @@ refuse_session_copy     ``quota_kib`` 0, session S1 with nothing buffered; line 
 
 Every refusal test fails on this design, on the faults given in the
 known-failure list.
+
+The disable tests build their frames in the same way for feed 0 alone on
+line A of pair 1 (pair 0 in the proof build), with line B disabled and the
+server silent, so that a hole past the hole FIFO is still open when the feed
+is disabled. Each round enables the feed afresh and checks its records, the
+increase of its counters, its request and ``FEED_STATUS`` against the
+interface specification (Enable and disable), besides the model.
+
+======================  ==============================================================  ==================
+test                    what it checks                                                  covers
+======================  ==============================================================  ==================
+disable_report          ``hold_ns`` 300, ``retries`` 3; line A carries [b, b+2),        Enable and
+                        [b+6, b+7), [b+10, b+11) and [b+14, b+16), each 12 cycles       disable, Gaps and
+                        after the previous ``tlast``, so [b+2, b+6) and [b+7, b+10)     recovery
+                        are kept, [b+11, b+14) is not, and the request first=b+2
+                        count=4 leaves at once. ``FEED_CTRL`` clears ENABLE 32 to 55
+                        cycles after the last ``tlast``, with the output held in
+                        every other round from before the access phase to 60 cycles
+                        after it (24 rounds). The stream is b and b+1, GAP first=b+2
+                        count=4, b+6, GAP first=b+7 count=3, b+10, GAP first=b+11
+                        count=3, b+14 and b+15, all before ``BUSY`` reads clear.
+                        ``FEED_GAPS`` and ``FEED_LOST`` add 3, ``FEED_REQUESTS`` 1
+                        and ``FEED_RECOVERED`` 0, and once the drain has ended
+                        ``FEED_STATUS`` has ENABLED, BUSY and GAP clear, also 100
+                        cycles later
+proof_disable_report    ``disable_report`` on the proof build, with 4-byte messages     Enable and
+                        and b from 16 to 196                                            disable
+======================  ==============================================================  ==================
+
+The tests of holes past the hole FIFO build their frames in the same way on
+feed 0 of pair 0, with messages of one byte. Each compares what a round adds
+to ``FEED_GAPS``, ``FEED_RECOVERED``, ``FEED_LOST`` and the feed's GAP records
+with the counts that Gaps and recovery gives the round, and the model's counts
+with the same figures. Each runs in under 10,000 cycles.
+
+=====================  ==============================================================  =================
+test                   what it checks                                                  covers
+=====================  ==============================================================  =================
+unkept_rounds          ``retries`` 3, ``hold_ns`` 500, ``RECOV_TIMEOUT`` 2000, and a   Gaps and
+                       server that answers every request with one frame. Line A        recovery, holes
+                       sends [n, n+2) and then [n+2, n+122), which ends with an FCS    past the FIFO
+                       error. From 2 cycles after its start line B sends twelve
+                       heartbeats back to back at n+2+9k (k = 1 to 12), which wait
+                       behind A's frame, and both lines then send [n+122, n+124).
+                       At A's END bad the heartbeats open twelve holes and the last
+                       frame a thirteenth, two kept and eleven past the FIFO. In two
+                       rounds every sequence is delivered once, no GAP is sent, each
+                       request covers every open hole, ``FEED_GAPS`` and
+                       ``FEED_RECOVERED`` read 26 and ``FEED_LOST`` 0
+large_unkept_rounds    ``unkept_rounds`` on the large build                            holes past the
+                                                                                       FIFO
+proof_unkept_rounds    ``unkept_rounds`` on the proof build with [n+2, n+32) and       holes past the
+                       nine heartbeats 10 cycles apart at n+2+3k, so that the header   FIFO
+                       queue of line B holds the waiting ones. Each round opens ten
+                       holes, eight past the FIFO, whose markers and response fit in
+                       7 of the 8 pages, and the second round crosses the 8-bit wrap;
+                       ``FEED_GAPS`` and ``FEED_RECOVERED`` 20, ``FEED_LOST`` 0
+unkept_long_frame      ``hold_ns`` 10,000, so that the first request follows all of    holes past the
+                       line B's traffic. Line A's [n+2, n+364) ends with an FCS        FIFO
+                       error, and line B sends a heartbeat at n+3+3i and a frame
+                       [n+4+3i, n+5+3i) for i = 0 to 119, back to back, each opening
+                       a hole of one sequence, and the last frame opens a 241st. One
+                       response fills the two kept holes and passes the others;
+                       ``FEED_GAPS`` and ``FEED_RECOVERED`` 241, ``FEED_LOST`` 0
+unkept_session_passed  a silent server and a long hold. From a fresh enable line A     Gaps and
+                       keeps [b+1, b+6) and [b+79, b+95) and leaves [b+100, b+118)     recovery,
+                       past the FIFO. Line B fills the first, and then [b+79, b+118)   Session change
+                       closes the second and passes the third. Line A then opens
+                       [b+120, b+130), [b+132, b+140), [b+142, b+150) and
+                       [b+152, b+900), during B's second fill (none kept) or after
+                       its drain (two kept), and a frame [1, 4) of a newer session
+                       ends the round. The stream is b to b+119, a GAP for each
+                       later hole between its frames, SES, and 1 to 5; each of the
+                       two rounds adds 7 to ``FEED_GAPS``, 3 to ``FEED_RECOVERED``
+                       and 4 to ``FEED_LOST``, with four GAP records
+unkept_disable_passed  the rounds of ``unkept_session_passed`` ended by a disable      Enable and
+                       instead of the session change, with the four GAP records        disable
+                       before ``BUSY`` clears, and the feed's counters against the
+                       model as well
+=====================  ==============================================================  =================
 
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
@@ -1075,8 +1290,9 @@ Not yet covered
 ---------------
 
 Only ``proof_wrap``, ``proof_dr2``, ``proof_switch``, ``proof_quota_zero``,
-``proof_hole_overtaken`` and ``proof_refuse_twice`` run the proof build at
-the top level.
+``proof_hole_overtaken``, ``proof_refuse_twice``, ``proof_unkept_rounds``,
+``proof_review_hc3`` and ``proof_review_hc4`` run the proof build at the top
+level.
 Every top-level test except the random mix runs with one seed. The random
 tests of the ``jfh_gapbuf`` and ``jfh_arb`` unit testbenches run at a few
 fixed seeds in CI, and ``make unit-seeds`` runs them at seeds 1 to 200 outside

@@ -47,6 +47,7 @@ package jfh_arb_pkg;
     logic cut;
     logic session_change;
     logic refused;
+    logic fill_list;
     session_t session;
   } jfh_arb_tail_lock_t;
 
@@ -63,8 +64,7 @@ package jfh_arb_pkg;
     logic [HOLE_PTR_W-1:0] hole_head;
     logic [HOLE_COUNT_W-1:0] hole_count;
     logic overflow;
-    logic [UNKEPT_W-1:0] unkept;
-    logic [UNKEPT_W:0] recovered_pending;
+    logic unkept;
     jfh_arb_head_lock_t head;
     jfh_arb_tail_lock_t tail;
     logic fill_owned;

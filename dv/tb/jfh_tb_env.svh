@@ -1043,6 +1043,69 @@ class jfh_env;
     note($sformatf("feed %0d idle %0d cycles after disable", f, cycle - start));
   endtask
 
+  // cycles that the check at rest waits for a feed with no hole open to leave busy
+  localparam longint REST_WAIT = 5000;
+
+  // At rest, not busy and with no hole open, every hole that a feed counted in FEED_GAPS has
+  // closed by fills or been declared lost, and every loss has a GAP record of its own. An enable
+  // does not clear the counters, so the GAP records are counted from the last reset on. A
+  // disabled feed that is idle has declared every hole lost.
+  task automatic check_rest();
+    int skipped = 0;
+    for (int f = 0; f < NFEEDS; f++) begin
+      logic [31:0] status;
+      longint gaps;
+      longint recovered;
+      longint lost;
+      longint records = 0;
+      longint start = cycle;
+      jfh_feed_state st = model.state[f];
+      if (model.feed_setup[f].enable && model.has_hole(f)) begin
+        note($sformatf("rest check: feed %0d skipped, the model's hole [%0d, %0d) is open", f,
+                       st.hole_start[0], st.hole_end[0]));
+        skipped++;
+        continue;
+      end
+      feed_status(f, status);
+      while (status[STATUS_BUSY_BIT] && !(status[STATUS_ENABLED_BIT] && status[STATUS_GAP_BIT]) &&
+             cycle - start < REST_WAIT) begin
+        repeat (50) @(negedge vif.clk);
+        feed_status(f, status);
+      end
+      if (status[STATUS_BUSY_BIT] || status[STATUS_ENABLED_BIT] && status[STATUS_GAP_BIT]) begin
+        note($sformatf("rest check: feed %0d skipped, FEED_STATUS %h shows it %s", f, status,
+                       status[STATUS_BUSY_BIT] ? "busy" : "with a head gap"));
+        skipped++;
+        continue;
+      end
+      if (status[STATUS_GAP_BIT])
+        fail($sformatf("feed %0d disabled and idle: FEED_STATUS %h still shows a head gap", f,
+                       status));
+      if (!status[STATUS_ENABLED_BIT] && model.has_hole(f))
+        fail($sformatf("feed %0d disabled and idle: the model's hole [%0d, %0d) had no GAP record",
+                       f, st.hole_start[0], st.hole_end[0]));
+      read_counter(feed_reg(f, FEED_GAPS), gaps);
+      read_counter(feed_reg(f, FEED_RECOVERED), recovered);
+      read_counter(feed_reg(f, FEED_LOST), lost);
+      foreach (outs[p])
+      foreach (outs[p].records[i])
+      if (outs[p].records[i].user.kind == REC_GAP && int'(outs[p].records[i].user.feed) == f &&
+          outs[p].records[i].last_cycle >= reset_release_cycle)
+        records++;
+      if (gaps == 0 && lost == 0 && records == 0) continue;
+      note($sformatf("rest check: feed %0d FEED_GAPS %0d, FEED_RECOVERED %0d, FEED_LOST %0d, %0d GAP records",
+                     f, gaps, recovered, lost, records));
+      if (gaps != recovered + lost)
+        fail($sformatf("feed %0d at rest: FEED_GAPS %0d is not FEED_RECOVERED %0d plus FEED_LOST %0d",
+                       f, gaps, recovered, lost));
+      if (lost != records)
+        fail($sformatf("feed %0d at rest: FEED_LOST %0d against %0d GAP records at the output", f,
+                       lost, records));
+    end
+    note($sformatf("rest check: %0d of %0d feeds at rest, %0d skipped", NFEEDS - skipped, NFEEDS,
+                   skipped));
+  endtask
+
   task automatic read_counter(logic [ADDR_W-1:0] addr, output longint value);
     logic [31:0] low;
     logic [31:0] high;
@@ -1183,13 +1246,15 @@ class jfh_env;
   // request held by tready goes out unchanged. The model decides a frame at its ingress end, a
   // few cycles ahead of the block, so the views of 12 cycles before the offer are accepted.
   localparam longint REQUEST_ISSUE_WINDOW = 12;
+  localparam longint WAITED_DECIDE_CYCLES = 200;
 
   function void track_requests(bit by_port = 1'b0);
-    longint keep_from = (req.offered ? req.offer_cycle : cycle) - 4 * REQUEST_ISSUE_WINDOW;
-    if (request_check_offers.size() > 0 && request_check_offers[0] < keep_from)
-      keep_from = request_check_offers[0] - 4 * REQUEST_ISSUE_WINDOW;
-    if (range_checks.size() > 0 && range_checks[0].since < keep_from)
-      keep_from = range_checks[0].since - 4 * REQUEST_ISSUE_WINDOW;
+    longint keep_margin = 4 * REQUEST_ISSUE_WINDOW + WAITED_DECIDE_CYCLES;
+    longint keep_from = (req.offered ? req.offer_cycle : cycle) - keep_margin;
+    if (request_check_offers.size() > 0 && request_check_offers[0] - keep_margin < keep_from)
+      keep_from = request_check_offers[0] - keep_margin;
+    if (range_checks.size() > 0 && range_checks[0].since - keep_margin < keep_from)
+      keep_from = range_checks[0].since - keep_margin;
     for (int f = 0; f < NFEEDS; f++) begin
       jfh_feed_state st = model.state[f];
       jfh_request_view view;
@@ -1251,6 +1316,12 @@ class jfh_env;
         return 1'b1;
       end
     end
+    if (view == null && check.feed == trace_feed)
+      foreach (request_views[check.feed][i])
+        note($sformatf("request view of feed %0d from cycle %0d: valid %0d first %0d count %0d",
+                       check.feed, request_views[check.feed][i].since,
+                       request_views[check.feed][i].valid, request_views[check.feed][i].first,
+                       request_views[check.feed][i].count));
     if (view == null)
       fail($sformatf(
            "request of feed %0d first %0d count %0d session %h offered at cycle %0d: the model's head gap was never that from %0d cycles before to %0d after",
@@ -1310,6 +1381,22 @@ class jfh_env;
     foreach (request_views[f][i]) begin
       jfh_request_view view = request_views[f][i];
       longint upto = (i + 1 < request_views[f].size()) ? request_views[f][i+1].since - 1 : cycle;
+      // Frames that wait for an END, and the frames queued behind them on their line, are decided
+      // in turn within the bound that the register reference gives after a wait, while the model
+      // decides each at its own end. A head gap that later holes only lengthened, with F
+      // unchanged, therefore stays a possible request for that long.
+      if (view.valid) begin
+        longint grown = upto;
+        for (int j = i + 1; j < request_views[f].size(); j++) begin
+          jfh_request_view next = request_views[f][j];
+          if (!next.valid || next.first != view.first || next.session != view.session ||
+              next.count < view.count)
+            break;
+          grown = (j + 1 < request_views[f].size()) ? request_views[f][j+1].since - 1 : cycle;
+        end
+        if (grown > upto) upto = (grown < upto + WAITED_DECIDE_CYCLES) ? grown :
+            upto + WAITED_DECIDE_CYCLES;
+      end
       if (upto < from || view.since > to) continue;
       if (view.valid && view.first == first && view.session == session &&
           (view.count == count || request_upto && view.count > count))

@@ -32,12 +32,13 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | serial sequence order across the 64-bit wrap, and across the 8-bit wrap of the proof build | `edge_wrap`, `proof_wrap`, `proof_dr2` |
 | paged gap buffer on fakeram7_256x256 macros with per-feed quotas, a reserved floor and a shared pool, with the requests of one cycle decided together | `buffer_pages`, `buffer_quota`, `buffer_full`, `bigfill`, `cover_pressure`, `pool_pressure`, `pool_samecycle`, `pool_race`, `quota_zero`, `quota_one`, `proof_quota_zero`, `refuse_twice`, `refuse_pairs`, `proof_refuse_twice`, `refuse_one_line`, `refuse_gap_stall` |
 | drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists`, `edge_dr1`, `edge_dr2`, `proof_switch`, `large_covered_head` |
-| gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `request_burst`, `hole_overtaken`, `large_hole_overtaken`, `proof_hole_overtaken`, `keep_past_fifo` |
+| gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `request_burst`, `hole_overtaken`, `large_hole_overtaken`, `proof_hole_overtaken`, `keep_past_fifo`, `review_hc1`, `review_hc2`, `proof_review_hc3`, `proof_review_hc4`, `review_hc5` |
+| every hole counted once in `FEED_GAPS` and once in `FEED_RECOVERED` or `FEED_LOST`, however many lie past the hole FIFO, with `FEED_LOST` equal to the GAP records; checked at rest after every test | `unkept_rounds`, `large_unkept_rounds`, `proof_unkept_rounds`, `unkept_long_frame`, `unkept_session_passed`, `unkept_disable_passed`, `disable_past_fifo`, `edge_storm` |
 | loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog`, `disable_past_fifo`, `quota_zero`, `quota_one`, `refuse_disable`, `refuse_session` |
 | heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
 | sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `session_readback`, `refuse_session`, `refuse_session_copy`, `report_session` |
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
-| APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable`, `line_disable_decided`, `disable_deferred_top`, `disable_busy_wait` |
+| APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable`, `line_disable_decided`, `disable_deferred_top`, `disable_busy_wait`, `disable_report`, `proof_disable_report` |
 | reset in mid-traffic, and the first frame after reset | `reset`, `reset_first`, `edge_reset` |
 | all of the above at once on both pairs: skew, losses, aborts after cut-through, straddles, heartbeats, early, late and lost responses, a session change with a gap open, output stalls, quota refusals and a feed disabled and enabled again, drawn from the seed | `random_s1` to `random_s6` and the 19 further seeds of `RANDOM_SEEDS` in `dv/Makefile` |
 
@@ -205,8 +206,8 @@ reset.
 |---|---|---|---|---|---|---|
 | `jfh_top`, whole build | small | 877,817 | 94,829 | 207,804.0 | +329.9 ps | `make synth UNIT=jfh_top BUILD_SIZE=small` |
 | `jfh_arb` | small | 451,667 | 42,321 | 60,115.7 | -241.3 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
-| `jfh_gapbuf` | small | 319,925 | 39,368 | 133,584.7 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
-| `jfh_recover` | small | 16,643 | 1,561 | 2,072.2 | +92.6 ps | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
+| `jfh_gapbuf` | small | 322,004 | 39,640 | 133,810.2 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
+| `jfh_recover` | small | 16,674 | 1,553 | 2,078.4 | +92.6 ps | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
 | `jfh_req_tx` | small | 3,066 | 493 | 431.2 | +632.6 ps | `make synth UNIT=jfh_req_tx BUILD_SIZE=small` |
 | `jfh_csr` | small | 24,709 | 4,259 | 3,718.8 | +330.0 ps | `make synth UNIT=jfh_csr BUILD_SIZE=small` |
 | `jfh_line_rx` (one line) | small | 6,681 | 791 | 876.1 | +210.3 ps | `make synth UNIT=jfh_line_rx BUILD_SIZE=small` |
@@ -265,14 +266,18 @@ started from X in Icarus.
 |---|---|---|---|---|---|---|---|---|
 | `jfh_req_tx` | 3,629 | 468.7 | 43.8 % | +483.6 ps | +14.0 ps | 0 | 16 min, 2.3 GB | `make pnr UNIT=jfh_req_tx` |
 | `jfh_line_rx` | 7,776 | 962.6 | 43.9 % | +113.2 ps | +12.4 ps | 0 | 18 min, 4.1 GB | `make pnr UNIT=jfh_line_rx` |
-| `jfh_recover` | 21,148 | 2,364.0 | 29.3 % | +56.0 ps | +10.5 ps | 0 | 35 min, 7.7 GB | `make pnr UNIT=jfh_recover` |
+| `jfh_recover` | 20,887 | 2,336.5 | 29.0 % | +76.8 ps | +14.4 ps | 0 | 48 min, 7.5 GB | `make pnr UNIT=jfh_recover` |
 | `jfh_out` | 14,380 | 1,736.9 | 42.4 % | +58.7 ps | +10.4 ps | 0 | 61 min, 4.9 GB | `make pnr UNIT=jfh_out` |
 | `jfh_csr` | 30,769 | 4,051.3 | 40.7 % | +204.3 ps | +2.1 ps | 0 | 124 min, 11.6 GB | `make pnr UNIT=jfh_csr` |
 
 The `jfh_out` and `jfh_csr` layouts were taken before the named port
 arrivals between `jfh_arb`, `jfh_gapbuf`, `jfh_line_rx` and `jfh_recover`
-were added to the constraint file, which touch neither unit. The
-`jfh_recover` layout repairs hold to a 10 ps margin (278 hold buffers).
+were added to the constraint file, which touch neither unit. `jfh_recover`
+was laid out again, first time through, for the narrower count of dropped
+holes in its hole events; the later constraint change names only ports of
+`jfh_arb` and `jfh_gapbuf`. The other laid-out units use none of the types
+that changed, so their RTL is as it was laid out. The `jfh_recover` layout
+repairs hold to a 10 ps margin.
 The routed `jfh_csr`, `jfh_out`, `jfh_req_tx` and `jfh_recover` netlists
 (`jfh_out` in all pair instances of the small build) each pass the five
 gate tests `basic`,
@@ -306,13 +311,6 @@ failing.
   cycles after its own frame's tlast, so 2 of the 4 cycles count.
   Meeting the target needs a shorter path from a commit or a stream switch
   to the drain channel, which has not been tried.
-- `disable_past_fifo` fails: two holes past the hole FIFO that fills passed
-  short of the highest hole are counted lost at the disable, so
-  `FEED_RECOVERED` reads 5 and `FEED_LOST` 4 where the rules give 7 and 2.
-  The records are right. `jfh_arb` keeps the number of holes past the FIFO
-  and not their ranges, so `FEED_RECOVERED` and `FEED_LOST` are exact at a
-  disable or a session change only when every such hole has been reported
-  by the drain or passed by fills up to gap_hi.
 - `refuse_gap_stall` fails on two open points of the interface
   specification. It does not define when the pair's output is idle. The
   design counts it as idle while the output unit can take a record, so a
@@ -325,12 +323,6 @@ failing.
   one GAP record (`FEED_GAPS` and `FEED_LOST` 6 where the specification
   gives 15). One GAP per refused frame would need storage that grows with
   the length of the stall. Both points need the owner's decision.
-- `disable_busy_wait` fails (review row RR-9): a disabled feed with nothing
-  to deliver reads busy until its frames decided with the old enable are
-  decided, which for a heartbeat queued behind another feed's deferred
-  frame is about 23 cycles after that frame's holder ends, past the
-  register reference's 17-cycle bound. The register reference states both
-  rules, and they disagree in this case.
 - At a disable, a frame deferred by decision step 2 whose word 7 came
   before the disable is dropped, while a later frame of the same line that
   saw the old enable is delivered, so a range that arrived good can leave
@@ -388,6 +380,16 @@ failing.
   23 GB places and routes here. Release 1.0 is not named: the requirements'
   release sign-off asks for a passing layout of every unit and a synthesis
   of the full-size design, and neither holds.
+- At the proof build's 8-bit sequence, F_fill stays at the end of the last
+  kept hole to close while holes are not kept and the backlog never empties.
+  Once D has drained 128 sequences past it, F = max(F_fill, D) compares the
+  two across half the sequence space and falls back to F_fill, and later
+  frames of both lines are dropped as duplicates without a GAP record
+  (review row HC-4, found by reasoning). The directed proof-build test
+  `proof_review_hc4` passes, so either its stimulus does not reach that
+  state or the reasoning does not hold. The 64-bit builds would need D to
+  run 2^63 sequences past F_fill. Moving F_fill to D whenever D passes it
+  would mend it, and has not been made.
 - The proofs of properties 1 to 3 are bounded (15 steps with free traffic,
   70 steps through a full gap life, 16 steps in `jfh_gapbuf`). No
   k-induction closes: in `jfh_gapbuf` the step fails at k = 4 on the streams
