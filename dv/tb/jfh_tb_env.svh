@@ -2,6 +2,8 @@ class jfh_frame_list;
   jfh_frame frames[$];
 endclass
 
+typedef class jfh_env;
+
 // per-feed order and content checks on the record streams
 class jfh_scoreboard;
   jfh_model      model;
@@ -23,6 +25,7 @@ class jfh_scoreboard;
   longint        fresh_after      [];
   // records reach the scoreboard this many cycles after they leave the port
   longint        delay;
+  jfh_env        env;
 
   // idle cycles between drained records with tready high, counted once the later record's
   // frame has had drain_reach cycles from its ingress tlast to reach the port
@@ -351,7 +354,16 @@ class jfh_scoreboard;
     u64_t first;
     u64_t last_end;
     if (!check_model_gaps) return;
-    model.apply_losses(f, cycle - delay);
+
+    // A GAP record can reach the scoreboard before the commit of a frame that the block decided
+    // ahead of the loss, so every such frame is committed first. A commit can replace the feed's
+    // state object, so it is looked up again after each.
+    while (model.state[f].loss_due.size() > 0 && model.state[f].loss_due[0] <= cycle - delay) begin
+      longint due = model.state[f].loss_due[0];
+      if (env != null) env.commit_before(f, due);
+      model.apply_losses(f, due);
+    end
+    st = model.state[f];
     if (st.lost_first.size() > 0 && st.lost_first[0] == record.user.seq) begin
       first = st.lost_first.pop_front();
       last_end = st.lost_end.pop_front();
@@ -404,8 +416,6 @@ class jfh_scoreboard;
       fail($sformatf("pair %0d: %0d MSG records without END at the end", p, pending[p].size()));
   endfunction
 endclass
-
-typedef class jfh_env;
 
 // Several losses can fall due in one call of the model, and each head gap between them stands
 // for a request to match, so the views are taken after every one.
@@ -498,6 +508,7 @@ class jfh_env;
     req = new(vif);
     model = new(NLINES, NFEEDS, SEQ_W);
     board = new(model, NPAIRS, NFEEDS);
+    board.env = this;
     request_tracker = new(this);
     model.loss_listener = request_tracker;
     server = new(macs[REC_LINE], NFEEDS);
@@ -666,6 +677,21 @@ class jfh_env;
       deferred.push_back(delayed.pop_front());
       release_deferred();
     end
+  endfunction
+
+  // Frames of a feed decided before one of its losses falls due are decided before that loss,
+  // although a commit delay would otherwise commit them after it.
+  function void commit_before(int f, longint due);
+    bit moved = 1'b0;
+    for (int i = 0; i < delayed.size(); i++) begin
+      if (delayed[i].feed != f || delayed[i].word7_cycle <= 0 || delayed[i].word7_cycle >= due)
+        continue;
+      deferred.push_back(delayed[i]);
+      delayed.delete(i);
+      i--;
+      moved = 1'b1;
+    end
+    if (moved) release_deferred();
   endfunction
 
   // an increase of a line's overflow counter belongs to the line's latest frame before the read
