@@ -94,9 +94,9 @@ summary.
 
 All figures come from the runs named. The simulation, coverage, proof and
 mutant figures were measured in one `.ci/run` (`make ci`) on a clean clone
-with an empty HOME, on 8 cores beside a synthesis run, in 36 minutes:
-lint, elaboration and the proofs passed, 261 tests passed and 0 failed
-with 7 known failures, the mutants gave 28 killed and 2 waived, and the
+with an empty HOME, on 8 cores beside two synthesis runs, in 47 minutes:
+lint, elaboration and the proofs passed, 277 tests passed and 0 failed
+with 5 known failures, the mutants gave 28 killed and 2 waived, and the
 coverage report below passed. The synthesis and layout figures say which
 state of the design and which constraints they were taken on.
 
@@ -108,10 +108,10 @@ state of the design and which constraints they were taken on.
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | missed: 4 cycles in `drain`, 3 in `drain_trim` and `drain_backlog`, and 5 in the unit stress test `gapbuf_dr12`; met: 2 cycles in `loss_behind_backlog` and `proof_switch`, 1 in `buffer_alldrain`, `drain_alternate` and `drain_lists`, 0 in `edge_dr1` and `edge_dr2`. The idle cycles before a record count from 20 cycles after its frame's tlast at the latest, the fewest cycles from a tlast to its first drained record that any test shows | `make test`, each test named |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | see Synthesis and Layout, and the known issues | `make synth`, `make pnr` |
-| random mix, small build | every record and counter as the model | 25 of the 25 seeds of `RANDOM_SEEDS` passed | `make test`, `random_s<n>` |
-| random mix over seeds 1 to 200, small build | every record and counter as the model | 200 of 200 passed, on the design before the line buffer took the decision's END status from a register; not repeated on this design | `make random-seeds SEEDS=200` |
+| random mix, small build | every record and counter as the model | 26 of the 26 seeds of `RANDOM_SEEDS` passed in that run; `random_s261`, added after it with the mend of the testbench it found, passed in a run of the whole top-level suite on the final head | `make test`, `random_s<n>` |
+| random mix over seeds 1 to 300, small build | every record and counter as the model | 299 of 300 passed on this release's design before its last three timing changes in `jfh_arb_feed` (the drain pass registered per feed, the recovered count from registered terms, a hole report held off the loss and disable paths); seed 68 failed on a fault of the reference model, which was mended. A second run of 300 seeds with that mend failed only seed 261, on the testbench's order of a loss applied from a GAP record and a frame decided before it, which was mended in the environment; seeds 1 to 120 then passed. Both seeds are in `RANDOM_SEEDS` | `make random-seeds SEEDS=300` |
 | random unit tests, seeds 1 to 200 | every check and assertion passes | `gapbuf_random` 200 of 200 at the small build and 200 of 200 at the proof build, `arb_random` and `arb_random_recovery` 200 of 200 each at the small build, on the design before this release's refusal rules; not repeated on this design | `make unit-seeds` |
-| line and branch coverage of `rtl/` | 90 % each | lines 99.5 % and branches 98.9 % (both met); 98 of 99 cover bins hit, and the one unreachable bin excluded with its reason | `make coverage` |
+| line and branch coverage of `rtl/` | 90 % each | lines 99.5 % and branches 98.8 % (both met); 98 of 99 cover bins hit, and the one unreachable bin excluded with its reason | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI on an earlier design | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed, 2 waived (M05 and M20, see the known issues) | `make mutants` |
 
@@ -125,15 +125,15 @@ and on a cover bin that is neither hit nor excluded with its reason in
 | unit | lines | branches |
 |---|---|---|
 | `jfh_line_rx` | 100 % | 99.3 % |
-| `jfh_arb` | 99.8 % | 99.8 % |
-| `jfh_gapbuf` | 98.9 % | 97.8 % |
+| `jfh_arb` | 99.8 % | 99.4 % |
+| `jfh_gapbuf` | 98.9 % | 97.9 % |
 | `jfh_recover` | 100 % | 96.9 % |
 | `jfh_req_tx` | 100 % | 100 % |
 | `jfh_out` | 100 % | 100 % |
 | `jfh_csr` | 99.4 % | 100 % |
-| `rtl/` | 99.5 % | 98.9 % |
+| `rtl/` | 99.5 % | 98.8 % |
 
-22 lines and branch points are not reached. `doc/verification.rst` names
+24 lines and branch points are not reached. `doc/verification.rst` names
 the points of an earlier run by module and block, and the present list was
 not compared with it.
 
@@ -204,8 +204,8 @@ reset.
 
 | unit | build | cells | flops | area (um2) | worst setup slack | make target |
 |---|---|---|---|---|---|---|
-| `jfh_top`, whole build | small | 877,817 | 94,829 | 207,804.0 | +329.9 ps | `make synth UNIT=jfh_top BUILD_SIZE=small` |
-| `jfh_arb` | small | 451,667 | 42,321 | 60,115.7 | -241.3 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_top`, whole build | small | 912,697 | 97,484 | 212,190.8 | +182.3 ps | `make synth UNIT=jfh_top BUILD_SIZE=small` |
+| `jfh_arb` | small | 482,537 | 44,712 | 64,274.9 | -226.2 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
 | `jfh_gapbuf` | small | 322,004 | 39,640 | 133,810.2 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_recover` | small | 16,674 | 1,553 | 2,078.4 | +92.6 ps | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
 | `jfh_req_tx` | small | 3,066 | 493 | 431.2 | +632.6 ps | `make synth UNIT=jfh_req_tx BUILD_SIZE=small` |
@@ -213,17 +213,20 @@ reset.
 | `jfh_line_rx` (one line) | small | 6,681 | 791 | 876.1 | +210.3 ps | `make synth UNIT=jfh_line_rx BUILD_SIZE=small` |
 | `jfh_out` (one pair) | small | 13,338 | 1,435 | 1,668.7 | +103.4 ps | `make synth UNIT=jfh_out BUILD_SIZE=small` |
 
-The whole build took 35 minutes and 3.3 GB. Its worst path runs from line
-B's receive entry pointer in a pair lane's line buffer into line A's line
-buffer RAM. Every unit of it keeps +329.9 ps or more, and its total
-negative slack is zero. A unit alone is timed against the budgets of the
+The whole build took 28 minutes and 3.5 GB. Its worst path runs from a
+line buffer's receive entry pointer in a pair lane into that line buffer's
+RAM. Every unit of it keeps +182.3 ps or more, the feed table +457.0 ps,
+and its total negative slack is zero. A unit alone is timed against the budgets of the
 constraint file at its ports, so its figure differs from the same logic in
 the whole build. The `jfh_req_tx`, `jfh_csr`, `jfh_line_rx` and `jfh_out`
 rows were taken on the design before this release's refusal rules, which
-did not change those units. `jfh_arb` alone misses on paths between two
+did not change those units. `jfh_arb` alone misses only on paths between two
 of its ports, from `rx_arb_hdr` to `arb_rec_loss_ready` and from
-`out_arb_idle` to `arb_out_ct_hdr`, which the whole build times through
-the neighbouring units and meets. `arb_rec_loss_ready` is no longer used by
+`out_arb_idle` to `arb_out_ct_hdr` and `arb_out_ct_start`, which the whole
+build times through the neighbouring units; its feed table keeps +189.4 ps,
+its pair lanes +49.5 ps and its recovery lane +284.0 ps. Each feed entry
+keeps the count of holes past the hole FIFO, two serial points and the
+drain pass of its pair in registers, about 300 flops a feed. `arb_rec_loss_ready` is no longer used by
 `jfh_recover`.
 
 The runs below used the earlier constraints (every port at 640 ps maximum
@@ -369,8 +372,8 @@ failing.
   bit set where the design gives 0. Such frames end by word 7 and leave no
   record, so the difference does not show in any test.
 - The clock at the large build is not shown. The whole small build meets
-  390.625 MHz in synthesis (+329.9 ps), but `jfh_arb` alone misses by
-  241.3 ps on two port-to-port paths, and the whole large build has not
+  390.625 MHz in synthesis (+182.3 ps), but `jfh_arb` alone misses by
+  226.2 ps on port-to-port paths, and the whole large build has not
   been synthesized: `jfh_arb` as a whole stopped unfinished at 75 minutes
   and `jfh_gapbuf` does not fit in memory. Under the earlier constraints
   pair lane 7 alone at the large build missed by 177.3 ps from
