@@ -1229,7 +1229,10 @@ late:
   feed was arriving, and the earliest later frame of the feed on a third
   line, the recovery line included), decides them in the other order on a
   copy of the feed's state, and allows the duplicates and the trimmed
-  messages of each line to differ by that order's outcome. The
+  messages of each line, and the gaps and recovered holes of the feed, to
+  differ by that order's outcome. A fresh frame decided first can start
+  past an N that the deferred frame has not yet moved, so it opens a hole
+  that the deferred frame then fills as a head fill. The
   specification gives no time within which a deferred frame is decided
   after its lock is released, and a deferred header gives up its place to
   later headers. Its bound comes only from the deferred frame's own line:
@@ -1241,7 +1244,7 @@ late:
   the interface specification (Drain point and the port), measured as for
   ``edge_storm`` above, because the generator keeps the hole FIFO from
   overflowing in most runs but not in all. Every other counter is compared
-  exactly.
+  exactly, apart from the order allowance above.
 * A request must start at the model's head gap, and its count may stop short
   of the model's, because a hole that opens between a loss and its GAP
   record is already in the model's head gap when the model sees the loss.

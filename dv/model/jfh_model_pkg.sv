@@ -85,6 +85,12 @@ package jfh_model_pkg;
     bit           delivered;
     int           alt_trim;
     bit           alt_duplicate;
+    // holes that its commit opened and that its fill closed, and the same in the other order
+    int           opened;
+    int           filled;
+    bit           alt_holes;
+    int           alt_opened;
+    int           alt_filled;
     bit           enabled_at_start[];
     longint       first_cycle;
     longint       word7_cycle;
@@ -854,6 +860,17 @@ package jfh_model_pkg;
 
     // commit a frame that ended, in decision order
     function void commit(jfh_frame frame);
+      longint gaps;
+      longint recovered;
+      if (frame.kind != FRAME_COUNTED || frame.detached) return;
+      gaps = feed_gaps[frame.feed];
+      recovered = feed_recovered[frame.feed];
+      commit_decision(frame);
+      frame.opened = int'(feed_gaps[frame.feed] - gaps);
+      frame.filled = int'(feed_recovered[frame.feed] - recovered);
+    endfunction
+
+    function void commit_decision(jfh_frame frame);
       jfh_feed_state st;
       u64_t s;
       u64_t e;
@@ -1036,6 +1053,8 @@ package jfh_model_pkg;
       u64_t reveal_end[2] = '{first.reveal_end, second.reveal_end};
       bit committed[2] = '{first.committed, second.committed};
       bit early[2] = '{first.declared_early, second.declared_early};
+      int opened[2] = '{first.opened, second.opened};
+      int filled[2] = '{first.filled, second.filled};
       commit(first);
       commit(second);
       first.alt_valid = 1'b1;
@@ -1044,6 +1063,18 @@ package jfh_model_pkg;
       second.alt_valid = 1'b1;
       second.alt_trim = second.trim;
       second.alt_duplicate = duplicate(second.decision);
+      // Decided first, the fresh frame can start past an N that the deferred frame has not yet
+      // moved, so it opens a hole that the deferred frame then fills.
+      first.alt_holes = 1'b1;
+      first.alt_opened = first.opened;
+      first.alt_filled = first.filled;
+      second.alt_holes = 1'b1;
+      second.alt_opened = second.opened;
+      second.alt_filled = second.filled;
+      first.opened = opened[0];
+      second.opened = opened[1];
+      first.filled = filled[0];
+      second.filled = filled[1];
       state[f] = saved;
       line_duplicates = duplicates;
       line_trimmed = trimmed;

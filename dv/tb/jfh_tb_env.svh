@@ -496,6 +496,8 @@ class jfh_env;
   bit                      order_free;
   longint                  order_trimmed           [NRX];
   longint                  order_duplicates        [NRX];
+  longint                  order_gaps              [NFEEDS];
+  longint                  order_recovered         [NFEEDS];
   jfh_frame                recent                  [int][$];
 
   function new(virtual jfh_tb_if vif);
@@ -903,6 +905,11 @@ class jfh_env;
     order_trimmed[frame.line] += (frame.trim > frame.alt_trim) ? frame.trim - frame.alt_trim :
         frame.alt_trim - frame.trim;
     order_duplicates[frame.line] += longint'(model.duplicate(frame.decision) != frame.alt_duplicate);
+    if (!frame.alt_holes) return;
+    order_gaps[frame.feed] += (frame.opened > frame.alt_opened) ? frame.opened - frame.alt_opened :
+        frame.alt_opened - frame.opened;
+    order_recovered[frame.feed] += (frame.filled > frame.alt_filled) ?
+        frame.filled - frame.alt_filled : frame.alt_filled - frame.filled;
   endfunction
 
   function void forget_feed(int f);

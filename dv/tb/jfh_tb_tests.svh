@@ -337,17 +337,20 @@ class jfh_tests;
     for (int f = 0; f < NFEEDS; f++) begin
       string prefix = $sformatf("feed %0d ", f);
       if (!env.model.feed_setup[f].enable) continue;
-      env.check_counter({prefix, "gaps"}, env.feed_reg(f, FEED_GAPS), env.model.feed_gaps[f]);
+      // exact unless two decisions of the feed may go in either order
+      check_within({prefix, "gaps"}, env.feed_reg(f, FEED_GAPS), env.model.feed_gaps[f],
+                   env.order_gaps[f]);
       env.check_counter({prefix, "requests"}, env.feed_reg(f, FEED_REQUESTS),
                         env.server.feed_requests.exists(f) ? env.server.feed_requests[f] : 0);
       if (lead_bound) begin
         check_within({prefix, "recovered"}, env.feed_reg(f, FEED_RECOVERED),
-                     env.model.feed_recovered[f], env.model.feed_unkept[f]);
+                     env.model.feed_recovered[f],
+                     env.model.feed_unkept[f] + env.order_recovered[f]);
         check_within({prefix, "lost"}, env.feed_reg(f, FEED_LOST), env.model.feed_lost[f],
                      env.model.feed_unkept[f]);
       end else begin
-        env.check_counter({prefix, "recovered"}, env.feed_reg(f, FEED_RECOVERED),
-                          env.model.feed_recovered[f]);
+        check_within({prefix, "recovered"}, env.feed_reg(f, FEED_RECOVERED),
+                     env.model.feed_recovered[f], env.order_recovered[f]);
         env.check_counter({prefix, "lost"}, env.feed_reg(f, FEED_LOST), env.model.feed_lost[f]);
       end
     end
