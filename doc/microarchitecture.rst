@@ -275,7 +275,8 @@ kind               effect in the drain
                    decision of the feed is in flight, both locks are free,
                    no session change's close is pending and every frame it
                    decided into the buffer has retired, so a frame that
-                   ended good is on its list before the close.
+                   ended good is on its list before the close. It is sent
+                   only while ``gb_arb_drain_epoch`` is the feed's epoch.
 =================  ========================================================
 
 A list head is ready when it starts at or before D. When both heads are
@@ -410,6 +411,18 @@ FIFO ends at the start of a buffered frame or marker of that epoch, so the
 drain turns each of them into a GAP record before the SES record, and the new
 epoch's holes are never part of that close. A disable sends ``CLOSE_DISABLE``
 with the kept holes in the same way.
+
+The drain holds a close's ranges without their epoch and takes a range once
+the running D reaches its start, in whatever epoch it is draining. A range
+is therefore sent only while the drain is in the range's own epoch. The
+ranges of a ``CLOSE_LOSS`` or ``CLOSE_DISABLE`` are holes of the feed's
+current epoch, so both wait until ``gb_arb_drain_epoch`` equals it, and a
+disable that follows a session change waits for the old epoch's SES record
+to be handed over. The ranges of a ``CLOSE_EPOCH`` are holes of the old
+epoch, which drains until its SES record, and that record waits for them.
+A feed whose disable close waits stays busy, because
+``arb_feed_view.busy`` includes the pending close and the cycle after its
+grant, before ``jfh_gapbuf`` shows the disable.
 
 The close is sent at the END good of the frame that changed the session,
 when an older append of the feed can still be in the pair's buffer engine.

@@ -68,6 +68,7 @@ module jfh_arb_feed
   jfh_arb_feed_t nx;
   logic epoch_pending_q;
   logic disable_pending_q;
+  logic disable_sent_q;
   logic epoch_set;
   logic disable_set;
   logic [BACKLOG_W-1:0] unjoined_q;
@@ -703,6 +704,7 @@ module jfh_arb_feed
       cur_q <= '0;
       epoch_pending_q <= 1'b0;
       disable_pending_q <= 1'b0;
+      disable_sent_q <= 1'b0;
       unjoined_q <= '0;
       appends_q <= '0;
       epoch_wait_q <= '0;
@@ -731,6 +733,7 @@ module jfh_arb_feed
       end else if (epoch_unbuffered_set) begin
         epoch_unbuffered_q <= 1'b1;
       end
+      disable_sent_q <= tab_feed_disable_grant && !csr_feed_clear;
       report_valid_q <= report_present && !report_apply && !csr_feed_clear && !disable_set;
       report_ready_q <= report_ready && !report_apply && !csr_feed_clear && !disable_set;
       if (csr_feed_clear) begin
@@ -788,8 +791,10 @@ module jfh_arb_feed
     view_count = cur_q.hole_count - HOLE_COUNT_W'(cur_q.tail.valid && cur_q.tail.pushed);
     arb_feed_view = '0;
     arb_feed_view.enabled = view_enabled_q;
+    // A disable close can wait for the old epoch's drain, and jfh_gapbuf shows it busy only two
+    // cycles after the grant, so the pending close and its grant count here.
     arb_feed_view.busy = cur_q.head.valid || cur_q.tail.valid || (cur_q.backlog != '0) ||
-        (cur_q.fill_pending != '0);
+        (cur_q.fill_pending != '0) || disable_pending_q || disable_sent_q;
     arb_feed_view.started = cur_q.started && !(cur_q.tail.valid && cur_q.tail.first_frame);
     arb_feed_view.epoch = cur_q.epoch;
     arb_feed_view.session = cur_q.session;

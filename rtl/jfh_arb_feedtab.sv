@@ -224,6 +224,15 @@ module jfh_arb_feedtab
 
   assign close_free = ~loss_pending_q & ~loss_sent & ~loss_late;
 
+  // A disable close carries holes of the feed's epoch, so it waits until the drain has reached
+  // that epoch. The old epoch of a session change drains first, with its own close's ranges.
+  logic [NFEEDS-1:0] drain_current;
+  always_comb begin
+    for (int f = 0; f < NFEEDS; f++) begin
+      drain_current[f] = gb_arb_drain_epoch[f] == state[f].epoch;
+    end
+  end
+
   // close events, a loss first, then session changes, then disables
   // A loss close leaves a register in the next cycle, because its declaration arrives late. A
   // session change or disable is granted only while that register is empty.
@@ -241,7 +250,7 @@ module jfh_arb_feedtab
       arb_gb_close = loss_close_q;
     end else begin
       for (int f = NFEEDS - 1; f >= 0; f--) begin
-        if (disable_pending[f] && close_free[f]) begin
+        if (disable_pending[f] && close_free[f] && drain_current[f]) begin
           disable_grant = '0;
           disable_grant[f] = 1'b1;
         end
