@@ -1555,10 +1555,12 @@ checker                    bound into              checks
                                                    header and before its retirement
 ``jfh_gapbuf_chk``         ``jfh_gapbuf``          page ownership and conservation, drain reads of
                                                    written rows of held pages, D never after F, a
-                                                   pending loss cleared only at its GAP, the drain
-                                                   channel handshake (gap buffer reference, section
-                                                   Checks), and every known list head at a frame's
-                                                   first row with that row's stored header
+                                                   pending loss cleared only at its GAP, a loss
+                                                   range turned into a GAP only in the epoch whose
+                                                   hole it is, the drain channel handshake (gap
+                                                   buffer reference, section Checks), and every
+                                                   known list head at a frame's first row with
+                                                   that row's stored header
 ``jfh_gapbuf_drain_chk``   ``jfh_gapbuf_drain``    list queue depths and head registers, a list head
                                                    update landing while its feed is held, and a frame
                                                    that moves at its decision taking its header row

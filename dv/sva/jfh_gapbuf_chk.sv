@@ -25,6 +25,11 @@ module jfh_gapbuf_chk
     input logic [NFEEDS-1:0] gb_arb_loss_pending,
     input logic [  PAGE_W:0] gb_csr_free_pages,
 
+    input logic                    arb_gb_close_valid,
+    input jfh_close_t              arb_gb_close,
+    input logic       [NPAIRS-1:0] drain_pass_valid,
+    input jfh_pass_t  [NPAIRS-1:0] drain_pass,
+
     input logic [  NLANES-1:0]             free_write_grant,
     input logic [  PAGE_W-1:0]             free_write_page,
     input logic [NSOURCES-1:0]             release_free_valid,
@@ -270,8 +275,36 @@ module jfh_gapbuf_chk
     ));
   end
 
+  // epoch of the loss ranges last sent for each feed
+  // An epoch close carries the new epoch, and its ranges are holes of the one before.
+  logic [NFEEDS-1:0] range_epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_epoch_q <= '0;
+    end else if (arb_gb_close_valid && ((arb_gb_close.kind == CLOSE_LOSS) ||
+                                        (arb_gb_close.first != arb_gb_close.last_end))) begin
+      range_epoch_q[arb_gb_close.feed] <=
+          (arb_gb_close.kind == CLOSE_EPOCH) ? !arb_gb_close.epoch : arb_gb_close.epoch;
+    end
+  end
+
   // drain channel handshakes
   for (genvar p = 0; p < NPAIRS; p++) begin : g_pair
+    // a loss range becomes a GAP only in the epoch whose hole it is
+    a_loss_own_epoch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_pass_valid[p] && (drain_pass[p].kind == PASS_GAP) && drain_pass[p].loss |->
+        drain_pass[p].epoch == range_epoch_q[drain_pass[p].feed])
+    else
+      $error(
+          "feed %0d loss GAP at %0d in epoch %0d, its range is of epoch %0d",
+          drain_pass[p].feed,
+          drain_pass[p].first,
+          drain_pass[p].epoch,
+          range_epoch_q[drain_pass[p].feed]
+      );
+
     a_hdr_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
         gb_out_hdr_valid[p] && !out_gb_hdr_ready[p] |=>
