@@ -1384,6 +1384,10 @@ loss_epoch           a loss of the old epoch held across a session change is
 third_epoch          a third session is refused while the first epoch drains
                      behind a held output, then taken, with its first sequences
                      as the head gap
+disable_old_epoch    a disable while the old epoch of a session change is held in
+                     the drain; the disable close, which carries the new epoch's
+                     hole [1,14), waits for the SES record and the feed stays
+                     busy meanwhile
 session_order        sessions ordered by value with the newer or the older first,
                      and a heartbeat of a newer session opening [1, s)
 pick_order           a header queued behind its own line's deferred copy is decided

@@ -11,7 +11,7 @@ RECOVERY_SEEDS ?= $(SEEDS) 10 131 154 169
 TESTS := in_order straddle replay fill overflow heartbeat session enable loss dr3 tail_rule \
   fill_owner line_buffer overflow_count reset abort_1514 abort_96 abort_512 abort_stalled \
   abort_cut_stalled
-TESTS += skew_latency tail_hole_fill loss_fill loss_epoch third_epoch session_order
+TESTS += skew_latency tail_hole_fill loss_fill loss_epoch third_epoch disable_old_epoch session_order
 TESTS += pick_order end_race fill_two_holes response_under_fill
 TESTS += disable_after_word7 disable_deferred
 TESTS += fill_past_expected quota_reveal stale_report

@@ -1068,6 +1068,17 @@ module jfh_arb_tb;
           );
         f = int'(arb_gb_close.feed);
         closes_seen[f][int'(arb_gb_close.kind)]++;
+        // a loss's or a disable's ranges are holes of the feed's epoch, which the drain must have
+        // reached, or they would be applied in the old epoch
+        if ((arb_gb_close.kind != CLOSE_EPOCH) && (gb_drain_epoch[f] != model[f].epoch)) begin
+          fail($sformatf(
+               "feed %0d close kind %0d of epoch %0d while the drain is in epoch %0d",
+               f,
+               arb_gb_close.kind,
+               model[f].epoch,
+               gb_drain_epoch[f]
+               ));
+        end
         case (arb_gb_close.kind)
           CLOSE_LOSS: begin
             if (gb_loss[f]) fail($sformatf("feed %0d second loss while one is pending", f));

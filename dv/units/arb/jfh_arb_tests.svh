@@ -820,6 +820,35 @@ task automatic test_third_epoch();
   checkpoint("third epoch");
 endtask
 
+// A disable while the old epoch of a session change is held in the drain. The new epoch keeps
+// hole [1,14), and the disable close that carries it waits for the SES record.
+task automatic test_disable_old_epoch();
+  enable_feed(0, 0);
+  send_new(LINE_A, 0, 1, 2);
+  settle();
+  out_hold[0] = 1'b1;
+  send_new(LINE_A, 0, 3, 4);
+  send_new(LINE_A, 0, 7, 4);
+  wait_rx();
+  send(make_frame(LINE_A, 0, 14, 2, SESSION_TWO));
+  wait_lines();
+  if (closes_seen[0][int'(CLOSE_EPOCH)] != 1) fail("no epoch close for the session change");
+  disable_feed(0);
+  tick(100);
+  if (closes_seen[0][int'(CLOSE_DISABLE)] != 0) fail("disable close sent while the old epoch drains");
+  if (!arb_feed_view[0].busy) fail("feed not busy while its disable close waits");
+  out_hold[0] = 1'b0;
+  settle();
+  expect_delivered(0, 16, "disable behind the old epoch");
+  expect_gaps(0, '{1}, '{14}, "disable behind the old epoch");
+  if (stream_sessions[0] != 1 || closes_seen[0][int'(CLOSE_DISABLE)] != 1) begin
+    fail($sformatf("%0d SES and %0d disable closes", stream_sessions[0],
+                   closes_seen[0][int'(CLOSE_DISABLE)]));
+  end
+  if (arb_feed_view[0].busy) fail("feed busy after the disable drained");
+  checkpoint("disable behind the old epoch");
+endtask
+
 // sessions are ordered by value: an older one is stale whichever line brings it first
 task automatic test_session_order();
   enable_feed(0, 0);
@@ -1844,6 +1873,7 @@ task automatic run_decide_test(string name);
     "loss_fill": test_loss_fill();
     "loss_epoch": test_loss_epoch();
     "third_epoch": test_third_epoch();
+    "disable_old_epoch": test_disable_old_epoch();
     "session_order": test_session_order();
     "pick_order": test_pick_order();
     "fill_two_holes": test_fill_two_holes();
