@@ -42,6 +42,8 @@ REFUSE_TESTS := refuse_twice refuse_pairs refuse_disable refuse_session refuse_o
 DISABLE_TESTS := disable_report
 HOLES_TESTS := unkept_rounds unkept_long_frame unkept_session_passed unkept_disable_passed
 LARGE_TESTS += large_unkept_rounds
+EPOCH_TESTS := disable_old_epoch disable_old_epoch_low loss_old_epoch
+LARGE_TESTS += large_disable_old_epoch
 # the constrained-random mix runs in CI at seeds 1 to 5, each as a test of its own, and at the
 # seeds after them that found a fault listed in known_failures.txt
 RANDOM_SEEDS := 1 2 3 4 5 6 22 24 30 40 42 46 50 63 67 68 76 80 102 119 148 150 161 171 175 189 261
@@ -62,9 +64,10 @@ SMALL_TESTS += $(REVIEW2_TESTS)
 SMALL_TESTS += $(REFUSE_TESTS)
 SMALL_TESTS += $(DISABLE_TESTS)
 SMALL_TESTS += $(HOLES_TESTS)
+SMALL_TESTS += $(EPOCH_TESTS)
 SMALL_TESTS += $(RANDOM_TESTS)
 SMALL_TESTS += review_hc1 review_hc2 review_hc5
-PROOF_TESTS += proof_review_hc3 proof_review_hc4
+PROOF_TESTS += proof_review_hc3 proof_review_hc4 proof_disable_old_epoch
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv
