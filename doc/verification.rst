@@ -1113,6 +1113,41 @@ proof_disable_report    ``disable_report`` on the proof build, with 4-byte messa
                         and b from 16 to 196                                            disable
 ======================  ==============================================================  ==================
 
+The old-epoch tests build their frames in the same way for feed 0 alone on
+pair 0, in session 0x20 with 20-byte messages, with line B enabled and silent
+and the server silent. Line A sends [1, 3), which is cut through, and then
+[5, 9), [9, 13) and [13, 17), each 2 cycles after the previous ``tlast``, so
+the kept hole [3, 5) holds them in the buffer. The output is held from 20
+cycles after the last ``tlast``, and a frame [n, n+2) of session 0x21 starts
+in that cycle. Its END good declares [3, 5) lost and keeps the new epoch's
+hole [1, n) while the old epoch's drain waits at the held output. Each test
+checks every record of the feed, in the model and as a list.
+
+=======================  ==============================================================  ==================
+test                     what it checks                                                  covers
+=======================  ==============================================================  ==================
+disable_old_epoch        ``hold_ns`` 16,000, ``retries`` 3, ``RECOV_TIMEOUT`` 2,000 ns   Enable and
+                         and n = 14. ``FEED_CTRL`` clears ENABLE 42 cycles after the     disable, Session
+                         ``tlast`` of [14, 16), and the output is released 30 cycles     change
+                         after the access phase. The records are those of [1, 3), GAP
+                         first=3 count=2, those of [5, 9), [9, 13) and [13, 17), SES
+                         0x21, GAP first=1 count=13 and those of [14, 16).
+                         ``FEED_GAPS`` and ``FEED_LOST`` add 2, with two GAP records,
+                         and ``FEED_REQUESTS`` and ``FEED_RECOVERED`` add 0
+large_disable_old_epoch  ``disable_old_epoch`` on the large build                        Enable and disable
+proof_disable_old_epoch  ``disable_old_epoch`` on the proof build                        Enable and disable
+disable_old_epoch_low    ``disable_old_epoch`` with n from 6 to 13, at or below the old  Enable and
+                         epoch's drain point, one round each with the feed enabled       disable, Session
+                         afresh. GAP first=1 count=n-1 follows SES, and no GAP has       change
+                         count 0
+loss_old_epoch           n = 14 with ``retries`` 0, ``hold_ns`` 400 and                  Gaps and recovery,
+                         ``RECOV_TIMEOUT`` 400 ns, and the output held until 800 cycles  Session change
+                         after the ``tlast`` of [14, 16). The one request, first=1
+                         count=13, times out while the old epoch is held, and the
+                         records and counts are those of ``disable_old_epoch`` with
+                         ``FEED_REQUESTS`` adding 1
+=======================  ==============================================================  ==================
+
 The tests of holes past the hole FIFO build their frames in the same way on
 feed 0 of pair 0, with messages of one byte. Each compares what a round adds
 to ``FEED_GAPS``, ``FEED_RECOVERED``, ``FEED_LOST`` and the feed's GAP records

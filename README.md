@@ -34,7 +34,7 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | drain that runs ahead across frames, lists and feeds | `drain`, `buffer_alldrain`, `drain_alternate`, `drain_trim`, `drain_backlog`, `drain_lists`, `edge_dr1`, `edge_dr2`, `proof_switch`, `large_covered_head` |
 | gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `request_burst`, `hole_overtaken`, `large_hole_overtaken`, `proof_hole_overtaken`, `keep_past_fifo`, `review_hc1`, `review_hc2`, `proof_review_hc3`, `proof_review_hc4`, `review_hc5` |
 | every hole counted once in `FEED_GAPS` and once in `FEED_RECOVERED` or `FEED_LOST`, however many lie past the hole FIFO, with `FEED_LOST` equal to the GAP records; checked at rest after every test | `unkept_rounds`, `large_unkept_rounds`, `proof_unkept_rounds`, `unkept_long_frame`, `unkept_session_passed`, `unkept_disable_passed`, `disable_past_fifo`, `edge_storm` |
-| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog`, `disable_past_fifo`, `quota_zero`, `quota_one`, `refuse_disable`, `refuse_session` |
+| loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog`, `disable_past_fifo`, `quota_zero`, `quota_one`, `refuse_disable`, `refuse_session`, `disable_old_epoch`, `large_disable_old_epoch`, `proof_disable_old_epoch`, `disable_old_epoch_low`, `loss_old_epoch` |
 | heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
 | sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `session_readback`, `refuse_session`, `refuse_session_copy`, `report_session` |
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
