@@ -125,8 +125,8 @@ or the oldest hole not yet declared lies past the FIFO, the refusal marks
 nothing, because such a hole is no head gap until the drain reports it.
 
 A refused append that starts after N, or a refused heartbeat, also pushes
-hole [N, s) with its ``lose`` mark set, moves N to s, and an append holds the
-tail lock until its END as it would have. This push is made only while no
+hole [N, s) with its ``lose`` mark set, moves N to s, and holds the tail lock
+until its END as it would have. This push is made only while no
 hole past the FIFO waits to be reported (``unkept`` is zero), the head lock is
 free, and the hole FIFO is empty or holds one hole whose ``lose`` mark an
 earlier refusal has set, as the mark and the lock are read in the decision's
@@ -184,8 +184,11 @@ Write ports
 Each lane has one write port. A frame is a header transfer on
 ``arb_gb_wr_hdr`` followed by its area words on ``arb_gb_wr_word``, the last
 with its status. A marker is a header with ``count`` zero and no words. The
-order of frames on a port is the lane's decision order. ``jfh_gapbuf`` may
-hold either ready low at any time.
+gap buffer links a marker when it takes the header, so the lane sends it only
+after the heartbeat's END, with ``aborted`` set when that END was bad.
+``jfh_gapbuf`` takes no page for an aborted marker, returns its reservation
+and retires it as bad. The order of frames on a port is the lane's decision
+order. ``jfh_gapbuf`` may hold either ready low at any time.
 
 A frame with a bad status may end short. When a frame has already ended bad
 by the time the lane's buffer engine reaches it, the engine sends its header
@@ -501,10 +504,17 @@ decided in consecutive cycles when the first of them only drops.
 s2 sees a frame's end and status as its line buffer entry held them at the
 start of the cycle, from a register that follows the line's candidate, so
 neither the ingress word nor the receiving entry reaches the cut-through
-start. s3 also sees an end that arrives in its own cycle. A heartbeat, also
-one of a new session, whose ``tlast`` comes in the cycle of its s2 is
-therefore deferred and decided again, and a frame that ends bad in that
-cycle is classified as not yet ended and written at s3 as ended bad.
+start. s3 also sees an end that arrives in its own cycle. A frame that ends
+bad in the cycle of its s2 is therefore classified as not yet ended and
+written at s3 as ended bad.
+
+A heartbeat is decided at its header like any other frame, whether or not it
+has ended. One that has not ended by s3 holds the tail lock until its END, as
+an append does, with its range taken as [s, s). The hole it reveals and its N
+stay speculative until then, and its END bad removes them. A heartbeat that
+starts a feed holds the tail lock as a first frame, so every frame of the
+other line waits for its END, and a heartbeat of a newer session holds both
+locks like any session change.
 
 A line whose read stage holds a frame of a feed, with no decision of that
 line in flight and no backoff, counts as a decision of the feed between its

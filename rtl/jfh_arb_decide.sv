@@ -303,16 +303,13 @@ module jfh_arb_decide
     // a decision that would move a locked field waits
     case (klass)
       CLASS_ADOPT_BEAT, CLASS_BEAT: begin
-        if (cmp_s2_q.head_held || cmp_s2_q.tail_held || !lane_decide_ended_s2) begin
+        if (cmp_s2_q.head_held || cmp_s2_q.tail_held) begin
           klass = CLASS_DEFER;
-        end else if (!lane_decide_good_s2) begin
-          klass = CLASS_DROP;
         end
       end
       // a third epoch would alias the one still draining, so its frames are refused as stale
       CLASS_SESSION: begin
-        if (cmp_s2_q.head_held || cmp_s2_q.tail_held || (cmp_s2_q.fill_other) ||
-            (cmp_s2_q.beat && !lane_decide_ended_s2)) begin
+        if (cmp_s2_q.head_held || cmp_s2_q.tail_held || (cmp_s2_q.fill_other)) begin
           klass = CLASS_DEFER;
         end else if (!cmp_s2_q.drain_current || cmp_s2_q.close_pending) begin
           klass = CLASS_DUP;
@@ -470,7 +467,8 @@ module jfh_arb_decide
   assign session_refused = refused && (klass_s3_q == CLASS_SESSION);
   assign commit_now = lane_decide_ended_s3;
   assign taking = !refused && ((klass_s3_q == CLASS_IN_ORDER) || (klass_s3_q == CLASS_FILL) ||
-                               (klass_s3_q == CLASS_APPEND) || (klass_s3_q == CLASS_SESSION));
+                               (klass_s3_q == CLASS_APPEND) || (klass_s3_q == CLASS_SESSION) ||
+                               (klass_s3_q == CLASS_BEAT) || (klass_s3_q == CLASS_ADOPT_BEAT));
 
   assign decide_lane_valid_s3 = valid_s3_q;
   assign decide_lane_feed_s3 = val_s3_q.hdr.feed;
@@ -486,12 +484,10 @@ module jfh_arb_decide
   assign decide_lane_marker_s3 = (klass_s3_q == CLASS_BEAT) ||
       ((klass_s3_q == CLASS_SESSION) && cmp_s3_q.beat);
   assign decide_lane_pages_s3 = pages_s3_q;
-  assign decide_lane_hold_s3 = valid_s3_q &&
-      (taking || (reveal && (klass_s3_q == CLASS_APPEND)) || session_refused) && !commit_now;
+  assign decide_lane_hold_s3 = valid_s3_q && (taking || reveal || session_refused) && !commit_now;
 
   // table write
-  assign decide_feed_valid_s3 = valid_s3_q && (refused || taking ||
-      (klass_s3_q == CLASS_BEAT) || (klass_s3_q == CLASS_ADOPT_BEAT));
+  assign decide_feed_valid_s3 = valid_s3_q && (refused || taking);
   always_comb begin
     decide_feed_update_s3 = '0;
     decide_feed_update_s3.line = '0;
@@ -512,6 +508,7 @@ module jfh_arb_decide
         decide_feed_update_s3.expected = val_s3_q.hdr.seq;
         decide_feed_update_s3.write_fill = 1'b1;
         decide_feed_update_s3.fill = val_s3_q.hdr.seq;
+        decide_feed_update_s3.take_tail = 1'b1;
       end
       // a refused change takes N to s, as its own range is not accepted
       CLASS_SESSION: begin
@@ -528,6 +525,7 @@ module jfh_arb_decide
         decide_feed_update_s3.write_expected = 1'b1;
         decide_feed_update_s3.expected = val_s3_q.hdr.seq;
         decide_feed_update_s3.push_hole = 1'b1;
+        decide_feed_update_s3.take_tail = 1'b1;
       end
       CLASS_IN_ORDER: begin
         decide_feed_update_s3.adopt = !cmp_s3_q.started;

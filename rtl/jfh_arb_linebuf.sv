@@ -337,7 +337,9 @@ module jfh_arb_linebuf
       words_q[head_index];
 
   // buffered frame at its own entry
-  assign buf_wr_hdr_valid = write_wide_valid_q;
+  // A marker goes to the write port only once its heartbeat has ended, because the gap buffer
+  // links a marker as soon as it takes the header. One that ended bad is sent to be released.
+  assign buf_wr_hdr_valid = write_wide_valid_q && (!marker_q[write_index] || ended_q[write_index]);
   assign buf_wr_hdr_entry = write_index;
   assign buf_wr_hdr.feed = feed_q[write_index];
   assign buf_wr_hdr.list = list_q[write_index];
@@ -347,6 +349,8 @@ module jfh_arb_linebuf
   assign buf_wr_hdr.area_len = marker_q[write_index] ? '0 : area_len_q[write_index];
   assign buf_wr_hdr.timestamp = write_wide_q.timestamp;
   assign buf_wr_hdr.pages = pages_q[write_index];
+  assign buf_wr_hdr.aborted = marker_q[write_index] &&
+      (status_q[write_index].fcs_error || status_q[write_index].framing_error);
   assign buf_marker = marker_q[buf_entry];
   assign buf_ended = ended_q[buf_entry];
   assign buf_status = status_q[buf_entry];

@@ -64,7 +64,10 @@ module jfh_gapbuf_write
 
   // frame being received
   state_e state_q;
+  // the aborted flag acts at the header transfer alone
+  /* verilator lint_off UNUSEDSIGNAL */
   jfh_wr_hdr_t hdr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic has_page_q;
   logic [PAGE_W-1:0] tail_page_q;
   pos_t start_q;
@@ -343,11 +346,15 @@ module jfh_gapbuf_write
         pages_left_q <= arb_gb_wr_hdr.pages;
         used_q <= '0;
         log_count_q <= '0;
-        good_q <= 1'b1;
+        good_q <= !arb_gb_wr_hdr.aborted;
         words_done_q <= (arb_gb_wr_hdr.count == '0);
         in_row0_q <= 1'b1;
         slot_q <= 2'd2;
-        if (!tail_info.has_page || (tail_info.tail.row == POS_ROW_W'(PAGE_ROWS))) begin
+        // the marker of a heartbeat that ended bad takes no page and only returns its reservation
+        if (arb_gb_wr_hdr.aborted) begin
+          release_index_q <= '0;
+          state_q <= W_RELEASE;
+        end else if (!tail_info.has_page || (tail_info.tail.row == POS_ROW_W'(PAGE_ROWS))) begin
           state_q <= W_START;
         end else begin
           state_q <= (arb_gb_wr_hdr.count == '0) ? W_FLUSH : W_RUN;

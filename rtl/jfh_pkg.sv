@@ -164,6 +164,7 @@ package jfh_pkg;
     logic [AREA_LEN_W-1:0] area_len;
     logic [TS_W-1:0] timestamp;
     logic [RSV_W-1:0] pages;
+    logic aborted;
   } jfh_wr_hdr_t;
 
   typedef struct packed {

@@ -337,11 +337,6 @@ failing.
   in which both kept holes are declared but not yet removed opens no hole,
   where the reference model would open one (found by reasoning; no seed of
   the random mix reached it).
-- A heartbeat whose tlast comes in the cycle of its decision's second
-  stage is deferred and decided again, because that stage takes the END
-  status from a register. It is then decided with the enable of the
-  retry, so a disable whose access falls in those few cycles could apply
-  to it (found by reasoning, no test).
 - `jfh_recover` keeps its inputs `gb_rec_pressure` and
   `arb_rec_loss_ready`, which it no longer uses, with a lint waiver, and
   `jfh_arb` still forms `arb_rec_loss_ready`.
