@@ -1436,6 +1436,12 @@ refused_two_holes    two holes open when both copies of a frame are refused 0 to
 refused_under_fill   a refused frame that would reveal a hole while a response
                      for the declared head hole is in flight opens no hole; the
                      response ends bad and only the head hole's GAP goes out
+beat_word7           a heartbeat of 2, 3 or 6 words, and line B's frame 1 to 6
+                     cycles behind it; the heartbeat is decided first as the
+                     first frame after enable, at N + 10 with B's frame trimmed,
+                     and with a newer session that makes B's frame stale; a
+                     heartbeat that ends bad after its decision leaves no hole
+                     and, as the first frame, leaves the feed to B's frame
 stale_report         the drain's report of a hole past the FIFO arrives 1 to 16
                      cycles after the first of two back-to-back responses for it;
                      F never passes the head hole and both responses fill it

@@ -18,6 +18,7 @@ TESTS += fill_past_expected quota_reveal stale_report
 TESTS += refused_wait record_stall refused_session
 TESTS += refused_copies disable_refused session_refused loss_stale_tag
 TESTS += refused_two_holes refused_under_fill
+TESTS += beat_word7
 PROOF_TESTS := in_order straddle dr3 fill heartbeat reset
 TB := $(CURDIR)/jfh_arb_tb_pkg.sv $(CURDIR)/jfh_arb_tb.sv
 DV := $(wildcard $(ROOT)/dv/models/*.sv $(ROOT)/dv/sva/*.sv)

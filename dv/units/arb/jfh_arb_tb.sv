@@ -311,9 +311,9 @@ module jfh_arb_tb;
     end
 
     if (!m.started) begin
-      if (frame.line == REC_LINE || frame.count == 0) begin
-        frame.outcome = (frame.line == REC_LINE) ? OUT_DUPLICATE : OUT_DROP;
-        if (frame.line == REC_LINE) expect_duplicates[frame.line]++;
+      if (frame.line == REC_LINE) begin
+        frame.outcome = OUT_DUPLICATE;
+        expect_duplicates[frame.line]++;
         return;
       end
       m.started = 1'b1;
@@ -408,6 +408,8 @@ module jfh_arb_tb;
         )) || (m.tail_holder != null && m.tail_holder.line != frame.line && m.overlaps(
             m.tail_holder, frame
         )) || (moves_expected && m.tail_holder != null) || (moves_fill && m.head_holder != null) ||
+            (m.tail_holder != null && m.tail_holder.first_frame && m.tail_holder.line != frame.line &&
+             frame.line != REC_LINE) ||
             (below_expected && m.tail_holder != null && !seq_at_or_before(
             e, m.tail_holder.saved_expected
         )) || (outcome == OUT_FILL && m.tail_holder != null && !seq_at_or_before(
@@ -427,9 +429,14 @@ module jfh_arb_tb;
       expect_duplicates[frame.line]++;
       return;
     end
-    if (outcome == OUT_DROP) return;
+    // a heartbeat that starts the feed holds the tail lock until its END, like a first frame
+    if (outcome == OUT_DROP && !frame.first_frame) return;
     expect_trimmed[frame.line] += trim;
     m.save(frame);
+    if (outcome == OUT_DROP) begin
+      frame.lock_tail = 1'b1;
+      m.tail_holder = frame;
+    end
     case (outcome)
       OUT_MARKER: begin
         m.open_hole(frame, m.expected, s);
@@ -503,7 +510,8 @@ module jfh_arb_tb;
     int count;
     count = 0;
     foreach (frames[i]) begin
-      if (frames[i].feed == f && frames[i].outcome inside {OUT_APPEND, OUT_FILL, OUT_SESSION} &&
+      if (frames[i].feed == f &&
+          frames[i].outcome inside {OUT_APPEND, OUT_FILL, OUT_MARKER, OUT_SESSION} &&
           frames[i].ended && !frames[i].good() && !frames[i].retired)
         count++;
     end
@@ -915,6 +923,12 @@ module jfh_arb_tb;
             if (arb_gb_wr_hdr[l].epoch != frame.expect_epoch) begin
               fail($sformatf("%s written with epoch %0d", frame.describe(), arb_gb_wr_hdr[l].epoch
                    ));
+            end
+            // a marker goes out only after its heartbeat's END, flagged when that END was bad
+            if (frame.count == 0 ? !frame.ended || (arb_gb_wr_hdr[l].aborted == frame.good()) :
+                arb_gb_wr_hdr[l].aborted) begin
+              fail($sformatf("%s written with aborted %0d, ended %0d", frame.describe(),
+                             arb_gb_wr_hdr[l].aborted, frame.ended));
             end
             frame.written_epoch = arb_gb_wr_hdr[l].epoch;
             // a copy that has already ended bad must close after one word
@@ -1476,7 +1490,8 @@ module jfh_arb_tb;
     int count;
     count = 0;
     foreach (frames[i]) begin
-      if (frames[i].feed == f && frames[i].outcome inside {OUT_APPEND, OUT_FILL, OUT_SESSION} &&
+      if (frames[i].feed == f &&
+          frames[i].outcome inside {OUT_APPEND, OUT_FILL, OUT_MARKER, OUT_SESSION} &&
           !frames[i].good() && !frames[i].seen_write)
         count++;
     end
@@ -1577,7 +1592,8 @@ module jfh_arb_tb;
         bit shown;
         shown = frame.seen_cut || frame.seen_write;
         // a frame already known bad may be dropped before the buffer write
-        if (frame.outcome inside {OUT_APPEND, OUT_FILL, OUT_SESSION} && !frame.good() && !shown) begin
+        if (frame.outcome inside {OUT_APPEND, OUT_FILL, OUT_MARKER, OUT_SESSION} && !frame.good() &&
+            !shown) begin
           unwritten_bad++;
         end else if ((frame.outcome inside {OUT_CUT, OUT_APPEND, OUT_FILL, OUT_MARKER, OUT_SESSION}) != shown)
         begin

@@ -1836,8 +1836,97 @@ task automatic test_refused_under_fill();
   checkpoint("refusal under a fill");
 endtask
 
+// a heartbeat whose END comes some words after its header, padded on the wire
+function automatic jfh_arb_frame long_beat(int line, seq_t seq, int words,
+                                           session_t session = SESSION_ONE);
+  jfh_arb_frame frame;
+  frame = make_frame(line, 0, seq, 0, session);
+  while (frame.data.size() < words) frame.data.push_back('0);
+  frame.words_to_send = words;
+  return frame;
+endfunction
+
+// A heartbeat is decided at its header, ahead of a frame of the other line whose header comes
+// 1 to 6 cycles later, also when its END is still to come: as the first frame after enable, at
+// N + 10 in a started feed, with a newer session, and ending bad after its decision.
+task automatic test_beat_word7();
+  int lengths[3];
+  int sessions;
+  lengths = '{2, 3, 6};
+  for (int d = 1; d <= 6; d++) begin
+    foreach (lengths[k]) begin
+      string where;
+      where = $sformatf("B %0d cycles behind a heartbeat of %0d words", d, lengths[k]);
+      enable_feed(0, 0);
+      send(long_beat(LINE_A, 1020, lengths[k]));
+      send_new(LINE_B, 0, 1000, 20, d);
+      wait_rx();
+      send_new(LINE_A, 0, 1020, 2);
+      settle();
+      expect_delivered(0, 1022, {where, ", first frame"});
+      checkpoint({where, ", first frame"});
+
+      enable_feed(0, 0);
+      send_new(LINE_A, 0, 1000, 10);
+      wait_rx();
+      send(long_beat(LINE_A, 1020, lengths[k]));
+      send_new(LINE_B, 0, 1015, 7, d);
+      wait_rx();
+      send_new(LINE_B, 0, 1010, 10);
+      wait_rx();
+      send_new(LINE_A, 0, 1022, 2);
+      settle();
+      expect_delivered(0, 1024, {where, ", started"});
+      if (seen_opened[0] != 1) fail($sformatf("%s: %0d holes opened", where, seen_opened[0]));
+      checkpoint({where, ", started"});
+
+      enable_feed(0, 0);
+      sessions = stream_sessions[0];
+      send_new(LINE_A, 0, 1000, 10);
+      wait_rx();
+      send(long_beat(LINE_A, 20, lengths[k], SESSION_TWO));
+      send_new(LINE_B, 0, 1010, 5, d);
+      wait_rx();
+      send(make_frame(REC_LINE, 0, 1, 19, SESSION_TWO));
+      settle();
+      expect_delivered(0, 20, {where, ", newer session"});
+      if (stream_sessions[0] != sessions + 1) begin
+        fail($sformatf("%s: %0d SES records", where, stream_sessions[0] - sessions));
+      end
+      checkpoint({where, ", newer session"});
+    end
+  end
+
+  // a heartbeat that ends bad after its decision leaves no hole, and as the first frame leaves
+  // the feed to the other line's frame
+  for (int d = 1; d <= 3; d++) begin
+    jfh_arb_frame beat;
+    enable_feed(0, 0);
+    send_new(LINE_A, 0, 1000, 10);
+    wait_rx();
+    beat = long_beat(LINE_A, 1020, 6);
+    beat.fcs_error = 1'b1;
+    send(beat);
+    send_new(LINE_B, 0, 1010, 5, d);
+    settle();
+    expect_delivered(0, 1015, $sformatf("bad heartbeat, B %0d cycles behind", d));
+    if (seen_opened[0] != 0) fail($sformatf("bad heartbeat: %0d holes opened", seen_opened[0]));
+    checkpoint($sformatf("bad heartbeat, B %0d cycles behind", d));
+
+    enable_feed(0, 0);
+    beat = long_beat(LINE_A, 1020, 6);
+    beat.fcs_error = 1'b1;
+    send(beat);
+    send_new(LINE_B, 0, 1000, 20, d);
+    settle();
+    expect_delivered(0, 1020, $sformatf("bad first heartbeat, B %0d cycles behind", d));
+    checkpoint($sformatf("bad first heartbeat, B %0d cycles behind", d));
+  end
+endtask
+
 task automatic run_decide_test(string name);
   case (name)
+    "beat_word7": test_beat_word7();
     "end_race": test_end_race();
     "skew_latency": test_skew_latency();
     "tail_hole_fill": test_tail_hole_fill();
