@@ -65,6 +65,10 @@ SMALL_TESTS += $(HOLES_TESTS)
 SMALL_TESTS += $(RANDOM_TESTS)
 SMALL_TESTS += review_hc1 review_hc2 review_hc5
 PROOF_TESTS += proof_review_hc3 proof_review_hc4
+BEAT_TESTS := beat_first_skew beat_started_skew beat_request
+SMALL_TESTS += $(BEAT_TESTS)
+LARGE_TESTS += large_beat_first_skew large_beat_started_skew
+PROOF_TESTS += proof_beat_first_skew proof_beat_started_skew
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv
