@@ -1165,6 +1165,46 @@ unkept_disable_passed  the rounds of ``unkept_session_passed`` ended by a disabl
                        model as well
 =====================  ==============================================================  =================
 
+The heartbeat tests place a heartbeat of feed 0 on line A against a frame
+of line B that arrives while the heartbeat is still on the wire. The
+heartbeat takes three forms: untagged (62 bytes, ``tlast`` in word 7), with
+an 802.1Q tag (66 bytes, ``tlast`` one beat after word 7), and tagged with 8
+bytes of padding after the IP total length (``tlast`` two beats after word
+7). Messages are 4 bytes long. Each round starts from a fresh enable and
+checks its records, the counters of both lines and of the feed, and
+``FEED_EXPECTED`` against the rules and the model.
+
+=========================  ==============================================================  ==================
+test                       what it checks                                                  covers
+=========================  ==============================================================  ==================
+beat_first_skew            the feed just enabled, line A's heartbeat at s and line B's     Decisions, First
+                           untagged [s-20, s) starting d = 0 to 8 cycles later, then line  arrival and replay
+                           A's [s, s+2), for each form (27 rounds, s below 256). The
+                           heartbeat is decided first and starts the feed at N = F = s,
+                           B's frame is a duplicate with no record and adds 1 to line B's
+                           ``LINE_DUPLICATES``, the first record is MSG s, and no hole
+                           opens
+large_beat_first_skew      ``beat_first_skew`` on the large build                          Decisions
+proof_beat_first_skew      ``beat_first_skew`` on the proof build                          Decisions
+beat_started_skew          the feed at N after line A's [N-2, N), line A's tagged or       Decisions, Gaps
+                           padded heartbeat at N+10 and line B's [N+5, N+12) with its      and recovery
+                           word 7 1 to 6 cycles after the heartbeat's (12 rounds). The
+                           heartbeat opens [N, N+10), B's frame is trimmed by 5 (step 11,
+                           ``LINE_TRIMMED`` + 5), the one request is first=N count=10,
+                           and the server's answer completes the stream N-2 to N+11
+large_beat_started_skew    ``beat_started_skew`` on the large build                        Decisions
+proof_beat_started_skew    ``beat_started_skew`` on the proof build                        Decisions
+beat_request               ``hold_ns`` 400, ``RECOV_TIMEOUT`` 2000 and a silent server.    Gaps and recovery
+                           Line A's [b, b+2) and [b+3, b+5) open the head gap [b+2, b+3),
+                           whose request is first=b+2 count=1. A tagged or padded
+                           heartbeat at b+9 opens [b+5, b+9) with its word 7 swept from
+                           24 cycles before to 4 cycles after the first request's offer
+                           plus ``RECOV_TIMEOUT`` (58 rounds). A retry offered 12 or more
+                           cycles after the heartbeat's word 7 must be first=b+2 count=7,
+                           and one offered before it count=1. Line A's [b+2, b+11) then
+                           fills both holes
+=========================  ==============================================================  ==================
+
 The random mix runs every path of the block at once on both pairs of the
 small build, with the recovery line, from stimulus drawn with ``$urandom``
 from the run's seed (``+seed=N``). CI runs it at seeds 1 to 5 as
@@ -1291,8 +1331,8 @@ Not yet covered
 
 Only ``proof_wrap``, ``proof_dr2``, ``proof_switch``, ``proof_quota_zero``,
 ``proof_hole_overtaken``, ``proof_refuse_twice``, ``proof_unkept_rounds``,
-``proof_review_hc3`` and ``proof_review_hc4`` run the proof build at the top
-level.
+``proof_review_hc3``, ``proof_review_hc4``, ``proof_beat_first_skew`` and
+``proof_beat_started_skew`` run the proof build at the top level.
 Every top-level test except the random mix runs with one seed. The random
 tests of the ``jfh_gapbuf`` and ``jfh_arb`` unit testbenches run at a few
 fixed seeds in CI, and ``make unit-seeds`` runs them at seeds 1 to 200 outside

@@ -35,7 +35,7 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `request_burst`, `hole_overtaken`, `large_hole_overtaken`, `proof_hole_overtaken`, `keep_past_fifo`, `review_hc1`, `review_hc2`, `proof_review_hc3`, `proof_review_hc4`, `review_hc5` |
 | every hole counted once in `FEED_GAPS` and once in `FEED_RECOVERED` or `FEED_LOST`, however many lie past the hole FIFO, with `FEED_LOST` equal to the GAP records; checked at rest after every test | `unkept_rounds`, `large_unkept_rounds`, `proof_unkept_rounds`, `unkept_long_frame`, `unkept_session_passed`, `unkept_disable_passed`, `disable_past_fifo`, `edge_storm` |
 | loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog`, `disable_past_fifo`, `quota_zero`, `quota_one`, `refuse_disable`, `refuse_session` |
-| heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
+| heartbeats that reveal a gap, decided at word 7 against frames of the other line | `heartbeat`, `heartlost`, `edge_heartbeat`, `beat_first_skew`, `large_beat_first_skew`, `proof_beat_first_skew`, `beat_started_skew`, `large_beat_started_skew`, `proof_beat_started_skew`, `beat_request` |
 | sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `session_readback`, `refuse_session`, `refuse_session_copy`, `report_session` |
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
 | APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable`, `line_disable_decided`, `disable_deferred_top`, `disable_busy_wait`, `disable_report`, `proof_disable_report` |
@@ -314,6 +314,15 @@ failing.
   cycles after its own frame's tlast, so 2 of the 4 cycles count.
   Meeting the target needs a shorter path from a commit or a stream switch
   to the drain channel, which has not been tried.
+- A heartbeat with an 802.1Q tag, whose `tlast` comes after its word 7,
+  is decided after a frame of the other line whose word 7 comes 1 to 6
+  cycles later (0 to 6 in the tests), and its hole is left out of a request
+  offered up to 14 cycles after its word 7. As the first frame after
+  enable, it loses the feed's start to that frame, which is delivered where
+  it is a duplicate. In a started feed, the frame is delivered untrimmed
+  and the request covers only the hole below it. `beat_first_skew`,
+  `beat_started_skew` and `beat_request` and their large and proof
+  variants fail on it. An untagged heartbeat is decided in order.
 - `refuse_gap_stall` fails on two open points of the interface
   specification. It does not define when the pair's output is idle. The
   design counts it as idle while the output unit can take a record, so a
