@@ -314,15 +314,6 @@ failing.
   cycles after its own frame's tlast, so 2 of the 4 cycles count.
   Meeting the target needs a shorter path from a commit or a stream switch
   to the drain channel, which has not been tried.
-- A heartbeat with an 802.1Q tag, whose `tlast` comes after its word 7,
-  is decided after a frame of the other line whose word 7 comes 1 to 6
-  cycles later (0 to 6 in the tests), and its hole is left out of a request
-  offered up to 14 cycles after its word 7. As the first frame after
-  enable, it loses the feed's start to that frame, which is delivered where
-  it is a duplicate. In a started feed, the frame is delivered untrimmed
-  and the request covers only the hole below it. `beat_first_skew`,
-  `beat_started_skew` and `beat_request` and their large and proof
-  variants fail on it. An untagged heartbeat is decided in order.
 - `refuse_gap_stall` fails on two open points of the interface
   specification. It does not define when the pair's output is idle. The
   design counts it as idle while the output unit can take a record, so a
