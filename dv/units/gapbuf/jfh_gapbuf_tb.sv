@@ -836,7 +836,7 @@ module jfh_gapbuf_tb;
           arb_gb_wr_hdr[l].area_len <= AREA_LEN_W'(write_frame[l].area_len);
           arb_gb_wr_hdr[l].timestamp <= write_frame[l].timestamp;
           arb_gb_wr_hdr[l].pages <= write_frame[l].pages[RSV_W-1:0];
-          arb_gb_wr_hdr[l].aborted <= 1'b0;
+          arb_gb_wr_hdr[l].aborted <= write_frame[l].is_marker() && !write_frame[l].good;
         end else begin
           arb_gb_wr_hdr_valid[l] <= 1'b0;
         end

@@ -222,6 +222,7 @@ endtask
 
 task automatic test_dr4();
   seq_t base;
+  jfh_gb_frame frame;
   base = seq_base();
   csr_cfg.floor_pages <= '0;
   enable_feed(0, 0, big_quota_kib());
@@ -253,6 +254,14 @@ task automatic test_dr4();
   send(make_frame(0, LIST_BUF, base + 30, 4, 20));
   wait_drained();
   checkpoint("dr4 straddling fill");
+
+  // the marker of a heartbeat that ended bad takes no place in the list and returns its page
+  frame = make_frame(0, LIST_BUF, base + 40, 0);
+  make_bad(frame, 0);
+  send(frame);
+  send(make_frame(0, LIST_BUF, base + 34, 4, 20));
+  wait_drained();
+  checkpoint("dr4 aborted marker");
 endtask
 
 task automatic test_dr8();
