@@ -92,7 +92,9 @@ other rows, and the frame joins its list in the cycle after that write. The
 port takes the next header as soon as the frame enters the commit slot, so
 a stream of minimum frames runs at one header and its words per frame. After
 END bad the staged rows are dropped, the frame's pages go back to the free
-list and the list's tail is left where it was.
+list and the list's tail is left where it was. A header with ``aborted`` set
+is the marker of a heartbeat that has already ended bad. It takes no page and
+retires as bad, returning its whole reservation.
 
 ``gb_arb_retire_valid`` follows the list update by one cycle and keeps the
 order of frames on the port.

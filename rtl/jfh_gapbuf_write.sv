@@ -64,7 +64,7 @@ module jfh_gapbuf_write
 
   // frame being received
   state_e state_q;
-  // the aborted flag acts at the header transfer alone
+  // the aborted flag is read only as the header is taken
   /* verilator lint_off UNUSEDSIGNAL */
   jfh_wr_hdr_t hdr_q;
   /* verilator lint_on UNUSEDSIGNAL */
