@@ -35,7 +35,7 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | gap detection with a hold time, coalesced and rate-limited requests with retries, and IPv4 checksums checked by tshark | `reqlat`, `recover`, `cover_report`, `buffer_holdtimer`, `buffer_rate`, `buffer_retry`, `buffer_txstall`, `edge_timers`, `edge_bigjump`, `edge_recfcs`, `edge_lineoff`, `request_burst`, `hole_overtaken`, `large_hole_overtaken`, `proof_hole_overtaken`, `keep_past_fifo`, `review_hc1`, `review_hc2`, `proof_review_hc3`, `proof_review_hc4`, `review_hc5` |
 | every hole counted once in `FEED_GAPS` and once in `FEED_RECOVERED` or `FEED_LOST`, however many lie past the hole FIFO, with `FEED_LOST` equal to the GAP records; checked at rest after every test | `unkept_rounds`, `large_unkept_rounds`, `proof_unkept_rounds`, `unkept_long_frame`, `unkept_session_passed`, `unkept_disable_passed`, `disable_past_fifo`, `edge_storm` |
 | loss declaration with GAP records, by retries, quota pressure, session change and disable | `lost`, `heartlost`, `late`, `hazard_quota`, `pool_race`, `cover_losstail`, `hazard_epoch`, `buffer_disable`, `edge_dr2`, `edge_storm`, `edge_bigjump`, `proof_dr2`, `loss_behind_backlog`, `disable_past_fifo`, `quota_zero`, `quota_one`, `refuse_disable`, `refuse_session`, `disable_old_epoch`, `large_disable_old_epoch`, `proof_disable_old_epoch`, `disable_old_epoch_low`, `loss_old_epoch` |
-| heartbeats that reveal a gap | `heartbeat`, `heartlost`, `edge_heartbeat` |
+| heartbeats that reveal a gap, decided at word 7 against frames of the other line | `heartbeat`, `heartlost`, `edge_heartbeat`, `beat_first_skew`, `large_beat_first_skew`, `proof_beat_first_skew`, `beat_started_skew`, `large_beat_started_skew`, `proof_beat_started_skew`, `beat_request` |
 | sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `session_readback`, `refuse_session`, `refuse_session_copy`, `report_session` |
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
 | APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable`, `line_disable_decided`, `disable_deferred_top`, `disable_busy_wait`, `disable_report`, `proof_disable_report` |
@@ -337,11 +337,6 @@ failing.
   in which both kept holes are declared but not yet removed opens no hole,
   where the reference model would open one (found by reasoning; no seed of
   the random mix reached it).
-- A heartbeat whose tlast comes in the cycle of its decision's second
-  stage is deferred and decided again, because that stage takes the END
-  status from a register. It is then decided with the enable of the
-  retry, so a disable whose access falls in those few cycles could apply
-  to it (found by reasoning, no test).
 - `jfh_recover` keeps its inputs `gb_rec_pressure` and
   `arb_rec_loss_ready`, which it no longer uses, with a lint waiver, and
   `jfh_arb` still forms `arb_rec_loss_ready`.
