@@ -1186,9 +1186,9 @@ beat_first_skew            the feed just enabled, line A's heartbeat at s and li
                            opens
 large_beat_first_skew      ``beat_first_skew`` on the large build                          Decisions
 proof_beat_first_skew      ``beat_first_skew`` on the proof build                          Decisions
-beat_started_skew          the feed at N after line A's [N-2, N), line A's tagged or       Decisions, Gaps
-                           padded heartbeat at N+10 and line B's [N+5, N+12) with its      and recovery
-                           word 7 1 to 6 cycles after the heartbeat's (12 rounds). The
+beat_started_skew          the feed at N after line A's [N-2, N), line A's heartbeat at    Decisions, Gaps
+                           N+10 and line B's [N+5, N+12) with its word 7 1 to 6 cycles     and recovery
+                           after the heartbeat's, for each form (18 rounds). The
                            heartbeat opens [N, N+10), B's frame is trimmed by 5 (step 11,
                            ``LINE_TRIMMED`` + 5), the one request is first=N count=10,
                            and the server's answer completes the stream N-2 to N+11
@@ -1196,10 +1196,10 @@ large_beat_started_skew    ``beat_started_skew`` on the large build             
 proof_beat_started_skew    ``beat_started_skew`` on the proof build                        Decisions
 beat_request               ``hold_ns`` 400, ``RECOV_TIMEOUT`` 2000 and a silent server.    Gaps and recovery
                            Line A's [b, b+2) and [b+3, b+5) open the head gap [b+2, b+3),
-                           whose request is first=b+2 count=1. A tagged or padded
-                           heartbeat at b+9 opens [b+5, b+9) with its word 7 swept from
-                           24 cycles before to 4 cycles after the first request's offer
-                           plus ``RECOV_TIMEOUT`` (58 rounds). A retry offered 12 or more
+                           whose request is first=b+2 count=1. A heartbeat at b+9 of
+                           each form opens [b+5, b+9) with its word 7 swept from 24
+                           cycles before to 4 cycles after the first request's offer
+                           plus ``RECOV_TIMEOUT`` (87 rounds). A retry offered 12 or more
                            cycles after the heartbeat's word 7 must be first=b+2 count=7,
                            and one offered before it count=1. Line A's [b+2, b+11) then
                            fills both holes

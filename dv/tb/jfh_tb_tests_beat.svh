@@ -5,9 +5,9 @@
   localparam int BEAT_UNTAGGED = 0;
   localparam int BEAT_TAGGED = 1;
   localparam int BEAT_PADDED = 2;
-  // A decision takes effect within this many cycles of its word 7, and a request is offered at
-  // most 6 cycles after its issue, so a request offered this long after a heartbeat's word 7 was
-  // issued from a state that holds the heartbeat.
+  // The testbench allows a decision 6 cycles from its word 7 to take effect, and a request is
+  // offered at most 6 cycles after its issue, so a request offered 12 cycles after a heartbeat's
+  // word 7 was issued from a state that holds the heartbeat.
   localparam longint BEAT_REQUEST_AFTER = 12;
 
   // offer cycles of every request frame, in the order the server takes them
@@ -115,6 +115,7 @@
     follow = review2_put(0, 40, fault_frame(f, s, 2));
     hc_wait_rest(round, f, s + 2, line_base + 3000);
     env.drain(200, 20000);
+    env.flush_range_checks();
 
     if (copy.word7_cycle - heartbeat.word7_cycle != d)
       fail($sformatf("%s: B's word 7 came %0d cycles after the heartbeat's", round,
@@ -165,7 +166,7 @@
   // The feed is started at N by line A's [N-2, N). Line A then sends a heartbeat at N+10, and
   // line B [N+5, N+12) with its word 7 d cycles after the heartbeat's. The heartbeat opens hole
   // [N, N+10), B's frame is trimmed by 5 (step 11) and buffered, the request is [N, +10), and
-  // the server's answer fills the hole.
+  // the server's answer fills the hole. The untagged heartbeat ends in its word 7, before B's.
   task automatic beat_started_round(int kind, int d, u64_t n, ref int failed);
     int f = BEAT_FEED;
     int from;
@@ -200,6 +201,7 @@
     copy = review2_put(1, 40 + d, fault_frame(f, n + 5, 7));
     hc_wait_rest(round, f, n + 12, line_base + 3000 + fault_loss_bound(f));
     env.drain(200, 20000);
+    env.flush_range_checks();
 
     if (copy.word7_cycle - heartbeat.word7_cycle != d)
       fail($sformatf("%s: B's word 7 came %0d cycles after the heartbeat's", round,
@@ -227,7 +229,7 @@
   task automatic test_beat_started_skew();
     int failed = 0;
     int rounds = 0;
-    int kinds[2] = '{BEAT_TAGGED, BEAT_PADDED};
+    int kinds[3] = '{BEAT_TAGGED, BEAT_PADDED, BEAT_UNTAGGED};
     beat_setup(400, 2, 4000, 1'b1);
     env.server.round_trip = 200;
     foreach (kinds[k]) begin
@@ -300,6 +302,7 @@
     void'(review2_put(0, 0, fault_frame(f, b + 2, 9)));
     hc_wait_rest(round, f, b + 11, line_base + 3000);
     env.drain(200, 20000);
+    env.flush_range_checks();
 
     after = retry_offer - heartbeat.word7_cycle;
     note($sformatf("%s: heartbeat's word 7 at %0d, requests%s, retry %0d cycles after word 7",
@@ -331,7 +334,7 @@
   task automatic test_beat_request();
     int failed = 0;
     int rounds = 0;
-    int kinds[2] = '{BEAT_TAGGED, BEAT_PADDED};
+    int kinds[3] = '{BEAT_TAGGED, BEAT_PADDED, BEAT_UNTAGGED};
     // line B is enabled and silent, so the hold of the head gap runs out
     beat_setup(400, 3, 2000, 1'b0);
     foreach (kinds[k]) begin
