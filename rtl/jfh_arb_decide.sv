@@ -508,6 +508,7 @@ module jfh_arb_decide
         decide_feed_update_s3.expected = val_s3_q.hdr.seq;
         decide_feed_update_s3.write_fill = 1'b1;
         decide_feed_update_s3.fill = val_s3_q.hdr.seq;
+        decide_feed_update_s3.take_head = 1'b1;
         decide_feed_update_s3.take_tail = 1'b1;
       end
       // a refused change takes N to s, as its own range is not accepted

@@ -380,8 +380,10 @@ module jfh_arb_feed
         if (cur_q.tail.moved_fill) begin
           nx.fill = cur_q.tail.saved_fill;
         end
+        // a feed is cleared at enable, so a first frame's session is undone to zero
         if (cur_q.tail.first_frame) begin
           nx.started = 1'b0;
+          nx.session = '0;
         end
       end
       nx.tail = '0;
@@ -797,7 +799,7 @@ module jfh_arb_feed
         (cur_q.fill_pending != '0) || disable_pending_q || disable_sent_q;
     arb_feed_view.started = cur_q.started && !(cur_q.tail.valid && cur_q.tail.first_frame);
     arb_feed_view.epoch = cur_q.epoch;
-    arb_feed_view.session = cur_q.session;
+    arb_feed_view.session = (cur_q.tail.valid && cur_q.tail.first_frame) ? '0 : cur_q.session;
     arb_feed_view.expected = cur_q.tail.valid ? cur_q.tail.saved_expected : cur_q.expected;
     arb_feed_view.frontier = ((view_drain_epoch_q == cur_q.epoch) &&
                               seq_before(committed_fill, view_drain_seq_q)) ? view_drain_seq_q :
