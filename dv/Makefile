@@ -64,6 +64,8 @@ SMALL_TESTS += $(DISABLE_TESTS)
 SMALL_TESTS += $(HOLES_TESTS)
 SMALL_TESTS += $(RANDOM_TESTS)
 SMALL_TESTS += review_hc1 review_hc2 review_hc5
+REVIEWHB_TESTS := review_hb1 review_hb2 review_hb3 review_hb4
+SMALL_TESTS += $(REVIEWHB_TESTS)
 PROOF_TESTS += proof_review_hc3 proof_review_hc4
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \

@@ -783,6 +783,7 @@ class jfh_tests;
   `include "jfh_tb_tests_disable.svh"
   `include "jfh_tb_tests_holes.svh"
   `include "jfh_tb_tests_hc.svh"
+  `include "jfh_tb_tests_reviewhb.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -836,6 +837,7 @@ class jfh_tests;
         if (!handled) run_disable(name, handled);
         if (!handled) run_holes(name, handled);
         if (!handled) run_hc(name, handled);
+        if (!handled) run_reviewhb(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
