@@ -788,6 +788,7 @@ class jfh_tests;
   `include "jfh_tb_tests_hc.svh"
   `include "jfh_tb_tests_epoch.svh"
   `include "jfh_tb_tests_beat.svh"
+  `include "jfh_tb_tests_reviewhb.svh"
 
   task automatic run(string name);
     test_name = name;
@@ -843,6 +844,7 @@ class jfh_tests;
         if (!handled) run_hc(name, handled);
         if (!handled) run_epoch(name, handled);
         if (!handled) run_beat(name, handled);
+        if (!handled) run_reviewhb(name, handled);
         if (!handled) fail($sformatf("no test named %s", name));
       end
     endcase
