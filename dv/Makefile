@@ -46,7 +46,7 @@ EPOCH_TESTS := disable_old_epoch disable_old_epoch_low loss_old_epoch
 LARGE_TESTS += large_disable_old_epoch
 # the constrained-random mix runs in CI at seeds 1 to 5, each as a test of its own, and at the
 # seeds after them that found a fault listed in known_failures.txt
-RANDOM_SEEDS := 1 2 3 4 5 6 22 24 30 40 42 46 50 63 67 68 76 80 102 119 148 150 161 171 175 189 261 392 420
+RANDOM_SEEDS := 1 2 3 4 5 6 22 24 30 40 42 46 50 63 67 68 76 80 102 119 148 150 161 171 175 189 261 392 420 467
 RANDOM_TESTS := $(addprefix random_s,$(RANDOM_SEEDS))
 COVER_TESTS += cover_report cover_retry cover_losstail
 # the proof build (2 lines, 2 feeds, 8 pages, 8-bit sequence) runs the tests written for its sizes
