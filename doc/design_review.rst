@@ -605,3 +605,85 @@ holes dropped at a disable are counted from the FIFO as it stands at the
 close or as captured when the close became pending, against a report pushed
 in between. These cases were worked on the reading that both updates apply
 and that the FIFO at the close is counted, and the manual should state it.
+
+Review of heartbeats decided at the header
+------------------------------------------
+
+Two changes were reviewed by a reader who had only the requirements, the
+interface specification, the register reference and the microarchitecture
+manual before and after them: a heartbeat decided at its word 7 with its
+outcome speculative until its END, and a disable close that waits until the
+drain has reached the feed's epoch. The reader read no RTL or testbench and
+ran nothing. HB-2 and HB-4 are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - label
+     - failing case
+     - severity
+     - proposed fix
+     - covering test or run
+   * - HB-1
+     - Feed 0 is enabled and nothing has been received. Line A sends a good
+       heartbeat padded to 1,514 bytes. ``FEED_STATUS`` read 50 cycles
+       after its word 7 shows TAIL_LOCK but not HEAD_LOCK, where the
+       register reference sets both while the first frame after enable is
+       arriving. A frame of a newer session holds both locks, which the
+       field's text did not list.
+     - wrong register value
+     - Take both locks for a heartbeat that starts a feed, and name the
+       session change in the field's text.
+     - mended as proposed. Top-level ``review_hb1``
+   * - HB-2
+     - The same heartbeat, and a write clearing ENABLE 10 cycles after its
+       word 7, with no other traffic. The feed has nothing to deliver and
+       no frame waits for its decision, so the BUSY paragraph makes an
+       access 17 cycles after the write see the feed idle, but the
+       heartbeat holds its lock, and BUSY with it, until its END about 155
+       cycles later.
+     - document
+     - Bound BUSY also from the ``tlast`` of a lock holder of the feed that
+       is arriving at the write.
+     - open, listed in the README's known issues. Top-level ``review_hb2``
+       checks what the paragraph binds
+   * - HB-3
+     - Feed 0 is enabled. Line A sends a first-frame heartbeat of session
+       0x55 with an FCS error. After its END ``FEED_SESSION`` reads 0x55,
+       where the feed returns exactly to its state before the frame. The
+       same holds for a first in-order frame that ends bad, which is older
+       than this change.
+     - wrong register value
+     - Restore the session at the END bad of a first frame, and keep the
+       view's session at its old value while the first frame arrives.
+     - mended as proposed. Top-level ``review_hb3``
+   * - HB-4
+     - Feed 0 is started at 50 in session S1 with every reservation
+       refused. Line A's heartbeat of session S2 at 1, padded to 200 beats,
+       is refused and holds both locks; line B's [1,4) of S2 waits for its
+       END at cycle E. At E the session changes and B's frame, now in
+       order, waits for the SES record to be handed over. A disable has
+       its access phase at E+1. The specification drops B's frame, as it
+       is decided again after the disable, and the design cuts it through
+       with the enable of the lock holder's END.
+     - extra records of a disabled feed
+     - Decide a frame that waited for a record's handover with the enable
+       of its new decision.
+     - open, older than these changes, listed in the README's known issues.
+       Top-level ``review_hb4``
+
+The reader also worked these cases without finding a fault: a speculative
+heartbeat that ends bad while frames of the other line wait, which are then
+decided against the saved N; heartbeats of both lines with the same or
+different starts; a request issued while the heartbeat arrives, which sees
+only committed holes; a response into the heartbeat's hole, which waits for
+its END; a declared loss of an earlier hole in the same cycles; a heartbeat
+whose hole lies past the hole FIFO, counted only at its END good; a refused
+heartbeat with or without a declared head hole; a first-frame heartbeat
+that ends bad, followed at once by the other line's frame; a session-change
+heartbeat that ends bad, whose aborted marker returns its page; a disable
+during a later speculative heartbeat; a disable while the old epoch drains
+with the output held, the re-enable, clear or floor write refused while the
+feed is busy, and a second session change after it; and the 200-cycle BUSY
+bound for frames queued behind a heartbeat.

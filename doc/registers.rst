@@ -162,10 +162,10 @@ bit      field       content
 0        ENABLED     ``FEED_CTRL.ENABLE``
 1        BUSY        the feed still holds state, below
 2        GAP         a head gap is open
-3        HEAD_LOCK   a fill of the feed, an in-order frame or the first frame after
-                     enable is arriving
-4        TAIL_LOCK   a frame that moved N, an in-order frame or the first frame after
-                     enable is arriving
+3        HEAD_LOCK   a fill of the feed, an in-order frame, the first frame after
+                     enable or a frame of a newer session is arriving
+4        TAIL_LOCK   a frame or heartbeat that moved N, an in-order frame, the first
+                     frame after enable or a frame of a newer session is arriving
 5        EPOCH       toggles at every session change
 6        STARTED     the first frame since the enable has ended good
 =======  ==========  ===============================================================

@@ -38,9 +38,9 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | heartbeats that reveal a gap, decided at word 7 against frames of the other line | `heartbeat`, `heartlost`, `edge_heartbeat`, `beat_first_skew`, `large_beat_first_skew`, `proof_beat_first_skew`, `beat_started_skew`, `large_beat_started_skew`, `proof_beat_started_skew`, `beat_request` |
 | sessions ordered by value, session changes with SES records, a third session refused while the old epoch drains | `session`, `session_afirst`, `session_bfirst`, `session_heartbeat`, `hazard_sessions`, `hazard_epochfill`, `session_skew`, `session_readback`, `refuse_session`, `refuse_session_copy`, `report_session` |
 | one 64-bit AXI4-Stream record stream per pair with a packed sideband (MSG, END, GAP, SES), held under backpressure | every test; `stall`, `out_offer_stalled` |
-| APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable`, `line_disable_decided`, `disable_deferred_top`, `disable_busy_wait`, `disable_report`, `proof_disable_report` |
+| APB4 registers with 48-bit counters per line and per feed, feed disable with drain, and a C register header in `include/jfh_regs.h` | `registers`, `regmap`, `buffer_counters`, `buffer_disable`, `buffer_reenable`, `edge_apb`, `edge_disable`, `edge_inflight`, `edge_lineoff`, `line_ctrl_enable`, `line_disable_decided`, `disable_deferred_top`, `disable_busy_wait`, `disable_report`, `proof_disable_report`, `review_hb1`, `review_hb2`, `review_hb3` |
 | reset in mid-traffic, and the first frame after reset | `reset`, `reset_first`, `edge_reset` |
-| all of the above at once on both pairs: skew, losses, aborts after cut-through, straddles, heartbeats, early, late and lost responses, a session change with a gap open, output stalls, quota refusals and a feed disabled and enabled again, drawn from the seed | `random_s1` to `random_s6` and the 19 further seeds of `RANDOM_SEEDS` in `dv/Makefile` |
+| all of the above at once on both pairs: skew, losses, aborts after cut-through, straddles, heartbeats, early, late and lost responses, a session change with a gap open, output stalls, quota refusals and a feed disabled and enabled again, drawn from the seed | `random_s1` to `random_s6` and the 24 further seeds of `RANDOM_SEEDS` in `dv/Makefile` |
 
 Builds: large (16 lines, 32 feeds, 1 MiB), small (4 lines, 8 feeds,
 256 KiB) and proof (2 lines, 2 feeds, 8 pages, 8-bit sequence), selected by
@@ -337,6 +337,18 @@ failing.
   in which both kept holes are declared but not yet removed opens no hole,
   where the reference model would open one (found by reasoning; no seed of
   the random mix reached it).
+- A heartbeat or frame that holds a lock of the feed keeps `FEED_STATUS.BUSY`
+  set until its END, so a disable written while a long heartbeat that
+  starts the feed is arriving leaves the feed busy past the 17 cycles that
+  the register reference gives when the feed has nothing to deliver (about
+  155 cycles in `review_hb2`, design review HB-2). The paragraph needs a
+  bound from the `tlast` of such a frame, which is the owner's decision.
+- A frame that waited for a lock holder's END and then for the SES record
+  of that session change is decided again with the enable of the lock
+  holder's END, so a disable whose access phase falls between that END and
+  the SES handover lets it be cut through (`review_hb4`, design review HB-4).
+  The reference model accepts the same order, so only the test's explicit
+  record list catches it.
 - `jfh_recover` keeps its inputs `gb_rec_pressure` and
   `arb_rec_loss_ready`, which it no longer uses, with a lint waiver, and
   `jfh_arb` still forms `arb_rec_loss_ready`.
