@@ -984,6 +984,37 @@ buffered through five decisions made after the port's D had passed 180, and
 every frame was delivered, so the loss that HC-4 works out from the
 microarchitecture manual does not occur at the ports.
 
+The cases of the review of heartbeats decided at the header (design review,
+HB-1 to HB-4) run on feed 0 of pair 0 with heartbeats padded to 1,514 bytes,
+so that the heartbeat is still arriving when the register is read or the
+disable is written.
+
+====================  ==============================================================  ==================
+test                  what it checks                                                  covers
+====================  ==============================================================  ==================
+review_hb1            a first-frame heartbeat at 1000. ``FEED_STATUS`` 50 cycles      FEED_STATUS,
+                      after its word 7 shows ENABLED, BUSY, HEAD_LOCK and TAIL_LOCK,  Decisions
+                      and after its END STARTED, no lock, the session and
+                      ``FEED_EXPECTED`` 1000. [1000, 1002) is then delivered
+review_hb2            the same heartbeat with ENABLE cleared 10 cycles after its      BUSY, Enable and
+                      word 7. BUSY clears within 200 cycles of its ``tlast``, after   disable
+                      line A's counters have moved, the feed leaves no record, and
+                      [2000, 2002) is delivered after a new enable. BUSY 17 cycles
+                      after the write is logged, as the paragraph does not bind it
+review_hb3            a first-frame heartbeat of session 0x55 and a first in-order    Decisions,
+                      frame [600, 603) of session 0x56, each ending with an FCS       FEED_SESSION
+                      error. After each END ``FEED_SESSION`` reads 0,
+                      ``FEED_EXPECTED`` is unchanged and STARTED is clear. A good
+                      [700, 703) then starts the feed
+review_hb4            ``QUOTA_KIB`` 0, the feed at 50 in session S1. A refused        Enable and
+                      heartbeat of S2 at 1 ends at E, line B's [1, 4) of S2 waits     disable, Session
+                      for it, and ENABLE is cleared with its access phase at E+1.     change
+                      The records after [47, 50) are the SES alone, line A counts
+                      one overflow and line B one frame
+====================  ==============================================================  ==================
+
+``review_hb4`` fails and is listed in ``dv/known_failures.txt``.
+
 The refusal tests build their frames in the same way and read the overflow
 counters of their lines throughout. Each round enables its feed afresh,
 places every frame at a chosen cycle, and checks the feed's records of the
