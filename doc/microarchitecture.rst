@@ -525,9 +525,13 @@ A heartbeat is decided at its header like any other frame, whether or not it
 has ended. One that has not ended by s3 holds the tail lock until its END, as
 an append does, with its range taken as [s, s). The hole it reveals and its N
 stay speculative until then, and its END bad removes them. A heartbeat that
-starts a feed holds the tail lock as a first frame, so every frame of the
-other line waits for its END, and a heartbeat of a newer session holds both
-locks like any session change.
+starts a feed holds both locks as a first frame, like an in-order first
+frame, so every frame of the other line waits for its END. A heartbeat of a
+newer session holds both locks like any session change.
+
+The END bad of a first frame also sets the session back to zero, the value
+that the enable's clear left, and the feed view shows that value while a
+first frame holds the tail lock.
 
 A line whose read stage holds a frame of a feed, with no decision of that
 line in flight and no backoff, counts as a decision of the feed between its
