@@ -109,7 +109,7 @@ state of the design and which constraints they were taken on.
 | drain | at most 2 idle cycles between drained records | missed: 4 cycles in `drain`, 3 in `drain_trim` and `drain_backlog`, and 5 in the unit stress test `gapbuf_dr12`; met: 2 cycles in `loss_behind_backlog` and `proof_switch`, 1 in `buffer_alldrain`, `drain_alternate` and `drain_lists`, 0 in `edge_dr1` and `edge_dr2`. The idle cycles before a record count from 20 cycles after its frame's tlast at the latest, the fewest cycles from a tlast to its first drained record that any test shows | `make test`, each test named |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | see Synthesis and Layout, and the known issues | `make synth`, `make pnr` |
 | random mix, small build | every record and counter as the model | 26 of the 26 seeds of `RANDOM_SEEDS` passed in that run; `random_s261`, added after it with the mend of the testbench it found, passed in a run of the whole top-level suite on the final head | `make test`, `random_s<n>` |
-| random mix over seeds 1 to 300, small build | every record and counter as the model | 299 of 300 passed on this release's design before its last three timing changes in `jfh_arb_feed` (the drain pass registered per feed, the recovered count from registered terms, a hole report held off the loss and disable paths); seed 68 failed on a fault of the reference model, which was mended. A second run of 300 seeds with that mend failed only seed 261, on the testbench's order of a loss applied from a GAP record and a frame decided before it, which was mended in the environment; seeds 1 to 120 then passed. Both seeds are in `RANDOM_SEEDS` | `make random-seeds SEEDS=300` |
+| random mix over seeds 1 to 600, small build | every record and counter as the model | seeds 1 to 300 passed 300 of 300 on this release's design. Before its mends, seeds 301 to 600 passed 297 of 300: seeds 392 and 420 failed on the testbench's exact check of `FEED_GAPS` and `FEED_RECOVERED` where the interface specification leaves free the order of a deferred frame and a fresh frame of the other line, which was mended in the testbench, and seed 467 found a heartbeat decided after a later frame of the other line, mended in the design. All three are in `RANDOM_SEEDS` | `make random-seeds SEEDS=300`; seeds 301 to 600 ran with the same command line per seed outside make |
 | random unit tests, seeds 1 to 200 | every check and assertion passes | `gapbuf_random` 200 of 200 at the small build and 200 of 200 at the proof build, `arb_random` and `arb_random_recovery` 200 of 200 each at the small build, on the design before this release's refusal rules; not repeated on this design | `make unit-seeds` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.5 % and branches 98.8 % (both met); 98 of 99 cover bins hit, and the one unreachable bin excluded with its reason | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI on an earlier design | `make coverage-toggle` |
