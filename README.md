@@ -204,27 +204,28 @@ reset.
 
 | unit | build | cells | flops | area (um2) | worst setup slack | make target |
 |---|---|---|---|---|---|---|
-| `jfh_top`, whole build | small | 912,697 | 97,484 | 212,190.8 | +182.3 ps | `make synth UNIT=jfh_top BUILD_SIZE=small` |
-| `jfh_arb` | small | 482,537 | 44,712 | 64,274.9 | -226.2 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
-| `jfh_gapbuf` | small | 322,004 | 39,640 | 133,810.2 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
+| `jfh_top`, whole build | small | 913,848 | 97,492 | 212,332.3 | +299.8 ps | `make synth UNIT=jfh_top BUILD_SIZE=small` |
+| `jfh_arb` | small | 486,552 | 44,720 | 64,531.4 | -244.1 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_gapbuf` | small | 322,014 | 39,640 | 133,812.7 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_recover` | small | 16,674 | 1,553 | 2,078.4 | +92.6 ps | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
 | `jfh_req_tx` | small | 3,066 | 493 | 431.2 | +632.6 ps | `make synth UNIT=jfh_req_tx BUILD_SIZE=small` |
 | `jfh_csr` | small | 24,709 | 4,259 | 3,718.8 | +330.0 ps | `make synth UNIT=jfh_csr BUILD_SIZE=small` |
 | `jfh_line_rx` (one line) | small | 6,681 | 791 | 876.1 | +210.3 ps | `make synth UNIT=jfh_line_rx BUILD_SIZE=small` |
 | `jfh_out` (one pair) | small | 13,338 | 1,435 | 1,668.7 | +103.4 ps | `make synth UNIT=jfh_out BUILD_SIZE=small` |
 
-The whole build took 28 minutes and 3.5 GB. Its worst path runs from a
-line buffer's receive entry pointer in a pair lane into that line buffer's
-RAM. Every unit of it keeps +182.3 ps or more, the feed table +457.0 ps,
-and its total negative slack is zero. A unit alone is timed against the budgets of the
+The whole build took 26 minutes and 3.5 GB. Its worst path runs from a
+header register of `jfh_line_rx` into the serial compares of a pair lane's
+decision (`cmp_s2_q`). Every unit of it keeps +299.8 ps or more, the feed
+table +304.2 ps, and its total negative slack is zero. A unit alone is timed against the budgets of the
 constraint file at its ports, so its figure differs from the same logic in
 the whole build. The `jfh_req_tx`, `jfh_csr`, `jfh_line_rx` and `jfh_out`
-rows were taken on the design before this release's refusal rules, which
-did not change those units. `jfh_arb` alone misses only on paths between two
-of its ports, from `rx_arb_hdr` to `arb_rec_loss_ready` and from
-`out_arb_idle` to `arb_out_ct_hdr` and `arb_out_ct_start`, which the whole
-build times through the neighbouring units; its feed table keeps +189.4 ps,
-its pair lanes +49.5 ps and its recovery lane +284.0 ps. Each feed entry
+rows were taken on the design before this release's refusal rules, and the
+`jfh_recover` row before the mends of the heartbeat decision and the
+disable close, which did not change those units. `jfh_arb` alone misses only on paths between two
+of its ports, from `out_arb_idle` to `arb_out_ct_hdr` and
+`arb_out_ct_start`, which the whole build times through the neighbouring
+units; its feed table keeps +109.7 ps, its pair lanes +88.4 ps and its
+recovery lane +397.0 ps. Each feed entry
 keeps the count of holes past the hole FIFO, two serial points and the
 drain pass of its pair in registers, about 300 flops a feed. `arb_rec_loss_ready` is no longer used by
 `jfh_recover`.
@@ -279,8 +280,10 @@ were added to the constraint file, which touch neither unit. `jfh_recover`
 was laid out again, first time through, for the narrower count of dropped
 holes in its hole events; the later constraint change names only ports of
 `jfh_arb` and `jfh_gapbuf`. The other laid-out units use none of the types
-that changed, so their RTL is as it was laid out. The `jfh_recover` layout
-repairs hold to a 10 ps margin.
+that changed, so their RTL is as it was laid out. The mends of the heartbeat decision and the disable close
+change only `jfh_arb`, `jfh_gapbuf` and a field of the write header type in
+`jfh_pkg`, which no laid-out unit uses, so no layout was repeated for them.
+The `jfh_recover` layout repairs hold to a 10 ps margin.
 The routed `jfh_csr`, `jfh_out`, `jfh_req_tx` and `jfh_recover` netlists
 (`jfh_out` in all pair instances of the small build) each pass the five
 gate tests `basic`,
@@ -379,8 +382,8 @@ failing.
   bit set where the design gives 0. Such frames end by word 7 and leave no
   record, so the difference does not show in any test.
 - The clock at the large build is not shown. The whole small build meets
-  390.625 MHz in synthesis (+182.3 ps), but `jfh_arb` alone misses by
-  226.2 ps on port-to-port paths, and the whole large build has not
+  390.625 MHz in synthesis (+299.8 ps), but `jfh_arb` alone misses by
+  244.1 ps on port-to-port paths, and the whole large build has not
   been synthesized: `jfh_arb` as a whole stopped unfinished at 75 minutes
   and `jfh_gapbuf` does not fit in memory. Under the earlier constraints
   pair lane 7 alone at the large build missed by 177.3 ps from
