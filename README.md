@@ -94,10 +94,10 @@ summary.
 
 All figures come from the runs named. The simulation, coverage, proof and
 mutant figures were measured in one `.ci/run` (`make ci`) on a clean clone
-with an empty HOME, on 8 cores beside two synthesis runs, in 47 minutes:
-lint, elaboration and the proofs passed, 277 tests passed and 0 failed
-with 5 known failures, the mutants gave 28 killed and 2 waived, and the
-coverage report below passed. The synthesis and layout figures say which
+with an empty HOME, on 8 cores beside a synthesis run and the unit
+testbench of `jfh_arb`, in 44 minutes: lint, elaboration and the proofs
+passed, 298 tests passed and 0 failed with 6 known failures, the mutants
+gave 28 killed and 2 waived, and the coverage report below passed. The synthesis and layout figures say which
 state of the design and which constraints they were taken on.
 
 | target | requirement | measured | make target, test |
@@ -108,7 +108,7 @@ state of the design and which constraints they were taken on.
 | request latency | within 32 cycles of the revealing frame's tlast | 11 cycles, maximum over 6 gaps; 6 request frames pass tshark's IPv4 checksum check | `make test`, `reqlat` |
 | drain | at most 2 idle cycles between drained records | missed: 4 cycles in `drain`, 3 in `drain_trim` and `drain_backlog`, and 5 in the unit stress test `gapbuf_dr12`; met: 2 cycles in `loss_behind_backlog` and `proof_switch`, 1 in `buffer_alldrain`, `drain_alternate` and `drain_lists`, 0 in `edge_dr1` and `edge_dr2`. The idle cycles before a record count from 20 cycles after its frame's tlast at the latest, the fewest cycles from a tlast to its first drained record that any test shows | `make test`, each test named |
 | clock | 390.625 MHz (2.56 ns) at the slow corner | see Synthesis and Layout, and the known issues | `make synth`, `make pnr` |
-| random mix, small build | every record and counter as the model | 26 of the 26 seeds of `RANDOM_SEEDS` passed in that run; `random_s261`, added after it with the mend of the testbench it found, passed in a run of the whole top-level suite on the final head | `make test`, `random_s<n>` |
+| random mix, small build | every record and counter as the model | 30 of the 30 seeds of `RANDOM_SEEDS` passed in that run | `make test`, `random_s<n>` |
 | random mix over seeds 1 to 600, small build | every record and counter as the model | seeds 1 to 300 passed 300 of 300 on this release's design. Before its mends, seeds 301 to 600 passed 297 of 300: seeds 392 and 420 failed on the testbench's exact check of `FEED_GAPS` and `FEED_RECOVERED` where the interface specification leaves free the order of a deferred frame and a fresh frame of the other line, which was mended in the testbench, and seed 467 found a heartbeat decided after a later frame of the other line, mended in the design. All three are in `RANDOM_SEEDS` | `make random-seeds SEEDS=300`; seeds 301 to 600 ran with the same command line per seed outside make |
 | random unit tests, seeds 1 to 200 | every check and assertion passes | `gapbuf_random` 200 of 200 at the small build and 200 of 200 at the proof build, `arb_random` and `arb_random_recovery` 200 of 200 each at the small build, on the design before this release's refusal rules; not repeated on this design | `make unit-seeds` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.5 % and branches 98.8 % (both met); 98 of 99 cover bins hit, and the one unreachable bin excluded with its reason | `make coverage` |
@@ -125,7 +125,7 @@ and on a cover bin that is neither hit nor excluded with its reason in
 | unit | lines | branches |
 |---|---|---|
 | `jfh_line_rx` | 100 % | 99.3 % |
-| `jfh_arb` | 99.8 % | 99.4 % |
+| `jfh_arb` | 99.8 % | 99.6 % |
 | `jfh_gapbuf` | 98.9 % | 97.9 % |
 | `jfh_recover` | 100 % | 96.9 % |
 | `jfh_req_tx` | 100 % | 100 % |
@@ -133,7 +133,7 @@ and on a cover bin that is neither hit nor excluded with its reason in
 | `jfh_csr` | 99.4 % | 100 % |
 | `rtl/` | 99.5 % | 98.8 % |
 
-24 lines and branch points are not reached. `doc/verification.rst` names
+23 lines and branch points are not reached. `doc/verification.rst` names
 the points of an earlier run by module and block, and the present list was
 not compared with it.
 
