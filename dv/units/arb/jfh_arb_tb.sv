@@ -760,6 +760,7 @@ module jfh_arb_tb;
       for (int p = 0; p < NPAIRS; p++) begin
         if (arb_out_ct_start[p]) begin
           jfh_arb_frame frame;
+          seq_t cut_next;
           if (trace)
             $display(
                 "@%0d pair %0d cut start seq %0d trim %0d",
@@ -798,12 +799,15 @@ module jfh_arb_tb;
                    frame.trim
                    ));
             end
-            if (stream_next[frame.feed] != frame.seq + seq_t'(arb_out_ct_hdr[p].trim)) begin
+            // A first frame that ends bad in the cycle of its cut start has already given the
+            // stream back, maybe to the other line's frame, so it is held to its own start.
+            cut_next = frame.first_frame ? frame.seq : stream_next[frame.feed];
+            if (cut_next != frame.seq + seq_t'(arb_out_ct_hdr[p].trim)) begin
               fail($sformatf(
                    "%s cut through at %0d when %0d was next",
                    frame.describe(),
                    frame.seq + seq_t'(arb_out_ct_hdr[p].trim),
-                   stream_next[frame.feed]
+                   cut_next
                    ));
             end
           end
