@@ -110,7 +110,7 @@ state of the design and which constraints they were taken on.
 | clock | 390.625 MHz (2.56 ns) at the slow corner | see Synthesis and Layout, and the known issues | `make synth`, `make pnr` |
 | random mix, small build | every record and counter as the model | 30 of the 30 seeds of `RANDOM_SEEDS` passed in that run | `make test`, `random_s<n>` |
 | random mix over seeds 1 to 600, small build | every record and counter as the model | seeds 1 to 300 passed 300 of 300 on this release's design. Before its mends, seeds 301 to 600 passed 297 of 300: seeds 392 and 420 failed on the testbench's exact check of `FEED_GAPS` and `FEED_RECOVERED` where the interface specification leaves free the order of a deferred frame and a fresh frame of the other line, which was mended in the testbench, and seed 467 found a heartbeat decided after a later frame of the other line, mended in the design. All three are in `RANDOM_SEEDS` | `make random-seeds SEEDS=300`; seeds 301 to 600 ran with the same command line per seed outside make |
-| random unit tests, seeds 1 to 200 | every check and assertion passes | `gapbuf_random` 200 of 200 at the small build and 200 of 200 at the proof build, `arb_random` and `arb_random_recovery` 200 of 200 each at the small build, on the design before this release's refusal rules; not repeated on this design | `make unit-seeds` |
+| random unit tests, seeds 1 to 200 | every check and assertion passes | `gapbuf_random` 200 of 200 at the small build and 200 of 200 at the proof build, `arb_random` and `arb_random_recovery` 200 of 200 each at the small build, on this release's design. A first run failed `arb_random` at seed 189, where the testbench compared the cut start of a first frame that ended bad in that cycle with the stream position that the other line's frame had already taken; the testbench now holds a first frame to its own start | `make unit-seeds` |
 | line and branch coverage of `rtl/` | 90 % each | lines 99.5 % and branches 98.8 % (both met); 98 of 99 cover bins hit, and the one unreachable bin excluded with its reason | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI on an earlier design | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed, 2 waived (M05 and M20, see the known issues) | `make mutants` |
