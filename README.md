@@ -365,8 +365,9 @@ failing.
 - The check of a deferred frame's order accepts any later frame of another
   line up to the deferred frame's own line's next header of the feed,
   because the interface specification leaves that order free without a
-  time bound. It sums the difference of each such pair per line, which is
-  an upper bound and not an exact check.
+  time bound. It sums the difference of each such pair per line, and per
+  feed for the holes that either order opens and fills (`FEED_GAPS` and
+  `FEED_RECOVERED`), which is an upper bound and not an exact check.
 - The arrival order between the recovery lane and a pair lane holds for
   headers of one feed that are ready to be decided in the same cycle, and
   for stamps less than 256 cycles apart. A recovery header that waits
