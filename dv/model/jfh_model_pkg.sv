@@ -862,7 +862,6 @@ package jfh_model_pkg;
     function void commit(jfh_frame frame);
       longint gaps;
       longint recovered;
-      if (frame.kind != FRAME_COUNTED || frame.detached) return;
       gaps = feed_gaps[frame.feed];
       recovered = feed_recovered[frame.feed];
       commit_decision(frame);
