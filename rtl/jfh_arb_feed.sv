@@ -390,8 +390,9 @@ module jfh_arb_feed
     end
 
     // buffered frames that ended bad and have not retired, which the idle test of a refused
-    // frame leaves out because they leave no record
-    if (tail_end && !tail_good && !cur_q.tail.cut && !cur_q.tail.refused) begin
+    // frame leaves out because they leave no record; a heartbeat that starts the feed has none
+    if (tail_end && !tail_good && !cur_q.tail.cut && !cur_q.tail.refused &&
+        !(cur_q.tail.first_frame && (cur_q.tail.range.first == cur_q.tail.range.last_end))) begin
       aborted_add = aborted_add + 1'b1;
     end
     if (lane_feed_update_valid_s3 && upd.buffered && upd.ended && !upd.good) begin
