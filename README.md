@@ -97,7 +97,14 @@ mutant figures were measured in one `.ci/run` (`make ci`) on a clean clone
 with an empty HOME, on 8 cores beside a synthesis run and the unit
 testbench of `jfh_arb`, in 44 minutes: lint, elaboration and the proofs
 passed, 298 tests passed and 0 failed with 6 known failures, the mutants
-gave 28 killed and 2 waived, and the coverage report below passed. The synthesis and layout figures say which
+gave 28 killed and 2 waived, and the coverage report below passed.
+Three changes followed that run. The `jfh_arb` testbench now holds the cut
+start of a first frame to that frame's own start, and its unit tests then
+passed 62 of 62. The reference model dropped a check that it made twice.
+`jfh_arb_feed` no longer counts a heartbeat that starts a feed and ends bad
+among the buffered frames that ended bad, as it has no buffered entry. The
+top-level suite was run again on that final head. The unit tests and the
+syntheses were not run again after the last change. The synthesis and layout figures say which
 state of the design and which constraints they were taken on.
 
 | target | requirement | measured | make target, test |
