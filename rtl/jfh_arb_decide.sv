@@ -130,9 +130,13 @@ module jfh_arb_decide
   compare_t cmp_s2_q;
   values_t val_s2_q;
 
+  jfh_arb_class_e klass_rule;
   jfh_arb_class_e klass;
   jfh_arb_class_e klass_counted;
   logic cut;
+  logic cut_ready;
+  logic start_ready;
+  logic [COUNT_W-1:0] trim_cut;
   logic [COUNT_W-1:0] trim;
   seq_t new_fill;
   logic would_cut;
@@ -246,62 +250,66 @@ module jfh_arb_decide
 
   // classification in rule order
   always_comb begin
-    klass = CLASS_DROP;
+    klass_rule = CLASS_DROP;
     if (wait_abandon) begin
-      klass = CLASS_DROP;
+      klass_rule = CLASS_DROP;
     end else if (cmp_s2_q.wait_disabled) begin
-      klass = CLASS_DEFER;
+      klass_rule = CLASS_DEFER;
     end else if (!cmp_s2_q.enabled) begin
-      klass = CLASS_DROP;
+      klass_rule = CLASS_DROP;
     end else if (RECOVERY) begin
       // A line frame that holds a lock over this range has already moved F past it, and its
       // END bad would reopen the range, so the response waits for that END before it is judged.
       if (cmp_s2_q.overlap) begin
-        klass = CLASS_DEFER;
+        klass_rule = CLASS_DEFER;
       end else if (!cmp_s2_q.started || !cmp_s2_q.session_current || cmp_s2_q.beat ||
           !cmp_s2_q.start_le_frontier || cmp_s2_q.frontier_eq_expected ||
           cmp_s2_q.end_le_frontier || cmp_s2_q.end_gt_expected) begin
-        klass = CLASS_DUP;
+        klass_rule = CLASS_DUP;
       end else if (cmp_s2_q.tail_session || cmp_s2_q.head_held || cmp_s2_q.fill_other ||
                    (cmp_s2_q.tail_held && !cmp_s2_q.end_le_tail_saved)) begin
-        klass = CLASS_DEFER;
+        klass_rule = CLASS_DEFER;
       end else begin
-        klass = CLASS_FILL;
+        klass_rule = CLASS_FILL;
       end
     end else if (cmp_s2_q.overlap || cmp_s2_q.tail_session || cmp_s2_q.tail_first) begin
       // the first frame after enable set F and N to its start, and its END bad returns the feed to
       // not started, so a frame of the other line judged against them waits for that END
-      klass = CLASS_DEFER;
+      klass_rule = CLASS_DEFER;
     end else if (!cmp_s2_q.started) begin
-      klass = cmp_s2_q.beat ? CLASS_ADOPT_BEAT : CLASS_IN_ORDER;
+      klass_rule = cmp_s2_q.beat ? CLASS_ADOPT_BEAT : CLASS_IN_ORDER;
     end else if (cmp_s2_q.refused_wait && cmp_s2_q.session_current &&
                  !(lane_decide_ended_s2 && !lane_decide_good_s2) &&
                  (!cmp_s2_q.start_le_frontier || cmp_s2_q.loss_unsent)) begin
       // a refused frame that opened its hole waits until that hole's GAP has been handed over
-      klass = CLASS_DEFER;
+      klass_rule = CLASS_DEFER;
     end else if (cmp_s2_q.session_older) begin
-      klass = CLASS_DUP;
+      klass_rule = CLASS_DUP;
     end else if (!cmp_s2_q.session_current) begin
-      klass = CLASS_SESSION;
+      klass_rule = CLASS_SESSION;
     end else if (cmp_s2_q.beat) begin
-      klass = cmp_s2_q.start_gt_expected ? CLASS_BEAT : CLASS_DROP;
+      klass_rule = cmp_s2_q.start_gt_expected ? CLASS_BEAT : CLASS_DROP;
     end else if (cmp_s2_q.end_le_frontier) begin
-      klass = CLASS_DUP;
+      klass_rule = CLASS_DUP;
     end else if (cmp_s2_q.start_le_frontier && cmp_s2_q.frontier_eq_expected) begin
-      klass = CLASS_IN_ORDER;
+      klass_rule = CLASS_IN_ORDER;
     end else if (cmp_s2_q.start_le_frontier) begin
-      klass = CLASS_FILL;
+      klass_rule = CLASS_FILL;
     end else if (cmp_s2_q.start_ge_expected || cmp_s2_q.end_gt_expected) begin
-      klass = CLASS_APPEND;
+      klass_rule = CLASS_APPEND;
     end else if (cmp_s2_q.tail_held && !cmp_s2_q.end_le_tail_saved) begin
       // reaches past the N that the tail lock saved, so that frame's END bad makes it new data
-      klass = CLASS_DEFER;
+      klass_rule = CLASS_DEFER;
     end else begin
-      klass = CLASS_DUP;
+      klass_rule = CLASS_DUP;
     end
+  end
+
+  always_comb begin
+    klass = klass_rule;
 
     // a decision that would move a locked field waits
-    case (klass)
+    case (klass_rule)
       CLASS_ADOPT_BEAT, CLASS_BEAT: begin
         if (cmp_s2_q.head_held || cmp_s2_q.tail_held) begin
           klass = CLASS_DEFER;
@@ -358,8 +366,7 @@ module jfh_arb_decide
     end else if (klass_counted == CLASS_APPEND && !cmp_s2_q.start_ge_expected) begin
       trim = val_s2_q.trim_expected;
     end
-    would_cut = !RECOVERY && (klass == CLASS_IN_ORDER) && cmp_s2_q.backlog_zero && out_arb_idle &&
-        !lane_decide_cut_busy;
+    would_cut = cut_ready && out_arb_idle;
 
     // A frame that would be cut through waits while the GAP of a declared loss or the SES of a
     // session change is on its way to the output with nothing buffered, so it cannot overtake that
@@ -385,6 +392,15 @@ module jfh_arb_decide
   end
 
 
+  // The output's idle arrives late from jfh_out, so the cut-through start takes it through one
+  // gate. The in-order class is formed here from the rule class without the idle-dependent wait
+  // of an append, and the header's trim is the in-order trim, the only one a started frame has.
+  assign cut_ready = !RECOVERY && (klass_rule == CLASS_IN_ORDER) && !cmp_s2_q.head_held &&
+      !cmp_s2_q.tail_held && !(lane_decide_ended_s2 && !lane_decide_good_s2) &&
+      cmp_s2_q.backlog_zero && !lane_decide_cut_busy;
+  assign start_ready = valid_s2_q && cut_ready && !record_open;
+  assign trim_cut = cmp_s2_q.started ? val_s2_q.trim_frontier : '0;
+
   // only decisions that will write the table hold back others of the feed
   assign decide_lane_write_s2 = valid_s2_q && ((klass == CLASS_ADOPT_BEAT) ||
       (klass == CLASS_SESSION) || (klass == CLASS_BEAT) || (klass == CLASS_IN_ORDER) ||
@@ -393,14 +409,14 @@ module jfh_arb_decide
   assign decide_lane_line_s2 = line_s2_q;
 
   // cut-through start
-  assign arb_out_ct_start = valid_s2_q && cut;
+  assign arb_out_ct_start = start_ready && out_arb_idle;
   always_comb begin
     arb_out_ct_hdr = '0;
     arb_out_ct_hdr.kind = SEG_FRAME;
     arb_out_ct_hdr.feed = val_s2_q.hdr.feed;
     arb_out_ct_hdr.seq = val_s2_q.hdr.seq;
     arb_out_ct_hdr.count = val_s2_q.hdr.count;
-    arb_out_ct_hdr.trim = trim;
+    arb_out_ct_hdr.trim = trim_cut;
     arb_out_ct_hdr.area_len = val_s2_q.hdr.area_len;
     arb_out_ct_hdr.timestamp = val_s2_q.hdr.timestamp;
     arb_out_ct_hdr.buffered = 1'b0;
