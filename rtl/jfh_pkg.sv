@@ -9,8 +9,14 @@ package jfh_pkg;
   localparam int PAGE_ROWS = 2;
   localparam int SEQ_W = 8;
   localparam int SESSION_W = 8;
+`ifdef JFH_LAYOUT
+  // layout of jfh_arb at the proof sizes keeps the line buffers and header queues on their macros
+  localparam int LB_WORDS = 512;
+  localparam int HDRQ_DEPTH = 32;
+`else
   localparam int LB_WORDS = 32;
   localparam int HDRQ_DEPTH = 4;
+`endif
 `elsif JFH_SMALL
   localparam int NLINES = 4;
   localparam int NFEEDS = 8;
