@@ -50,12 +50,17 @@ module jfh_arb
     output jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt,
     input  logic                        rec_arb_loss_valid,
     input  jfh_loss_t                   rec_arb_loss,
-    output logic                        arb_rec_loss_ready,
 
     output jfh_arb_evt_t [NRX-1:0] arb_csr_evt
 );
 
   import jfh_arb_pkg::*;
+
+  // jfh_recover holds its loss offer until the hole changes, so it needs no ready. The feed
+  // table's ready is kept for the bound checker's loss-channel assertions.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tab_loss_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [NLANES-1:0] try_valid;
   feed_t [NLANES-1:0] try_feed;
@@ -328,7 +333,7 @@ module jfh_arb
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
       .rec_arb_loss(rec_arb_loss),
-      .arb_rec_loss_ready(arb_rec_loss_ready)
+      .arb_rec_loss_ready(tab_loss_ready)
   );
 
 endmodule
