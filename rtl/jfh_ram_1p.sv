@@ -23,11 +23,13 @@ module jfh_ram_1p #(
     localparam int SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     logic [COLS*MACRO_WIDTH-1:0] wdata_pad;
+    logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [COLS*MACRO_WIDTH-1:0] rdata_tile[ROWS];
     logic [SEL_W-1:0] tile_sel;
     logic [SEL_W-1:0] tile_sel_q;
 
-    assign wdata_pad = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata};
+    assign wdata_pad  = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata};
+    assign macro_addr = MACRO_ADDR_W'(addr);
     if (ROWS > 1) begin : g_sel
       assign tile_sel = SEL_W'(addr >> MACRO_ADDR_W);
     end else begin : g_nosel
@@ -47,7 +49,7 @@ module jfh_ram_1p #(
             .clk(clk),
             .ce_in(req && (tile_sel == SEL_W'(row))),
             .we_in(write),
-            .addr_in(addr[MACRO_ADDR_W-1:0]),
+            .addr_in(macro_addr),
             .wd_in(wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out(rdata_tile[row][col*MACRO_WIDTH+:MACRO_WIDTH])
         );

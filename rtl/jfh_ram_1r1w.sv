@@ -30,9 +30,13 @@ module jfh_ram_1r1w #(
     logic [SEL_W-1:0] write_sel;
     logic [SEL_W-1:0] read_sel;
     logic [SEL_W-1:0] read_sel_q;
+    logic [MACRO_ADDR_W-1:0] macro_write_addr;
+    logic [MACRO_ADDR_W-1:0] macro_read_addr;
 
     assign data_pad = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, write_data};
     assign mask_pad = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, write_mask};
+    assign macro_write_addr = MACRO_ADDR_W'(write_addr);
+    assign macro_read_addr = MACRO_ADDR_W'(read_addr);
     if (ROWS > 1) begin : g_sel
       assign write_sel = SEL_W'(write_addr >> MACRO_ADDR_W);
       assign read_sel  = SEL_W'(read_addr >> MACRO_ADDR_W);
@@ -53,12 +57,12 @@ module jfh_ram_1r1w #(
         fakeregfile_128x64 u_macro (
             .wclk(clk),
             .wen_in(write && (write_sel == SEL_W'(row))),
-            .waddr_in(write_addr[MACRO_ADDR_W-1:0]),
+            .waddr_in(macro_write_addr),
             .wdata_in(data_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in(mask_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rclk(clk),
             .ren_in(read && (read_sel == SEL_W'(row))),
-            .raddr_in(read_addr[MACRO_ADDR_W-1:0]),
+            .raddr_in(macro_read_addr),
             .rdata_out(rdata_tile[row][col*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
