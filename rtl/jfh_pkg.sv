@@ -4,18 +4,19 @@ package jfh_pkg;
 `ifdef JFH_PROOF
   localparam int NLINES = 2;
   localparam int NFEEDS = 2;
-  localparam int NPAGES = 8;
   localparam int NBANKS = 2;
   localparam int PAGE_ROWS = 2;
   localparam int SEQ_W = 8;
   localparam int SESSION_W = 8;
-`ifdef JFH_LAYOUT
-  // layout of jfh_arb at the proof sizes keeps the line buffers and header queues on their macros
-  localparam int LB_WORDS = 512;
-  localparam int HDRQ_DEPTH = 32;
-`else
-  localparam int LB_WORDS = 32;
   localparam int HDRQ_DEPTH = 4;
+`ifdef JFH_LAYOUT
+  // the layout of jfh_arb and jfh_gapbuf at the proof sizes keeps the line buffers and the store
+  // on their macros, which the proof's few pages and words would put in flops
+  localparam int NPAGES = 32;
+  localparam int LB_WORDS = 128;
+`else
+  localparam int NPAGES = 8;
+  localparam int LB_WORDS = 32;
 `endif
 `elsif JFH_SMALL
   localparam int NLINES = 4;
