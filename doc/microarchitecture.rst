@@ -75,9 +75,14 @@ Cut-through channel
 
 Per pair, ``jfh_arb`` sends a cut-through frame to ``jfh_out``.
 ``out_arb_idle`` is high when the lane has no frame in progress and will take
-a frame started in this cycle. ``jfh_arb`` may raise ``arb_out_ct_start``
-only in a cycle where ``out_arb_idle`` is high, and ``jfh_out`` then takes
-the frame ahead of any drain header offered in the same cycle. ``out_arb_idle`` is also
+a frame started in this cycle. ``jfh_arb`` offers a frame by raising
+``arb_out_ct_start`` for one cycle, and the frame is taken exactly when
+``out_arb_idle`` is high in that cycle. Both units judge the same
+``out_arb_idle``: ``jfh_out`` then takes the frame ahead of any drain header
+offered in the same cycle, and ``jfh_arb`` decides it as cut through. An offer
+made while ``out_arb_idle`` is low is not taken, sends no word, and its frame is
+buffered. The offer does not wait for ``out_arb_idle``, because that signal
+arrives late in the cycle from ``jfh_out``. ``out_arb_idle`` is also
 high in the cycle in which the previous frame's END record is queued, and in
 that cycle only a ``SEG_FRAME`` drain header can be taken. Either channel may
 deliver its first area word in the same cycle as the frame's header. The header

@@ -31,6 +31,7 @@ module jfh_arb_decide
     output logic         decide_lane_line_s2,
     output logic         arb_out_ct_start,
     output jfh_seg_hdr_t arb_out_ct_hdr,
+    output logic         decide_lane_ct_take,
     output logic         arb_gb_rsv_valid,
     output jfh_rsv_req_t arb_gb_rsv,
 
@@ -392,9 +393,10 @@ module jfh_arb_decide
   end
 
 
-  // The output's idle arrives late from jfh_out, so the cut-through start takes it through one
-  // gate. The in-order class is formed here from the rule class without the idle-dependent wait
-  // of an append, and the header's trim is the in-order trim, the only one a started frame has.
+  // The cut-through start is offered without the output's idle, which arrives late from jfh_out,
+  // and jfh_out takes it only while idle, as this stage does for its own decision. The in-order
+  // class is formed here from the rule class without the idle-dependent wait of an append, and
+  // the header's trim is the in-order trim, the only one an offered frame has.
   assign cut_ready = !RECOVERY && (klass_rule == CLASS_IN_ORDER) && !cmp_s2_q.head_held &&
       !cmp_s2_q.tail_held && !(lane_decide_ended_s2 && !lane_decide_good_s2) &&
       cmp_s2_q.backlog_zero && !lane_decide_cut_busy;
@@ -409,7 +411,8 @@ module jfh_arb_decide
   assign decide_lane_line_s2 = line_s2_q;
 
   // cut-through start
-  assign arb_out_ct_start = start_ready && out_arb_idle;
+  assign arb_out_ct_start = start_ready;
+  assign decide_lane_ct_take = start_ready && out_arb_idle;
   always_comb begin
     arb_out_ct_hdr = '0;
     arb_out_ct_hdr.kind = SEG_FRAME;

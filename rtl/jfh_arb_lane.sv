@@ -96,8 +96,10 @@ module jfh_arb_lane
   logic [NL-1:0] cand_good_now;
   logic [NL-1:0] cand_retry;
   arrival_t [NL-1:0] cand_arrival;
-  // head entry fields serve only the output engine, absent from the recovery lane
+  // head entry fields and the taken start serve only the output engine, absent from the recovery
+  // lane
   /* verilator lint_off UNUSEDSIGNAL */
+  logic ct_take;
   logic [NL-1:0][HDRQ_W-1:0] cand_entry;
   logic [NL-1:0][HDRQ_W-1:0] head_entry;
   jfh_status_t [NL-1:0] head_status;
@@ -153,7 +155,6 @@ module jfh_arb_lane
   logic feed_valid_s3;
   jfh_arb_update_t update_s3;
   jfh_arb_evt_t evt_s3;
-  logic ct_start;
   logic cut_busy;
 
   for (genvar i = 0; i < NL; i++) begin : g_line
@@ -480,8 +481,9 @@ module jfh_arb_lane
       .decide_lane_write_s2(write_s2),
       .decide_lane_feed_s2(feed_s2),
       .decide_lane_line_s2(line_s2),
-      .arb_out_ct_start(ct_start),
+      .arb_out_ct_start(arb_out_ct_start),
       .arb_out_ct_hdr(arb_out_ct_hdr),
+      .decide_lane_ct_take(ct_take),
       .arb_gb_rsv_valid(arb_gb_rsv_valid),
       .arb_gb_rsv(arb_gb_rsv),
       .lane_decide_ended_s3(cand_ended_now[line_s3]),
@@ -509,7 +511,6 @@ module jfh_arb_lane
   assign lane_tab_feed_s2 = feed_s2;
   assign lane_tab_valid_s3 = feed_valid_s3;
   assign lane_tab_feed_s3 = feed_s3;
-  assign arb_out_ct_start = ct_start;
 
   assign lane_tab_update_valid_s3 = feed_valid_s3;
   assign lane_tab_update_feed_s3 = feed_s3;
@@ -698,7 +699,7 @@ module jfh_arb_lane
     logic ct_at_head;
 
     // the engine may read in the cycle it starts, before the entry is resolved
-    assign ct_active = ct_active_q || ct_start;
+    assign ct_active = ct_active_q || ct_take;
     assign ct_line = ct_active_q ? ct_line_q : line_s2;
     assign ct_entry = ct_active_q ? ct_entry_q : cand_entry[line_s2];
     assign ct_at_head = ct_active && (head_entry[ct_line] == ct_entry);
@@ -729,7 +730,7 @@ module jfh_arb_lane
       end else begin
         if (ct_done) begin
           ct_active_q <= 1'b0;
-        end else if (ct_start) begin
+        end else if (ct_take) begin
           ct_active_q <= 1'b1;
           ct_line_q   <= line_s2;
           ct_entry_q  <= cand_entry[line_s2];

@@ -47,8 +47,10 @@ module jfh_arb_chk
     input logic            [   NRX-1:0] done_valid
 );
 
-  // cut-through frames in progress
+  // cut-through frames in progress, an offered start is taken only while the output is idle
+  logic [NPAIRS-1:0] ct_take;
   logic [NPAIRS-1:0] ct_open_q;
+  assign ct_take = arb_out_ct_start & out_arb_idle;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ct_open_q <= '0;
@@ -56,7 +58,7 @@ module jfh_arb_chk
       for (int p = 0; p < NPAIRS; p++) begin
         if (arb_out_ct_valid[p] && out_arb_ct_ready[p] && arb_out_ct_word[p].last) begin
           ct_open_q[p] <= 1'b0;
-        end else if (arb_out_ct_start[p]) begin
+        end else if (ct_take[p]) begin
           ct_open_q[p] <= 1'b1;
         end
       end
@@ -123,15 +125,12 @@ module jfh_arb_chk
   end
 
   for (genvar p = 0; p < NPAIRS; p++) begin : g_pair
-    ct_start_when_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) arb_out_ct_start[p] |-> out_arb_idle[p]);
-
     ct_start_not_open :
     assert property (@(posedge clk) disable iff (!rst_n) arb_out_ct_start[p] |-> !ct_open_q[p]);
 
     ct_word_in_frame :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arb_out_ct_valid[p] |-> ct_open_q[p] || arb_out_ct_start[p]);
+        arb_out_ct_valid[p] |-> ct_open_q[p] || ct_take[p]);
 
     ct_word_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,7 +156,7 @@ module jfh_arb_chk
         (gb_arb_drain_epoch[arb_out_ct_hdr[p].feed] == state[arb_out_ct_hdr[p].feed].epoch));
 
     cut_through_seen :
-    cover property (@(posedge clk) disable iff (!rst_n) arb_out_ct_start[p]);
+    cover property (@(posedge clk) disable iff (!rst_n) ct_take[p]);
   end
 
   for (genvar l = 0; l < NLANES; l++) begin : g_lane

@@ -184,9 +184,6 @@ module jfh_out_chk
   assert property (msg_start |-> area_need <= WIDE_W'(track_area_q[track_head_q]));
 
   // cut-through channel
-  a_ct_start_idle :
-  assert property (arb_out_ct_start |-> out_arb_idle);
-
   a_ct_hdr :
   assert property (arb_out_ct_start |->
       arb_out_ct_hdr.kind == SEG_FRAME && !arb_out_ct_hdr.buffered);

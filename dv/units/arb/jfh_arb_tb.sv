@@ -758,7 +758,7 @@ module jfh_arb_tb;
 
       // output lanes
       for (int p = 0; p < NPAIRS; p++) begin
-        if (arb_out_ct_start[p]) begin
+        if (arb_out_ct_start[p] && out_arb_idle[p]) begin
           jfh_arb_frame frame;
           seq_t cut_next;
           if (trace)
@@ -1193,7 +1193,8 @@ module jfh_arb_tb;
         gb_arb_drained_valid[p] <= 1'b0;
         gb_arb_pass_valid[p] <= 1'b0;
         if (out_drain_busy[p] > 0) out_drain_busy[p]--;
-        if (!out_in_cut[p] && out_drain_busy[p] == 0 && !out_hold[p] && !arb_out_ct_start[p]) begin
+        if (!out_in_cut[p] && out_drain_busy[p] == 0 && !out_hold[p] &&
+            !(arb_out_ct_start[p] && out_arb_idle[p])) begin
           drain_step(p);
         end
         out_arb_idle[p] <= !out_in_cut[p] && out_drain_busy[p] == 0 && !out_hold[p];

@@ -632,7 +632,7 @@ task automatic cut_latency_run(int skew, bit with_b, int area_len, ref seq_t s, 
     if (rx_arb_hdr_valid[LINE_A] && rx_frame[LINE_A] != null) begin
       header_cycle[rx_frame[LINE_A].id] = cycle;
     end
-    if (arb_out_ct_start[0]) begin
+    if (arb_out_ct_start[0] && out_arb_idle[0]) begin
       jfh_arb_frame frame;
       frame = find_frame(0, arb_out_ct_hdr[0].timestamp);
       if (frame != null && frame.line == LINE_A && header_cycle.exists(frame.id)) begin
