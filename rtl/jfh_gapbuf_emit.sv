@@ -54,7 +54,10 @@ module jfh_gapbuf_emit
   logic [DR_TOKEN_PTR_W-1:0] token_head_q;
   logic [DR_TOKEN_PTR_W-1:0] token_tail_q;
   logic token_valid;
-  token_t token_out;
+  token_t head_token_q;
+  token_t head_stay;
+  token_t head_advance;
+  logic [DR_TOKEN_PTR_W-1:0] token_head_next;
   logic token_pop;
   emitter_e emitter_q;
   logic [AREA_LEN_W:0] word_index_q;
@@ -62,6 +65,7 @@ module jfh_gapbuf_emit
   logic eos_q;
   logic hdr_take;
   logic [AREA_LEN_W:0] frame_words;
+  logic [AREA_LEN_W:0] last_word_q;
   logic skip_valid;
   feed_t skip_feed;
   logic skip_pop;
@@ -78,7 +82,35 @@ module jfh_gapbuf_emit
   assign emit_merge_token_tail = token_tail_q;
   assign emit_merge_token_ready = !token_entry_valid_q[token_tail_q];
   assign token_valid = token_entry_valid_q[token_head_q];
-  assign token_out = token_entry_q[token_head_q];
+
+  // The head token is kept in its own register, written as the ring entry would be, so that the
+  // drain headers leave flops without the ring's read select. The pop, which arrives late with the
+  // output's readies, picks between the present head and the next entry.
+  assign token_head_next = DR_TOKEN_PTR_W'(token_head_q + 1'b1);
+  always_comb begin
+    head_stay = head_token_q;
+    if (merge_emit_token_valid && (token_tail_q == token_head_q)) begin
+      head_stay = merge_emit_token;
+    end
+    if (merge_emit_walk_done && (merge_emit_walk_token == token_head_q)) begin
+      head_stay.walked = 1'b1;
+      head_stay.start_word = merge_emit_walk_start_word;
+      head_stay.start_byte = merge_emit_walk_start_byte;
+    end
+    head_advance = token_entry_q[token_head_next];
+    if (merge_emit_token_valid && (token_tail_q == token_head_next)) begin
+      head_advance = merge_emit_token;
+    end
+    if (merge_emit_walk_done && (merge_emit_walk_token == token_head_next)) begin
+      head_advance.walked = 1'b1;
+      head_advance.start_word = merge_emit_walk_start_word;
+      head_advance.start_byte = merge_emit_walk_start_byte;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_token_q <= token_pop ? head_advance : head_stay;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,11 +166,11 @@ module jfh_gapbuf_emit
   );
 
   // the drain point moves as each record is handed over
-  assign drain_feed_dset_valid = hdr_take && token_out.set_point;
+  assign drain_feed_dset_valid = hdr_take && head_token_q.set_point;
   assign drain_feed_dset = '{
-          feed: token_out.feed,
-          epoch: token_out.point_epoch,
-          seq: token_out.point
+          feed: head_token_q.feed,
+          epoch: head_token_q.point_epoch,
+          seq: head_token_q.point
       };
 
   // skipped frames are reported between handovers
@@ -158,27 +190,27 @@ module jfh_gapbuf_emit
   );
 
   // emitter
-  assign frame_words = area_words(token_out.area_len);
+  assign frame_words = area_words(head_token_q.area_len);
 
   always_comb begin
     gb_out_hdr_valid = 1'b0;
     gb_out_hdr = '0;
-    gb_out_hdr.kind = token_out.kind;
-    gb_out_hdr.feed = token_out.feed;
-    gb_out_hdr.seq = token_out.seq;
-    gb_out_hdr.value = token_out.value;
+    gb_out_hdr.kind = head_token_q.kind;
+    gb_out_hdr.feed = head_token_q.feed;
+    gb_out_hdr.seq = head_token_q.seq;
+    gb_out_hdr.value = head_token_q.value;
     gb_out_hdr.buffered = 1'b1;
-    if (token_out.kind == SEG_FRAME) begin
-      gb_out_hdr.count = token_out.count;
-      gb_out_hdr.trim = token_out.trim;
-      gb_out_hdr.area_len = token_out.area_len;
-      gb_out_hdr.timestamp = token_out.timestamp;
+    if (head_token_q.kind == SEG_FRAME) begin
+      gb_out_hdr.count = head_token_q.count;
+      gb_out_hdr.trim = head_token_q.trim;
+      gb_out_hdr.area_len = head_token_q.area_len;
+      gb_out_hdr.timestamp = head_token_q.timestamp;
       gb_out_hdr.value = '0;
-      gb_out_hdr.value[0+:AREA_LEN_W+1] = token_out.start_word;
-      gb_out_hdr.value[START_BYTE_LSB+:3] = token_out.start_byte;
+      gb_out_hdr.value[0+:AREA_LEN_W+1] = head_token_q.start_word;
+      gb_out_hdr.value[START_BYTE_LSB+:3] = head_token_q.start_byte;
     end
     if (emitter_q == E_HDR && token_valid) begin
-      gb_out_hdr_valid = (token_out.kind != SEG_FRAME) || (outq_valid && token_out.walked);
+      gb_out_hdr_valid = (head_token_q.kind != SEG_FRAME) || (outq_valid && head_token_q.walked);
     end
   end
 
@@ -187,14 +219,14 @@ module jfh_gapbuf_emit
   always_comb begin
     gb_out_word_valid  = (emitter_q == E_WORDS) && outq_valid;
     gb_out_word.data   = outq_out[slot_q*WORD_W+:WORD_W];
-    gb_out_word.last   = (word_index_q == frame_words - 1'b1);
+    gb_out_word.last   = (word_index_q == last_word_q);
     gb_out_word.status = '{fcs_error: 1'b0, framing_error: 1'b0, end_of_session: eos_q};
   end
 
   always_comb begin
     token_pop = 1'b0;
     outq_pop  = 1'b0;
-    if (emitter_q == E_HDR && hdr_take && token_out.kind != SEG_FRAME) begin
+    if (emitter_q == E_HDR && hdr_take && head_token_q.kind != SEG_FRAME) begin
       token_pop = 1'b1;
     end
     if (gb_out_word_valid && out_gb_word_ready) begin
@@ -204,8 +236,8 @@ module jfh_gapbuf_emit
   end
 
   assign drain_feed_loss_done = (emitter_q == E_HDR) && hdr_take &&
-      (token_out.kind == SEG_GAP) && token_out.loss;
-  assign drain_feed_loss_done_feed = token_out.feed;
+      (head_token_q.kind == SEG_GAP) && head_token_q.loss;
+  assign drain_feed_loss_done_feed = head_token_q.feed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,10 +247,10 @@ module jfh_gapbuf_emit
     end else begin
       case (emitter_q)
         E_HDR: begin
-          if (hdr_take && token_out.kind == SEG_FRAME) begin
+          if (hdr_take && head_token_q.kind == SEG_FRAME) begin
             emitter_q <= E_WORDS;
-            word_index_q <= token_out.start_word;
-            slot_q <= 2'(token_out.start_word + 2'd2);
+            word_index_q <= head_token_q.start_word;
+            slot_q <= 2'(head_token_q.start_word + 2'd2);
           end
         end
         E_WORDS: begin
@@ -236,13 +268,14 @@ module jfh_gapbuf_emit
   end
 
   always_ff @(posedge clk) begin
-    if (emitter_q == E_HDR && hdr_take && token_out.kind == SEG_FRAME) begin
-      eos_q <= token_out.end_of_session;
+    if (emitter_q == E_HDR && hdr_take && head_token_q.kind == SEG_FRAME) begin
+      eos_q <= head_token_q.end_of_session;
+      last_word_q <= frame_words - 1'b1;
     end
   end
 
   // drained reports, one a cycle
-  assign emit_drained = (emitter_q == E_HDR) && hdr_take && (token_out.kind == SEG_FRAME);
+  assign emit_drained = (emitter_q == E_HDR) && hdr_take && (head_token_q.kind == SEG_FRAME);
   assign skip_pop = skip_valid && !emit_drained;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -255,7 +288,7 @@ module jfh_gapbuf_emit
 
   always_ff @(posedge clk) begin
     if (emit_drained) begin
-      drained_feed_q <= token_out.feed;
+      drained_feed_q <= head_token_q.feed;
     end else if (skip_valid) begin
       drained_feed_q <= skip_feed;
     end
