@@ -107,10 +107,10 @@ foreach port {arb_gb_wr_hdr_valid arb_gb_wr_hdr} {
 dict set port_arrival rec_arb_loss 320
 
 # Cut-through start and header are formed from the stage-2 flops of
-# jfh_arb_decide (509 and 619 ps in its synthesis) and from out_arb_idle
-# (115 ps more), which leaves flops of jfh_out at 466 ps. jfh_out turns
-# start and header into its ready outputs in about 470 ps, and
-# jfh_arb_reader and jfh_gapbuf_emit accept a ready up to 2,197 and
+# jfh_arb_decide (509 and 619 ps in its synthesis), and out_arb_idle leaves
+# flops of jfh_out at 466 ps. jfh_out takes an offered start only with its
+# idle and turns start and header into its ready outputs in about 470 ps,
+# and jfh_arb_reader and jfh_gapbuf_emit accept a ready up to 2,197 and
 # 2,210 ps at their flops.
 foreach port {arb_out_ct_start arb_out_ct_hdr} {
   dict set port_arrival $port 850
