@@ -5,8 +5,9 @@ module jfh_recover_prove
 
     input jfh_feed_view_t [NFEEDS-1:0] env_rec_feed_view,
     input jfh_hole_evt_t  [NFEEDS-1:0] env_rec_hole_evt,
-    input logic                        env_rec_loss_ready,
-    input logic           [NFEEDS-1:0] env_rec_pressure,
+    // the feed table of jfh_arb takes an offered loss while its ready is high, which jfh_recover
+    // does not see
+    input logic                        env_tab_loss_ready,
     input logic                        env_rec_tx_ready,
     input logic           [   NRX-1:0] env_rec_line_enable
 );
@@ -100,8 +101,6 @@ module jfh_recover_prove
       .arb_rec_hole_evt(env_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
       .rec_arb_loss(rec_arb_loss),
-      .arb_rec_loss_ready(env_rec_loss_ready),
-      .gb_rec_pressure(env_rec_pressure),
       .rec_tx_valid(rec_tx_valid),
       .rec_tx_req(rec_tx_req),
       .tx_rec_ready(env_rec_tx_ready),
@@ -110,7 +109,7 @@ module jfh_recover_prove
 
   // the age stops while jfh_req_tx or jfh_arb holds a channel, and while the head is locked
   // jfh_recover picks a request only while tx_rec_ready is high, so a low ready holds recovery off
-  assign channel_stall = !env_rec_tx_ready || (rec_arb_loss_valid && !env_rec_loss_ready);
+  assign channel_stall = !env_rec_tx_ready || (rec_arb_loss_valid && !env_tab_loss_ready);
 
   // age of each head gap, restarted by a new gap or a taken loss
   always_comb begin
@@ -118,7 +117,7 @@ module jfh_recover_prove
       head_open[f] = arb_feed_view[f].hole_valid;
       head_same[f] = head_seen_q[f] && (arb_feed_view[f].hole_end == head_end_q[f]) &&
           (arb_feed_view[f].epoch == head_epoch_q[f]);
-      loss_taken[f] = rec_arb_loss_valid && env_rec_loss_ready && (rec_arb_loss_feed == feed_t'(f));
+      loss_taken[f] = rec_arb_loss_valid && env_tab_loss_ready && (rec_arb_loss_feed == feed_t'(f));
     end
   end
 

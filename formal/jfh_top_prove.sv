@@ -125,8 +125,7 @@ module jfh_top_prove
   jfh_loss_t rec_arb_loss;
   feed_t rec_arb_loss_feed;
   assign rec_arb_loss_feed = rec_arb_loss.feed;
-  logic arb_rec_loss_ready;
-  logic [NFEEDS-1:0] gb_rec_pressure;
+  logic tab_loss_ready;
   logic rec_tx_valid;
   jfh_req_t rec_tx_req;
   logic tx_rec_ready;
@@ -223,9 +222,11 @@ module jfh_top_prove
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
       .rec_arb_loss(rec_arb_loss),
-      .arb_rec_loss_ready(arb_rec_loss_ready),
       .arb_csr_evt(arb_csr_evt)
   );
+
+  // the feed table's ready stays inside jfh_arb, and the gap life below needs its take
+  assign tab_loss_ready = u_arb.tab_loss_ready;
 
   jfh_gapbuf u_gapbuf (
       .clk(clk),
@@ -264,7 +265,7 @@ module jfh_top_prove
       .gb_out_word_valid(gb_out_word_valid),
       .gb_out_word(gb_out_word),
       .out_gb_word_ready(out_gb_word_ready),
-      .gb_rec_pressure(gb_rec_pressure),
+      .gb_rec_pressure(),
       .gb_csr_feed_busy(gb_csr_feed_busy),
       .gb_csr_free_pages(gb_csr_free_pages),
       .gb_csr_pool_pages(gb_csr_pool_pages)
@@ -308,8 +309,6 @@ module jfh_top_prove
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
       .rec_arb_loss(rec_arb_loss),
-      .arb_rec_loss_ready(arb_rec_loss_ready),
-      .gb_rec_pressure(gb_rec_pressure),
       .rec_tx_valid(rec_tx_valid),
       .rec_tx_req(rec_tx_req),
       .tx_rec_ready(tx_rec_ready),
@@ -832,7 +831,7 @@ module jfh_top_prove
   logic channel_stall;
 
   // jfh_recover picks a request only while tx_rec_ready is high, so a low ready holds recovery off
-  assign channel_stall = !tx_rec_ready || (rec_arb_loss_valid && !arb_rec_loss_ready);
+  assign channel_stall = !tx_rec_ready || (rec_arb_loss_valid && !tab_loss_ready);
 
   // cut-through frames that hold the output, from their grant in jfh_out to their END record
   logic [2:0] ct_open_q;
@@ -874,8 +873,7 @@ module jfh_top_prove
     assign head_open = enable_q[f] && arb_feed_view[f].enabled && arb_feed_view[f].hole_valid;
     assign head_same = head_open && (arb_feed_view[f].hole_end == life_end_q) &&
         (arb_feed_view[f].epoch == life_epoch_q);
-    assign loss_take = rec_arb_loss_valid && arb_rec_loss_ready &&
-        (rec_arb_loss.feed == feed_t'(f));
+    assign loss_take = rec_arb_loss_valid && tab_loss_ready && (rec_arb_loss.feed == feed_t'(f));
     assign gap_record = g_order[0].record_end && (fh_app_tuser[0].kind == REC_GAP) &&
         (fh_app_tuser[0].feed == feed_t'(f)) &&
         (fh_app_tuser[0].seq + seq_t'(fh_app_tdata[0]) == life_end_q);
@@ -984,7 +982,7 @@ module jfh_top_prove
           (gb_arb_retire[REC_LANE].list == LIST_FILL)) begin
         fill_retired_q[gb_arb_retire[REC_LANE].feed] <= 1'b1;
       end
-      if (rec_arb_loss_valid && arb_rec_loss_ready) begin
+      if (rec_arb_loss_valid && tab_loss_ready) begin
         loss_taken_q[rec_arb_loss.feed] <= 1'b1;
       end
       data_seen_q <= data_seen_q | feed_data;

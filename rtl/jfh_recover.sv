@@ -16,12 +16,6 @@ module jfh_recover
     input  jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt,
     output logic                        rec_arb_loss_valid,
     output jfh_loss_t                   rec_arb_loss,
-    // jfh_arb counts every loss it applies in its hole events and marks the head gap of a refusal
-    // in the view, so neither the take nor the quota pressure is needed here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                        arb_rec_loss_ready,
-    input  logic           [NFEEDS-1:0] gb_rec_pressure,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic     rec_tx_valid,
     output jfh_req_t rec_tx_req,

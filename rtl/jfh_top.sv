@@ -106,8 +106,6 @@ module jfh_top
   jfh_hole_evt_t [NFEEDS-1:0] arb_rec_hole_evt;
   logic rec_arb_loss_valid;
   jfh_loss_t rec_arb_loss;
-  logic arb_rec_loss_ready;
-  logic [NFEEDS-1:0] gb_rec_pressure;
   logic rec_tx_valid;
   jfh_req_t rec_tx_req;
   logic tx_rec_ready;
@@ -199,7 +197,6 @@ module jfh_top
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
       .rec_arb_loss(rec_arb_loss),
-      .arb_rec_loss_ready(arb_rec_loss_ready),
       .arb_csr_evt(arb_csr_evt)
   );
 
@@ -240,7 +237,10 @@ module jfh_top
       .gb_out_word_valid(gb_out_word_valid),
       .gb_out_word(gb_out_word),
       .out_gb_word_ready(out_gb_word_ready),
-      .gb_rec_pressure(gb_rec_pressure),
+      // jfh_recover learns of a refusal from the feed view, so the pressure pulse is left open
+      /* verilator lint_off PINCONNECTEMPTY */
+      .gb_rec_pressure(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .gb_csr_feed_busy(gb_csr_feed_busy),
       .gb_csr_free_pages(gb_csr_free_pages),
       .gb_csr_pool_pages(gb_csr_pool_pages)
@@ -284,8 +284,6 @@ module jfh_top
       .arb_rec_hole_evt(arb_rec_hole_evt),
       .rec_arb_loss_valid(rec_arb_loss_valid),
       .rec_arb_loss(rec_arb_loss),
-      .arb_rec_loss_ready(arb_rec_loss_ready),
-      .gb_rec_pressure(gb_rec_pressure),
       .rec_tx_valid(rec_tx_valid),
       .rec_tx_req(rec_tx_req),
       .tx_rec_ready(tx_rec_ready),

@@ -33,7 +33,7 @@ module jfh_arb_chk
 
     input logic rec_arb_loss_valid,
     input jfh_loss_t rec_arb_loss,
-    input logic arb_rec_loss_ready,
+    input logic tab_loss_ready,
 
     input jfh_arb_feed_t   [NFEEDS-1:0] state,
     input logic            [NLANES-1:0] update_valid_s3,
@@ -306,7 +306,7 @@ module jfh_arb_chk
 
   loss_taken_with_head_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_arb_loss_valid && arb_rec_loss_ready |-> !state[rec_arb_loss.feed].head.valid);
+      rec_arb_loss_valid && tab_loss_ready |-> !state[rec_arb_loss.feed].head.valid);
 
   // declarations taken in the previous cycle
   logic loss_taken_q;
@@ -320,9 +320,9 @@ module jfh_arb_chk
     end else begin
       jfh_arb_feed_t st;
       st = state[rec_arb_loss.feed];
-      loss_taken_q <= rec_arb_loss_valid && arb_rec_loss_ready;
+      loss_taken_q <= rec_arb_loss_valid && tab_loss_ready;
       loss_taken_decl_q <= rec_arb_loss;
-      loss_applies_q <= rec_arb_loss_valid && arb_rec_loss_ready &&
+      loss_applies_q <= rec_arb_loss_valid && tab_loss_ready &&
           (rec_arb_loss.epoch == st.epoch) && (st.hole_count != '0) && !st.tail.valid &&
           seq_at_or_before(
           st.holes[st.hole_head].first, rec_arb_loss.first
@@ -371,7 +371,7 @@ module jfh_arb_chk
   // at most two epochs are live
   loss_not_while_old_epoch_drains :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_arb_loss_valid && arb_rec_loss_ready |->
+      rec_arb_loss_valid && tab_loss_ready |->
       gb_arb_drain_epoch[rec_arb_loss.feed] == state[rec_arb_loss.feed].epoch);
 
   for (genvar l = 0; l < NLANES; l++) begin : g_third_epoch
@@ -405,7 +405,7 @@ module jfh_arb_chk
         arb_gb_wr_word_valid,
         arb_gb_dset_valid,
         arb_gb_close_valid,
-        arb_rec_loss_ready
+        tab_loss_ready
       }
   ));
 
@@ -449,7 +449,7 @@ bind jfh_arb jfh_arb_chk u_arb_chk (
     .gb_arb_loss_pending(gb_arb_loss_pending),
     .rec_arb_loss_valid(rec_arb_loss_valid),
     .rec_arb_loss(rec_arb_loss),
-    .arb_rec_loss_ready(arb_rec_loss_ready),
+    .tab_loss_ready(tab_loss_ready),
     .state(state),
     .update_valid_s3(update_valid_s3),
     .update_feed_s3(update_feed_s3),

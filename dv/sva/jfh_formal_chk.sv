@@ -37,7 +37,7 @@ module jfh_formal_chk
     input jfh_feed_view_t [NFEEDS-1:0] arb_feed_view,
     input logic                        rec_arb_loss_valid,
     input feed_t                       rec_arb_loss_feed,
-    input logic                        arb_rec_loss_ready,
+    input logic                        tab_loss_ready,
     input logic                        rec_tx_valid,
     input logic                        tx_rec_ready
 );
@@ -232,7 +232,7 @@ module jfh_formal_chk
   longint unsigned round_cycles;
 
   // jfh_recover picks a request only while tx_rec_ready is high, so a low ready holds recovery off
-  assign channel_stall = !tx_rec_ready || (rec_arb_loss_valid && !arb_rec_loss_ready);
+  assign channel_stall = !tx_rec_ready || (rec_arb_loss_valid && !tab_loss_ready);
   assign timeout_cycles = (longint'(csr_cfg.recov_timeout_ns) * 25 + 63) / 64;
   assign round_cycles = timeout_cycles + 1 +
       longint'(NFEEDS) * (longint'(csr_cfg.req_interval) + SERVICE_CYCLES);
@@ -293,8 +293,7 @@ module jfh_formal_chk
         arb_feed_view[f].hole_valid;
     assign head_same = head_open && (arb_feed_view[f].hole_end == life_end_q) &&
         (arb_feed_view[f].epoch == life_epoch_q);
-    assign loss_take = rec_arb_loss_valid && arb_rec_loss_ready &&
-        (rec_arb_loss_feed == feed_t'(f));
+    assign loss_take = rec_arb_loss_valid && tab_loss_ready && (rec_arb_loss_feed == feed_t'(f));
     assign gap_record = fh_app_tvalid[pair] && app_fh_tready[pair] && fh_app_tlast[pair] &&
         (fh_app_tuser[pair].kind == REC_GAP) && (fh_app_tuser[pair].feed == feed_t'(f)) &&
         (fh_app_tuser[pair].seq + seq_t'(fh_app_tdata[pair]) == life_end_q);
@@ -394,7 +393,7 @@ bind jfh_top jfh_formal_chk u_formal_chk (
     .arb_feed_view(arb_feed_view),
     .rec_arb_loss_valid(rec_arb_loss_valid),
     .rec_arb_loss_feed(rec_arb_loss.feed),
-    .arb_rec_loss_ready(arb_rec_loss_ready),
+    .tab_loss_ready(u_arb.tab_loss_ready),
     .rec_tx_valid(rec_tx_valid),
     .tx_rec_ready(tx_rec_ready)
 );

@@ -18,7 +18,7 @@ module jfh_recover_chk
     input jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt,
     input logic                        rec_arb_loss_valid,
     input feed_t                       rec_arb_loss_feed,
-    input logic                        arb_rec_loss_ready,
+    input logic                        tab_loss_ready,
     input logic                        loss_pick_valid,
     input feed_t                       loss_pick_feed,
 
@@ -51,10 +51,10 @@ module jfh_recover_chk
   logic [7:0] token_burst_q;
 
   assign tx_accept = rec_tx_valid && tx_rec_ready;
-  assign loss_take = rec_arb_loss_valid && arb_rec_loss_ready;
+  assign loss_take = rec_arb_loss_valid && tab_loss_ready;
   // a pick waits while jfh_req_tx still holds a frame, so that wait counts as a stall as well
   assign channel_stall = ((rec_tx_valid || request_pick_valid) && !tx_rec_ready) ||
-                         (rec_arb_loss_valid && !arb_rec_loss_ready);
+                         (rec_arb_loss_valid && !tab_loss_ready);
 
   function automatic longint unsigned ns_cycles(input longint unsigned ns);
     return (ns * 25 + 63) / 64;
@@ -370,7 +370,8 @@ bind jfh_recover jfh_recover_chk u_recover_chk (
     .arb_rec_hole_evt(arb_rec_hole_evt),
     .rec_arb_loss_valid(rec_arb_loss_valid),
     .rec_arb_loss_feed(rec_arb_loss.feed),
-    .arb_rec_loss_ready(arb_rec_loss_ready),
+    // the feed table's ready stays inside jfh_arb, so it is read from the sibling u_arb
+    .tab_loss_ready(u_arb.tab_loss_ready),
     .loss_pick_valid(loss_pick_valid),
     .loss_pick_feed(loss_pick_feed),
     .rec_tx_valid(rec_tx_valid),

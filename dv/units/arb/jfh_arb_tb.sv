@@ -51,7 +51,7 @@ module jfh_arb_tb;
   jfh_hole_evt_t  [NFEEDS-1:0] arb_rec_hole_evt;
   logic                        rec_arb_loss_valid;
   jfh_loss_t                   rec_arb_loss;
-  logic                        arb_rec_loss_ready;
+  logic                        tab_loss_ready;
   jfh_arb_evt_t   [   NRX-1:0] arb_csr_evt;
 
   jfh_arb dut (
@@ -99,9 +99,12 @@ module jfh_arb_tb;
       .arb_rec_hole_evt    (arb_rec_hole_evt),
       .rec_arb_loss_valid  (rec_arb_loss_valid),
       .rec_arb_loss        (rec_arb_loss),
-      .arb_rec_loss_ready  (arb_rec_loss_ready),
       .arb_csr_evt         (arb_csr_evt)
   );
+
+  // The testbench offers one loss declaration at a time and retires it when the feed table takes
+  // it, so it reads the table's ready, which is no port of jfh_arb.
+  assign tab_loss_ready = dut.tab_loss_ready;
 
   initial begin
     clk = 1'b0;
@@ -1040,7 +1043,7 @@ module jfh_arb_tb;
         end
       end
       // recovery declarations
-      if (loss_active && arb_rec_loss_ready) begin
+      if (loss_active && tab_loss_ready) begin
         jfh_arb_feed_model m;
         seq_t first;
         m = model[loss_feed];
