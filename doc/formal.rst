@@ -505,11 +505,12 @@ without relying on them.
 
 ``jfh_recover_prove`` drives ``jfh_recover`` alone with a hold of 2 ns
 (1 cycle), one retry, a timeout of 8 ns (4 cycles) and one request token
-every 4 cycles. The feed view, the hole events, the buffer pressure and both
-readies are free, with two rules taken from ``jfh_arb``. A loss that
-``jfh_arb`` takes is popped, so the same head gap does not show in the next
-cycle. A head lock that is released stays free for at least two cycles. Its
-``a_gap_progress`` ends at the loss, with a bound of 52 cycles, and
+every 4 cycles. The feed view, the hole events, the request ready and the
+cycles in which the feed table of ``jfh_arb`` takes an offered loss are free,
+with two rules taken from ``jfh_arb``. A loss that ``jfh_arb`` takes is
+popped, so the same head gap does not show in the next cycle. A head lock
+that is released stays free for at least two cycles. Its ``a_gap_progress``
+ends at the loss, with a bound of 52 cycles, and
 ``a_loss_open`` states that a loss is offered only for an open head gap.
 
 Limits

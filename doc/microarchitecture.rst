@@ -139,8 +139,9 @@ and it reaches the drain only as an explicit range: its own ``CLOSE_LOSS``,
 or one of the two ranges of a ``CLOSE_EPOCH`` or ``CLOSE_DISABLE``. A refused session change holds both
 locks until its END like a buffered one, with its range taken as [s, s), so
 at its END good the session changes, N becomes s and the hole [1, s) opens
-with its ``lose`` mark set. ``gb_rec_pressure`` pulses for every refusal, and
-``jfh_recover`` does not use it.
+with its ``lose`` mark set. ``gb_rec_pressure`` pulses for every refusal. It
+is left unconnected in ``jfh_top``, because ``jfh_recover`` learns of a
+refusal from ``hole_lose`` in the view.
 
 When a refused append that pushes its hole was decided with the feed's
 backlog zero and the pair's output idle, the lane defers it instead of
@@ -382,12 +383,15 @@ it is offered. ``tx_rec_ready`` is high only while ``jfh_req_tx`` holds no
 frame, not even a last beat waiting for ``req_fh_tready``, and ``jfh_recover``
 picks a feed only in such a cycle. The range read from the view one cycle
 after the pick is therefore the one that goes out, and a tready stall never
-ages a queued range. ``jfh_arb`` decides a declaration like a frame. It raises
-``arb_rec_loss_ready`` only when the feed's head lock is free, no decision of
-the feed is between its table read and its write, no loss or epoch close is
-pending in ``jfh_gapbuf``, no ``CLOSE_LOSS`` of the feed is on its way there,
-and D is of the current epoch, so a declaration never meets a fill in flight
-or an old epoch that is still draining. The declaration then applies when its
+ages a queued range. ``jfh_arb`` decides a declaration like a frame. Its feed
+table takes a declaration only when the feed's head lock is free, no decision
+of the feed is between its table read and its write, no loss or epoch close
+is pending in ``jfh_gapbuf``, no ``CLOSE_LOSS`` of the feed is on its way
+there, and D is of the current epoch, so a declaration never meets a fill in
+flight or an old epoch that is still draining. The channel has no ready,
+because a declaration that is not taken is offered again. The table's ready
+stays inside ``jfh_arb`` as ``tab_loss_ready``, which the bound checkers read
+to tell a taken declaration. The declaration then applies when its
 epoch is the feed's and its frontier lies in the committed head hole, from the
 hole's start in the FIFO to H. It takes the range [F, H), pops the hole,
 moves F_fill to the next hole's start, or to the tail lock's saved N or N

@@ -1426,7 +1426,9 @@ and 3 (``arb_random_s2``), and the listed tests run again at the proof build
 The ``jfh_arb`` testbench sends frame headers and message words on every
 line, models the cut-through channel of ``jfh_out`` with a ``tready`` duty
 cycle, the reservations, write ports and drain of ``jfh_gapbuf`` with the
-drain point it exports, and the loss declarations of ``jfh_recover``. Its
+drain point it exports, and the loss declarations of ``jfh_recover``. It
+offers one declaration at a time until the feed table takes it, which it
+reads from the table's ready inside ``jfh_arb`` (``tab_loss_ready``). Its
 reference applies the decision rules to every header in arrival order and
 keeps each feed's N, F, holes, session, epoch, locks and backlog. Every
 feed's delivered ranges must follow each other exactly. At a checkpoint the

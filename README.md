@@ -359,9 +359,6 @@ failing.
   the SES handover lets it be cut through (`review_hb4`, design review HB-4).
   The reference model accepts the same order, so only the test's explicit
   record list catches it.
-- `jfh_recover` keeps its inputs `gb_rec_pressure` and
-  `arb_rec_loss_ready`, which it no longer uses, with a lint waiver, and
-  `jfh_arb` still forms `arb_rec_loss_ready`.
 - The enable a frame sees is that of its word 7, or for a frame deferred
   by decision step 2 that of the tlast of the frame it waits for. A frame
   queued behind a deferred frame of its own line keeps its word-7 enable,
