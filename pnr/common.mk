@@ -3,10 +3,11 @@ export JFH_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-# every unit is laid out at the small build
+# units are laid out at the small build unless their configuration names another
+JFH_BUILD ?= small
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-JFH_FILE_LIST = $(JFH_ROOT)/rtl/jfh_small.f
+JFH_FILE_LIST = $(JFH_ROOT)/rtl/jfh_$(JFH_BUILD).f
 export VERILOG_FILES = $(addprefix $(JFH_ROOT)/,$(shell grep '^rtl/' $(JFH_FILE_LIST)))
 export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(shell grep '^+define+' $(JFH_FILE_LIST)))
 export SDC_FILE = $(JFH_ROOT)/pnr/constraint.sdc
