@@ -1,20 +1,33 @@
 #!/usr/bin/env bash
-# runs top-level tests at the small build with one unit replaced by its laid-out netlist:
-# dv/gate/run.sh <work folder> <unit> <netlist> <test...>
+# runs top-level tests with one unit replaced by its laid-out netlist, at the build the unit was
+# laid out at (small, or layout, which runs as the proof build at the layout sizes):
+# dv/gate/run.sh <work folder> <unit> <build> <netlist> <test...>
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 work=$(realpath -m "$1")
 unit=$2
-netlist=$(realpath -m "$3")
-shift 3
+build=$3
+netlist=$(realpath -m "$4")
+shift 4
 tests=("$@")
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow directory}"
 [[ -f $netlist ]] || { echo "no netlist $netlist" >&2; exit 1; }
 [[ -f $root/rtl/$unit.sv ]] || { echo "no unit $unit" >&2; exit 1; }
 grep -q "^module $unit\b" "$netlist" || { echo "no module $unit in $netlist" >&2; exit 1; }
+[[ ${#tests[@]} -gt 0 ]] || { echo "no tests named" >&2; exit 1; }
 
-# jfh_top sets parameters on the line parsers, which a netlist laid out at one setting cannot take
-if grep -Pzq "\n\s*$unit\s*#\(" "$root/rtl/jfh_top.sv"; then
+# the testbench runs the layout build as its proof build
+case $build in
+  small) list=jfh_small.f ;;
+  layout) list=jfh_proof.f ;;
+  *)
+    echo "unknown build '$build'" >&2
+    exit 1
+    ;;
+esac
+
+# only the line parsers take parameters in jfh_top
+if grep -Pzq "\n\s*$unit\s*#\(" "$root/rtl/jfh_top.sv" && [[ $unit != jfh_line_rx ]]; then
   echo "$unit takes parameters in jfh_top, so one netlist cannot stand in for its instances" >&2
   exit 1
 fi
@@ -24,15 +37,32 @@ src=$work/src
 rm -rf "$src"
 mkdir -p "$src/rtl" "$src/dv/models" "$src/dv/sva"
 cp "$root"/rtl/*.sv "$root"/rtl/*.f "$src/rtl/"
-cp "$netlist" "$src/rtl/$unit.sv"
 cp "$root"/dv/models/*.sv "$src/dv/models/"
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-ls "$cells"/*RVT*.v "$cells/empty.v" >>"$src/rtl/jfh_small.f"
+if [[ $build == layout ]]; then
+  cp "$root/rtl/jfh_layout.f" "$src/rtl/jfh_proof.f"
+fi
 
-# checkers that look inside the unit have nothing to bind to
+# The line parser is laid out at its parameter defaults (LINE 0, RECOVERY 0), which only line 0
+# has, so the netlist replaces that instance alone and the other lines keep their RTL.
+module=$unit
+if [[ $unit == jfh_line_rx ]]; then
+  module=jfh_line_rx_gate
+  sed "s/^module jfh_line_rx\b/module $module/" "$netlist" >"$src/rtl/$module.sv"
+  echo "rtl/$module.sv" >>"$src/rtl/$list"
+  perl -0pi -e 's/^([ \t]*)jfh_line_rx\s*#\((.*?)\)\s*u_line_rx\s*(\(.*?\n\s*\);)/${1}if (line == 0) begin : g_gate\n${1}  '"$module"' u_line_rx ${3}\n${1}end else begin : g_rtl\n${1}  jfh_line_rx #(${2}) u_line_rx ${3}\n${1}end/ms' \
+    "$src/rtl/jfh_top.sv"
+  grep -q "$module u_line_rx" "$src/rtl/jfh_top.sv" ||
+    { echo "no line parser instance in jfh_top" >&2; exit 1; }
+else
+  cp "$netlist" "$src/rtl/$unit.sv"
+fi
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+ls "$cells"/*RVT*.v "$cells/empty.v" >>"$src/rtl/$list"
+
+# checkers that look inside the netlist have nothing to bind to
 instance=u_${unit#jfh_}
 for checker in "$root"/dv/sva/*.sv; do
-  if grep -Eq "^bind $unit\b|\b$instance\." "$checker"; then
+  if grep -Eq "^bind $module\b|\b$instance\." "$checker"; then
     echo "left out $(basename "$checker")"
   else
     cp "$checker" "$src/dv/sva/"
@@ -42,7 +72,7 @@ done
 logs=$work/logs
 rm -f "$logs/passed" "$logs/failed"
 make --no-print-directory -C "$root/dv" RTL_ROOT="$src" TB_BUILD="$work" JOBS="${JOBS:-2}" \
-  -j"${JOBS:-2}" --output-sync=target "${tests[@]/#/run-}"
+  -j"${JOBS:-2}" --output-sync=target "${tests[@]/#/run-}" || echo "the testbench did not build or run"
 
 passed=0
 for test in "${tests[@]}"; do
@@ -50,5 +80,5 @@ for test in "${tests[@]}"; do
     passed=$((passed + 1))
   fi
 done
-echo "$unit netlist: $passed of ${#tests[@]} tests passed"
+echo "$unit netlist at the $build build: $passed of ${#tests[@]} tests passed"
 [[ $passed -eq ${#tests[@]} ]]
