@@ -84,17 +84,25 @@ BUILD_SIZE ?= large
 synth:
 	BUILD_SIZE=$(BUILD_SIZE) syn/run.sh $(BUILD)/syn/$(BUILD_SIZE)/$(UNIT) $(UNIT)
 
-# layout runs one unit at the small build, outside CI
-pnr:
-	pnr/run.sh $(BUILD)/pnr/$(UNIT) $(UNIT)
+# Layout runs outside CI, of UNIT alone or, for jfh_top, of every unit in turn. jfh_top has no
+# logic of its own besides its units and the reset synchronizer wrapper.
+PNR_UNITS ?= jfh_line_rx jfh_req_tx jfh_recover jfh_out jfh_csr jfh_arb jfh_gapbuf
 
-# top-level tests with the unit's routed netlist from make pnr in place of its RTL; drain_alternate
-# stands for the drain tests because drain itself misses the drain target on the RTL
+pnr:
+	pnr/run.sh $(BUILD)/pnr $(if $(filter jfh_top,$(UNIT)),$(PNR_UNITS),$(UNIT))
+
+# top-level tests with the unit's routed netlist from make pnr in place of its RTL, at the build
+# that the unit's layout configuration names; drain_alternate stands for the drain tests because
+# drain itself misses the drain target on the RTL
 GATE_TESTS ?= basic pairs abort drain_alternate recover
+GATE_TESTS_LAYOUT ?= proof_dr2 proof_switch
 
 gate:
-	JOBS=$(JOBS) dv/gate/run.sh $(BUILD)/gate/$(UNIT) $(UNIT) \
-	  $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v $(GATE_TESTS)
+	@build=$$(make --no-print-directory -s -C "$(FLOW_HOME)" \
+	  DESIGN_CONFIG=$(abspath pnr/$(UNIT)/config.mk) print-JFH_BUILD | sed -n 's/^JFH_BUILD: //p'); \
+	if [[ $$build == layout ]]; then tests="$(GATE_TESTS_LAYOUT)"; else tests="$(GATE_TESTS)"; fi; \
+	JOBS=$(JOBS) dv/gate/run.sh $(BUILD)/gate/$(UNIT) $(UNIT) "$$build" \
+	  $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v $$tests
 
 # mutants build a copy each, so they share the machine with the other checks
 MUTANT_JOBS ?= 4

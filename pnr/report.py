@@ -19,12 +19,12 @@ results = out / "results/asap7" / unit / "base"
 for name in ("6_final.odb", "6_final.spef"):
     if not (results / name).is_file():
         sys.exit(f"no {name}, so the layout of {unit} did not finish")
-timing = subprocess.run(
+run = subprocess.run(
     ["make", "--no-print-directory", "-C", os.environ["FLOW_HOME"],
      f"DESIGN_CONFIG={root}/pnr/{unit}/config.mk", f"WORK_HOME={out}",
      f"RUN_SCRIPT={root}/pnr/report.tcl", "RUN_LOG_NAME_STEM=jfh_report", "run"],
     stdout=subprocess.DEVNULL)
-if timing.returncode:
+if run.returncode:
     sys.exit("pnr/report.tcl failed")
 
 
@@ -34,16 +34,31 @@ def read(path):
     return path.read_text()
 
 
-def worst_slack(name):
-    values = re.findall(r"(-?[0-9.]+)\s+slack \((?:MET|VIOLATED)\)", read(reports / name))
-    if not values:
-        sys.exit(f"no slack in {name}")
-    return min(float(v) for v in values)
+# A slack printed as -0.0 is still negative, so the sign is taken from the text.
+def timing_sections(text):
+    sections = {}
+    for part in re.split(r"^section ", text, flags=re.M)[1:]:
+        title, _, body = part.partition("\n")
+        slacks = []
+        for line in body.splitlines():
+            if "slack" not in line:
+                continue
+            found = re.fullmatch(r"\s*(-?[0-9]+\.[0-9]+)\s+slack \((MET|VIOLATED)\)\s*", line)
+            if not found:
+                sys.exit(f"unparsed slack line in section {title}: {line.strip()}")
+            negative = found.group(1).startswith("-") or found.group(2) == "VIOLATED"
+            slacks.append((float(found.group(1)), negative))
+        if not slacks:
+            sys.exit(f"no slack in section {title}")
+        sections[title] = (min(value for value, _ in slacks), any(negative for _, negative in slacks))
+    return sections
 
 
 def metric(metrics, key):
     if key not in metrics:
         sys.exit(f"no {key} in the flow metrics")
+    if not isinstance(metrics[key], (int, float)):
+        sys.exit(f"{key} in the flow metrics is not a number: {metrics[key]}")
     return metrics[key]
 
 
@@ -58,9 +73,15 @@ def run_time_and_memory():
     return round(seconds / 60, 1), round(peak / 2 ** 20, 2)
 
 
+checks = [("setup", "WC"), ("setup", "BC"), ("hold", "WC"), ("hold", "BC")]
+timing = timing_sections(read(reports / "jfh_timing.rpt"))
+for check, corner in checks:
+    if f"{check} {corner}" not in timing:
+        sys.exit(f"no {check} section at {corner} in jfh_timing.rpt")
+
 finish = json.loads(read(logs / "6_report.json"))
 route = json.loads(read(logs / "5_2_route.json"))
-iterations = {int(k.rsplit(":", 1)[1]): v for k, v in route.items()
+iterations = {int(k.rsplit(":", 1)[1]): metric(route, k) for k in route
               if k.startswith("detailedroute__route__drc_errors__iter:")}
 if not iterations:
     sys.exit("no router violation count in the flow metrics")
@@ -73,8 +94,6 @@ figures = {
     "macros": metric(finish, "finish__design__instance__count__macros"),
     "area (um2)": round(metric(finish, "finish__design__instance__area"), 1),
     "utilisation (%)": round(100 * metric(finish, "finish__design__instance__utilization"), 1),
-    "worst setup slack, WC (ps)": worst_slack("jfh_setup_wc.rpt"),
-    "worst hold slack, BC (ps)": worst_slack("jfh_hold_bc.rpt"),
     "router DRC violations": iterations[max(iterations)],
     "unrouted nets": int(unrouted.group(1)),
 }
@@ -84,8 +103,13 @@ figures["peak memory (GB)"] = memory
 print(f"layout of {unit}")
 for name, value in figures.items():
     print(f"  {name:<28} {value}")
+passed = figures["router DRC violations"] == 0 and figures["unrouted nets"] == 0
 
-passed = (figures["worst setup slack, WC (ps)"] >= 0 and figures["worst hold slack, BC (ps)"] >= 0
-          and figures["router DRC violations"] == 0 and figures["unrouted nets"] == 0)
-print(f"  sign-off {'passed' if passed else 'failed'}")
+for check, corner in checks:
+    slack, negative = timing[f"{check} {corner}"]
+    print(f"{check} at {corner}")
+    print(f"  {'worst slack (ps)':<28} {slack}{' (negative)' if negative else ''}")
+    passed = passed and not negative
+
+print(f"sign-off of {unit} {'passed' if passed else 'failed'}")
 sys.exit(0 if passed else 1)

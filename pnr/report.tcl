@@ -2,9 +2,17 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
-set reports $::env(REPORTS_DIR)
-report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1 > $reports/jfh_setup_wc.rpt
-report_checks -path_delay min -corner BC -fields {fanout cap slew} -digits 1 > $reports/jfh_hold_bc.rpt
+# setup and hold at both corners, one section each
+set timing $::env(REPORTS_DIR)/jfh_timing.rpt
+close [open $timing w]
+foreach {check delay} {setup max hold min} {
+  foreach corner {WC BC} {
+    set out [open $timing a]
+    puts $out "section $check $corner"
+    close $out
+    report_checks -path_delay $delay -corner $corner -fields {fanout cap slew} -digits 1 >> $timing
+  }
+}
 
 # signal nets left without a wire
 set unrouted 0
@@ -19,6 +27,6 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted
   }
 }
-set out [open $reports/jfh_nets.rpt w]
+set out [open $::env(REPORTS_DIR)/jfh_nets.rpt w]
 puts $out "unrouted nets $unrouted"
 close $out
