@@ -50,7 +50,7 @@ lay_out() {
   python3 "$root/pnr/reset_x.py" "$out/results/asap7/$unit/base/1_2_yosys.v" "$unit" "$out/reset_x" \
     "$cells"/*RVT*.v "$cells/empty.v" "$root"/dv/models/fake*.sv >"$out/reset_x.log" 2>&1 ||
     failed+=("reset from X")
-  tail -1 "$out/reset_x.log"
+  grep -h "reset from X" "$out/reset_x.log" || echo "reset from X did not run"
 
   # routed netlist in a top-level test
   JOBS=${JOBS:-2} "$root/dv/gate/run.sh" "$out/gate" "$unit" "$build" \
