@@ -4,8 +4,8 @@ JOBS ?= $(shell nproc)
 SV_RTL = $(filter-out %.f,$(wildcard rtl/*.sv))
 SV_DV = $(wildcard dv/models/*.sv dv/sva/*.sv)
 MACRO_MODELS = dv/models/fakeram7_256x256.sv dv/models/fakeregfile_128x64.sv
-LINT_BUILDS = large small
-ELAB_BUILDS = large small proof
+LINT_BUILDS = large small layout
+ELAB_BUILDS = large small proof layout
 
 .PHONY: ci lint lint-format lint-verilator lint-slang elab test coverage coverage-report coverage-toggle \
         model synth pnr random-seeds \
