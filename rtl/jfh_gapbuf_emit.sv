@@ -278,19 +278,18 @@ module jfh_gapbuf_emit
   assign emit_drained = (emitter_q == E_HDR) && hdr_take && (head_token_q.kind == SEG_FRAME);
   assign skip_pop = skip_valid && !emit_drained;
 
+  // the feed is reset too, because at two feeds it is a single-bit output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drained_valid_q <= 1'b0;
+      drained_feed_q  <= '0;
     end else begin
       drained_valid_q <= emit_drained || skip_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emit_drained) begin
-      drained_feed_q <= head_token_q.feed;
-    end else if (skip_valid) begin
-      drained_feed_q <= skip_feed;
+      if (emit_drained) begin
+        drained_feed_q <= head_token_q.feed;
+      end else if (skip_valid) begin
+        drained_feed_q <= skip_feed;
+      end
     end
   end
 
