@@ -2,7 +2,8 @@
 ROOT := $(abspath ..)
 # RTL_ROOT may point at another copy of rtl/ and dv/models/ (for example an exported commit)
 RTL_ROOT ?= $(ROOT)
-TB_BUILD ?= $(ROOT)/build/tb
+# a relative build folder is taken from the repository root, as make test runs from there
+TB_BUILD ?= $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(or $(BUILD),build))/tb
 JOBS ?= $(shell nproc)
 SEED ?= 1
 
