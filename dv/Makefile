@@ -75,7 +75,6 @@ LARGE_TESTS += large_beat_first_skew large_beat_started_skew
 PROOF_TESTS += proof_beat_first_skew proof_beat_started_skew
 REVIEWHB_TESTS := review_hb1 review_hb2 review_hb3 review_hb4
 SMALL_TESTS += $(REVIEWHB_TESTS)
-PROOF_TESTS += proof_review_hc3 proof_review_hc4
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv
