@@ -45,6 +45,9 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 Builds: large (16 lines, 32 feeds, 1 MiB), small (4 lines, 8 feeds,
 256 KiB) and proof (2 lines, 2 feeds, 8 pages, 8-bit sequence), selected by
 the file lists `rtl/jfh_large.f`, `rtl/jfh_small.f` and `rtl/jfh_proof.f`.
+The layout build (`rtl/jfh_layout.f`) is the proof build with 32 pages and
+line buffers of 128 words, so that `jfh_arb` and `jfh_gapbuf` keep their
+store and line buffers on macros when they are laid out at reduced sizes.
 
 ## Documents
 
@@ -76,8 +79,8 @@ summary.
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verible format check, Verilator `-Wall` and slang on the large and small builds |
-| `make elab` | Yosys on the large, small and proof builds: no latch, loop, undriven or multiply driven net |
+| `make lint` | Verible format check, Verilator `-Wall` and slang on the large, small and layout builds |
+| `make elab` | Yosys on the large, small, proof and layout builds: no latch, loop, undriven or multiply driven net |
 | `make test` | register header check, unit testbenches of `jfh_gapbuf` and `jfh_arb`, top-level suite at the small, large and proof builds; ends with `N passed, N failed`; `COVERAGE=1` builds the small testbenches with coverage |
 | `make coverage` | `make test COVERAGE=1`, then `make coverage-report`: line and branch coverage of `rtl/` per unit and the cover bins; fails below 90 % lines or branches of `rtl/`, or on a cover bin neither hit nor excluded in `dv/coverage_exclusions.tsv` |
 | `make coverage-toggle` | the small top-level tests built with line, user and toggle coverage, and the report with a toggle column (outside CI) |
