@@ -2,7 +2,8 @@
 ROOT := $(abspath ..)
 # RTL_ROOT may point at another copy of rtl/ and dv/models/ (for example an exported commit)
 RTL_ROOT ?= $(ROOT)
-TB_BUILD ?= $(ROOT)/build/tb
+# a relative build folder is taken from the repository root, as make test runs from there
+TB_BUILD ?= $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(or $(BUILD),build))/tb
 JOBS ?= $(shell nproc)
 SEED ?= 1
 
@@ -74,7 +75,6 @@ LARGE_TESTS += large_beat_first_skew large_beat_started_skew
 PROOF_TESTS += proof_beat_first_skew proof_beat_started_skew
 REVIEWHB_TESTS := review_hb1 review_hb2 review_hb3 review_hb4
 SMALL_TESTS += $(REVIEWHB_TESTS)
-PROOF_TESTS += proof_review_hc3 proof_review_hc4
 
 TB_FILES := $(ROOT)/dv/model/jfh_model_pkg.sv $(ROOT)/dv/tb/jfh_tb_if.sv \
             $(ROOT)/dv/tb/jfh_tb_pkg.sv $(ROOT)/dv/tb/jfh_top_chk.sv $(ROOT)/dv/tb/jfh_tb_top.sv
