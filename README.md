@@ -43,11 +43,12 @@ Each feature is exercised by the top-level tests named beside it (`make test`).
 | all of the above at once on both pairs: skew, losses, aborts after cut-through, straddles, heartbeats, early, late and lost responses, a session change with a gap open, output stalls, quota refusals and a feed disabled and enabled again, drawn from the seed | `random_s1` to `random_s6` and the 24 further seeds of `RANDOM_SEEDS` in `dv/Makefile` |
 
 Builds: large (16 lines, 32 feeds, 1 MiB), small (4 lines, 8 feeds,
-256 KiB) and proof (2 lines, 2 feeds, 8 pages, 8-bit sequence), selected by
-the file lists `rtl/jfh_large.f`, `rtl/jfh_small.f` and `rtl/jfh_proof.f`.
-The layout build (`rtl/jfh_layout.f`) is the proof build with 32 pages and
-line buffers of 128 words, so that `jfh_arb` and `jfh_gapbuf` keep their
-store and line buffers on macros when they are laid out at reduced sizes.
+256 KiB), proof (2 lines, 2 feeds, 8 pages, 8-bit sequence) and layout (the
+proof build with 32 pages and 128-word line buffers, so that the store and
+the line buffers stay on their macros), selected by the file lists
+`rtl/jfh_large.f`, `rtl/jfh_small.f`, `rtl/jfh_proof.f` and
+`rtl/jfh_layout.f`. The layout build is linted, elaborated and laid out,
+and the testbench runs it as its proof build in the gate tests.
 
 ## Documents
 
@@ -89,9 +90,9 @@ summary.
 | `make unit-seeds` | the random tests of the `jfh_gapbuf` and `jfh_arb` unit testbenches at seeds 1 to `UNIT_SEEDS` (200), `SEED_JOBS` (3) runs at a time, with a summary per unit in `build/units/<unit>/seeds/summary.txt` (outside CI) |
 | `make model` | the Murphi models (outside CI) |
 | `make random-seeds SEEDS=200` | the random top-level mix at seeds 1 to 200, three at a time, with a summary of the failing seeds (outside CI) |
-| `make synth UNIT=<module> BUILD_SIZE=large\|small` | Yosys and OpenSTA at the slow corner with `pnr/constraint.sdc` (outside CI) |
-| `make pnr UNIT=<module>` | layout of one unit at the small build with the OpenROAD flow (outside CI) |
-| `make gate UNIT=<module>` | top-level tests `basic`, `pairs`, `abort`, `drain_alternate` and `recover` with the unit's routed netlist in place of its RTL (outside CI) |
+| `make synth` | Yosys and OpenSTA at the slow corner with `pnr/constraint.sdc`, of `jfh_top` at the large build unless `UNIT=<module>` and `BUILD_SIZE=small` say otherwise; it reports the slack and does not fail on it (outside CI) |
+| `make pnr` | layout of every unit in turn with the OpenROAD flow, each checked against the sign-off rules of the Layout section, with a summary line per unit; fails if any unit fails; `UNIT=<module>` lays out one unit (outside CI) |
+| `make gate UNIT=<module>` | top-level tests with the unit's routed netlist from `make pnr` in place of its RTL, at the build it was laid out at: `basic`, `pairs`, `abort`, `drain_alternate` and `recover` at the small build, `proof_dr2` and `proof_switch` at the layout build (outside CI) |
 
 ## Measured results
 
@@ -214,31 +215,32 @@ reset.
 
 | unit | build | cells | flops | area (um2) | worst setup slack | make target |
 |---|---|---|---|---|---|---|
-| `jfh_top`, whole build | small | 913,848 | 97,492 | 212,332.3 | +299.8 ps | `make synth UNIT=jfh_top BUILD_SIZE=small` |
-| `jfh_arb` | small | 486,552 | 44,720 | 64,531.4 | -244.1 ps (missed) | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
-| `jfh_gapbuf` | small | 322,014 | 39,640 | 133,812.7 | +48.4 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
+| `jfh_top`, whole build | small | 916,177 | 98,164 | 212,837.4 | +225.2 ps | `make synth UNIT=jfh_top BUILD_SIZE=small` |
+| `jfh_arb` | small | 486,787 | 44,720 | 64,490.8 | +7.0 ps | `make synth UNIT=jfh_arb BUILD_SIZE=small` |
+| `jfh_gapbuf` | small | 326,228 | 40,312 | 134,299.7 | +106.3 ps | `make synth UNIT=jfh_gapbuf BUILD_SIZE=small` |
 | `jfh_recover` | small | 16,674 | 1,553 | 2,078.4 | +92.6 ps | `make synth UNIT=jfh_recover BUILD_SIZE=small` |
 | `jfh_req_tx` | small | 3,066 | 493 | 431.2 | +632.6 ps | `make synth UNIT=jfh_req_tx BUILD_SIZE=small` |
 | `jfh_csr` | small | 24,709 | 4,259 | 3,718.8 | +330.0 ps | `make synth UNIT=jfh_csr BUILD_SIZE=small` |
 | `jfh_line_rx` (one line) | small | 6,681 | 791 | 876.1 | +210.3 ps | `make synth UNIT=jfh_line_rx BUILD_SIZE=small` |
 | `jfh_out` (one pair) | small | 13,338 | 1,435 | 1,668.7 | +103.4 ps | `make synth UNIT=jfh_out BUILD_SIZE=small` |
 
-The whole build took 26 minutes and 3.5 GB. Its worst path runs from a
-header register of `jfh_line_rx` into the serial compares of a pair lane's
-decision (`cmp_s2_q`). Every unit of it keeps +299.8 ps or more, the feed
-table +304.2 ps, and its total negative slack is zero. A unit alone is timed against the budgets of the
+The whole build took 48 minutes and 3.5 GB, before the emitter's drained
+feed was given a reset. Its worst path lies in a pair lane of `jfh_arb`
+(+225.2 ps), every other unit keeps +315.7 ps or more, and its total
+negative slack is zero. A unit alone is timed against the budgets of the
 constraint file at its ports, so its figure differs from the same logic in
 the whole build. The `jfh_req_tx`, `jfh_csr`, `jfh_line_rx` and `jfh_out`
-rows were taken on the design before this release's refusal rules, and the
+rows were taken on the design before this release's refusal rules, the
 `jfh_recover` row before the mends of the heartbeat decision and the
-disable close, which did not change those units. `jfh_arb` alone misses only on paths between two
-of its ports, from `out_arb_idle` to `arb_out_ct_hdr` and
-`arb_out_ct_start`, which the whole build times through the neighbouring
-units; its feed table keeps +109.7 ps, its pair lanes +88.4 ps and its
-recovery lane +397.0 ps. Each feed entry
-keeps the count of holes past the hole FIFO, two serial points and the
-drain pass of its pair in registers, about 300 flops a feed. `arb_rec_loss_ready` is no longer used by
-`jfh_recover`.
+disable close, which did not change those units, and before its two unused
+inputs were removed. The `jfh_gapbuf` row was taken before its emitter's
+drained feed was given a reset. In `jfh_arb` alone the worst path runs between two of its ports, from a
+feed entry's register to `arb_feed_view`. Its pair lanes keep +91.9 ps, its
+feed table +163.8 ps and its recovery lane +398.7 ps. The cut-through start
+that `jfh_arb` offers no longer depends on `out_arb_idle`, because `jfh_out`
+takes an offered start only while it is idle. Each feed entry keeps the
+count of holes past the hole FIFO, two serial points and the drain pass of
+its pair in registers, about 300 flops a feed.
 
 The runs below used the earlier constraints (every port at 640 ps maximum
 and 128 ps minimum delay from the ideal edge, no uncertainty, driving cell
@@ -270,39 +272,64 @@ build.
 
 ## Layout
 
-Layout runs at the small build from the same constraint file, setup at the
-slow corner (WC) and hold at the fast corner (BC), with minimum and maximum
-delays on every port. Every layout below routes every net, and its
-synthesized netlist leaves reset with its control outputs known when
-started from X in Icarus.
+`make pnr` lays out every unit with the OpenROAD flow on ASAP7, one after
+another, each from its configuration in `pnr/<unit>/config.mk` with the
+shared settings of `pnr/common.mk` and the constraint file of the Synthesis
+section. `jfh_top` has no logic besides its units and the reset
+synchronizer wrapper, so it is laid out unit by unit. A unit passes when
+every net is routed, the router leaves no DRC violation, no setup or hold
+slack is negative at the slow (WC) or the fast (BC) corner, its synthesized
+netlist leaves reset with every control output known when started from X in
+Icarus, and its routed netlist passes one top-level test in place of its
+RTL. `make pnr` prints each unit's figures and a summary line per unit, and
+fails if any unit fails. It needs up to 22 GB (the detailed route of
+`jfh_gapbuf`) and about 12 hours on 8 cores.
 
-| unit | cells | area (um2) | utilisation | setup slack | hold slack | router DRC | flow time, peak memory | make target |
-|---|---|---|---|---|---|---|---|---|
-| `jfh_req_tx` | 3,629 | 468.7 | 43.8 % | +483.6 ps | +14.0 ps | 0 | 16 min, 2.3 GB | `make pnr UNIT=jfh_req_tx` |
-| `jfh_line_rx` | 7,776 | 962.6 | 43.9 % | +113.2 ps | +12.4 ps | 0 | 18 min, 4.1 GB | `make pnr UNIT=jfh_line_rx` |
-| `jfh_recover` | 20,887 | 2,336.5 | 29.0 % | +76.8 ps | +14.4 ps | 0 | 48 min, 7.5 GB | `make pnr UNIT=jfh_recover` |
-| `jfh_out` | 14,380 | 1,736.9 | 42.4 % | +58.7 ps | +10.4 ps | 0 | 61 min, 4.9 GB | `make pnr UNIT=jfh_out` |
-| `jfh_csr` | 30,769 | 4,051.3 | 40.7 % | +204.3 ps | +2.1 ps | 0 | 124 min, 11.6 GB | `make pnr UNIT=jfh_csr` |
+Five units are laid out at the small build, with `basic` as their gate
+test. `jfh_arb` and `jfh_gapbuf` have about 487,000 and 326,000 cells at the
+small build, past the 40,000 of the requirements, so they are laid out at
+the layout build (`rtl/jfh_layout.f`), with `proof_dr2` as their gate test,
+which cuts through, buffers, drains and declares a loss. `jfh_line_rx` is
+laid out at its parameter defaults, which only line 0 has, so its netlist
+stands in for line 0 alone. Every other netlist stands in for every
+instance of its unit.
 
-The `jfh_out` and `jfh_csr` layouts were taken before the named port
-arrivals between `jfh_arb`, `jfh_gapbuf`, `jfh_line_rx` and `jfh_recover`
-were added to the constraint file, which touch neither unit. `jfh_recover`
-was laid out again, first time through, for the narrower count of dropped
-holes in its hole events; the later constraint change names only ports of
-`jfh_arb` and `jfh_gapbuf`. The other laid-out units use none of the types
-that changed, so their RTL is as it was laid out. The mends of the heartbeat decision and the disable close
-change only `jfh_arb`, `jfh_gapbuf` and a field of the write header type in
-`jfh_pkg`, which no laid-out unit uses, so no layout was repeated for them.
-The `jfh_recover` layout repairs hold to a 10 ps margin.
-The routed `jfh_csr`, `jfh_out`, `jfh_req_tx` and `jfh_recover` netlists
-(`jfh_out` in all pair instances of the small build) each pass the five
-gate tests `basic`,
-`pairs`, `abort`, `drain_alternate` and `recover` (`make gate`).
-`jfh_line_rx` has no gate test, because each of its instances has its own
-parameters and a netlist is laid out at one setting. `jfh_csr` and
-`jfh_recover` have about 5,000 ports each, so their dies are sized for
-their pins, with the pins on two metal layers each way. Under this
-constraint file `jfh_csr` needed 40 hold buffers.
+| unit | build | cells | area (um2) | utilisation | setup WC | setup BC | hold WC | hold BC | router DRC | flow time, peak memory | gate test |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `jfh_req_tx` | small | 3,629 | 468.7 | 43.8 % | +483.6 ps | +886.8 ps | +35.4 ps | +14.0 ps | 0 | 28 min, 2.2 GB | `basic` passed |
+| `jfh_line_rx` | small | 7,776 | 962.6 | 43.9 % | +113.2 ps | +260.3 ps | +23.4 ps | +12.4 ps | 0 | 61 min, 4.1 GB | `basic` passed |
+| `jfh_recover` | small | 20,830 | 2,334.1 | 28.9 % | +64.3 ps | +176.9 ps | +27.8 ps | +11.9 ps | 0 | 70 min, 7.8 GB | `basic` passed |
+| `jfh_out` | small | 14,380 | 1,736.9 | 42.4 % | +58.7 ps | +295.1 ps | +18.0 ps | +10.4 ps | 0 | 86 min, 4.5 GB | `basic` passed |
+| `jfh_csr` | small | 30,772 | 4,049.2 | 40.7 % | +206.1 ps | +422.4 ps | +4.0 ps | +2.3 ps | 0 | 171 min, 10.5 GB | `basic` passed |
+| `jfh_arb` | layout | 48,747 | 7,327.0 | 41.7 % | +52.4 ps | +302.5 ps | +20.6 ps | +4.4 ps | 0 | 138 min, 15.4 GB | `proof_dr2` passed |
+| `jfh_gapbuf` | layout | 77,013 | 16,459.5 | 66.4 % | +3.8 ps | +243.8 ps | +6.2 ps | -12.4 ps (missed) | 0 | 156 min, 21.7 GB | `proof_dr2` passed |
+
+Every figure was printed by `make pnr UNIT=<unit>`, and every layout routes
+every net. The layouts of `jfh_req_tx`, `jfh_line_rx`, `jfh_out` and
+`jfh_csr` were made on an earlier revision whose sources of these units
+equal this release's, and their sign-off, reset and gate checks were run
+again on this release. `jfh_arb` was laid out on its present sources. The
+`jfh_gapbuf` layout was made before its emitter's drained feed was given a
+reset, so its synthesized netlist failed the reset check on that output
+(a single bit at two feeds). A fresh synthesis of the present
+`jfh_gapbuf` at the layout build passes the reset check, but the unit was
+not laid out again after that change. The five gate tests of `make gate`
+were not run on these netlists.
+
+The detailed router keeps the routing grid of about a quarter of the die in
+memory at once, about 0.8 MB per um2 of die up to M7. `jfh_gapbuf` at 40 %
+utilisation was killed for memory in its first routing iteration twice, so it is laid out at 65 % utilisation and routed up to M6 (its global
+route had put 0.8 % of its demand on M7). `jfh_csr` and `jfh_recover` have
+about 5,000 ports each, so their dies are sized for their pins, with the
+pins on two metal layers each way. The `jfh_recover` layout repairs hold to
+a 10 ps margin.
+
+The gate testbench builds the flip-flops of the netlist from the
+platform's Liberty functions, because Verilator updates the platform's
+flop primitives with blocking assignments and in a large netlist ordered a
+flop ahead of the flop that samples its output. With those primitives the
+`jfh_arb` netlist failed `proof_dr2` and `proof_switch`, with buffered
+frames never leaving the line buffers, while the RTL passed.
 
 ## Known issues
 
@@ -389,18 +416,25 @@ failing.
   arrived as all ones, so it would expect an END with the end-of-session
   bit set where the design gives 0. Such frames end by word 7 and leave no
   record, so the difference does not show in any test.
-- The clock at the large build is not shown. The whole small build meets
-  390.625 MHz in synthesis (+299.8 ps), but `jfh_arb` alone misses by
-  244.1 ps on port-to-port paths, and the whole large build has not
-  been synthesized: `jfh_arb` as a whole stopped unfinished at 75 minutes
-  and `jfh_gapbuf` does not fit in memory. Under the earlier constraints
-  pair lane 7 alone at the large build missed by 177.3 ps from
-  `rx_arb_hdr` into the decision's serial compares (`cmp_s2_q`).
-- Layout (`make pnr`) was not run for `jfh_arb` and `jfh_gapbuf`, at about
-  450,000 and 320,000 cells at the small build, past what a machine of
-  23 GB places and routes here. Release 1.0 is not named: the requirements'
-  release sign-off asks for a passing layout of every unit and a synthesis
-  of the full-size design, and neither holds.
+- The whole large build has no timing figure from this release. Its
+  synthesis did not fit beside the layouts on this machine and was stopped,
+  so `make synth` at its default (`jfh_top`, large) was not run here. The
+  whole small build meets 390.625 MHz in synthesis, and so does `jfh_arb`
+  alone at the small build (+7.0 ps). Under the earlier constraints pair
+  lane 7 alone at the large build missed by 177.3 ps from `rx_arb_hdr` into
+  the decision's serial compares (`cmp_s2_q`). Release 1.0 is not named,
+  because the requirements' release sign-off asks for the full-size design
+  synthesized and timed and for a passing layout of every unit.
+- `make pnr` fails on `jfh_gapbuf`. Its layout at the layout build routes
+  with no router DRC violation and meets setup at both corners and hold at
+  WC, but misses hold at BC by 12.4 ps, from the store's write data
+  register (`bank_wdata_s1_q`) into the `fakeram7_256x256` macro's `wd_in`,
+  whose library hold time is 50 ps. The flow repairs hold before routing
+  at WC only. A hold margin for the unit (as `jfh_recover` has) or a repair
+  at BC should close it, and has not been run, because one layout of this
+  unit takes about 2.5 hours and 22 GB. The same layout failed the reset
+  check on its drained feed output, which has since been given a reset (see
+  Layout).
 - At the proof build's 8-bit sequence, F_fill stays at the end of the last
   kept hole to close while holes are not kept and the backlog never empties.
   Once D has drained 128 sequences past it, F = max(F_fill, D) compares the
