@@ -56,8 +56,21 @@ if [[ $unit == jfh_line_rx ]]; then
 else
   cp "$netlist" "$src/rtl/$unit.sv"
 fi
+
+# Verilator runs the UDP flops of the platform's sequential models as blocking updates, and in a
+# large netlist it can order a flop ahead of one that samples its output, which then takes the
+# new value in the same edge. The sequential cells are therefore built from their Liberty
+# functions, which update with nonblocking assignments, and the combinational models are kept.
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-ls "$cells"/*RVT*.v "$cells/empty.v" >>"$src/rtl/$list"
+liberty=("$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib)
+[[ ${#liberty[@]} -eq 1 && -f ${liberty[0]} ]] ||
+  { echo "no single sequential Liberty file of the platform" >&2; exit 1; }
+yosys -q -p "read_liberty -ignore_miss_func ${liberty[0]}; write_verilog -noattr $src/rtl/asap7_seq_cells.v"
+grep -q "^module DFF" "$src/rtl/asap7_seq_cells.v" ||
+  { echo "no flop models from ${liberty[0]}" >&2; exit 1; }
+ls "$cells"/*RVT*.v | grep -v "_SEQ_" >>"$src/rtl/$list"
+echo "$src/rtl/asap7_seq_cells.v" >>"$src/rtl/$list"
+echo "$cells/empty.v" >>"$src/rtl/$list"
 
 # checkers that look inside the netlist have nothing to bind to
 instance=u_${unit#jfh_}
