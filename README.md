@@ -329,7 +329,9 @@ platform's Liberty functions, because Verilator updates the platform's
 flop primitives with blocking assignments and in a large netlist ordered a
 flop ahead of the flop that samples its output. With those primitives the
 `jfh_arb` netlist failed `proof_dr2` and `proof_switch`, with buffered
-frames never leaving the line buffers, while the RTL passed.
+frames never leaving the line buffers, while the RTL passed. The `basic` gate tests of the five
+units of the small build ran with the platform's flop primitives, before
+this change, and were not run again.
 
 ## Known issues
 
