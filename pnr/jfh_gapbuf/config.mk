@@ -10,4 +10,10 @@ JFH_BUILD = layout
 export CORE_UTILIZATION = 65
 export MAX_ROUTING_LAYER = M6
 
+# Hold is repaired to a 25 ps margin. Repaired to no margin, the routed layout missed hold at
+# the fast corner by 12.4 ps from a bank's write-data flop to the write-data pin of its SRAM
+# macro, whose hold time is 50 ps, because the routed parasitics differ from the estimates that
+# the repair works on.
+export HOLD_SLACK_MARGIN = 25
+
 include $(dir $(DESIGN_CONFIG))../common.mk
