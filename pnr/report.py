@@ -39,6 +39,8 @@ def timing_sections(text):
     sections = {}
     for part in re.split(r"^section ", text, flags=re.M)[1:]:
         title, _, body = part.partition("\n")
+        if f"end {title}" not in body:
+            sys.exit(f"section {title} of jfh_timing.rpt is cut short")
         slacks = []
         for line in body.splitlines():
             if "slack" not in line:
@@ -50,6 +52,8 @@ def timing_sections(text):
             slacks.append((float(found.group(1)), negative))
         if not slacks:
             sys.exit(f"no slack in section {title}")
+        if len(slacks) != body.count("Startpoint:"):
+            sys.exit(f"a path without its slack in section {title}")
         sections[title] = (min(value for value, _ in slacks), any(negative for _, negative in slacks))
     return sections
 
@@ -81,10 +85,6 @@ for check, corner in checks:
 
 finish = json.loads(read(logs / "6_report.json"))
 route = json.loads(read(logs / "5_2_route.json"))
-iterations = {int(k.rsplit(":", 1)[1]): metric(route, k) for k in route
-              if k.startswith("detailedroute__route__drc_errors__iter:")}
-if not iterations:
-    sys.exit("no router violation count in the flow metrics")
 unrouted = re.search(r"unrouted nets (\d+)", read(reports / "jfh_nets.rpt"))
 if not unrouted:
     sys.exit("no unrouted net count")
@@ -94,7 +94,8 @@ figures = {
     "macros": metric(finish, "finish__design__instance__count__macros"),
     "area (um2)": round(metric(finish, "finish__design__instance__area"), 1),
     "utilisation (%)": round(100 * metric(finish, "finish__design__instance__utilization"), 1),
-    "router DRC violations": iterations[max(iterations)],
+    # the count after the last routing pass, including the reroute after antenna repair
+    "router DRC violations": metric(route, "detailedroute__route__drc_errors"),
     "unrouted nets": int(unrouted.group(1)),
 }
 minutes, memory = run_time_and_memory()

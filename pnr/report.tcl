@@ -11,6 +11,9 @@ foreach {check delay} {setup max hold min} {
     puts $out "section $check $corner"
     close $out
     report_checks -path_delay $delay -corner $corner -fields {fanout cap slew} -digits 1 >> $timing
+    set out [open $timing a]
+    puts $out "end $check $corner"
+    close $out
   }
 }
 

@@ -30,6 +30,8 @@ for direction, width, name in ports:
     lines.append(f"  {kind} {width or ''} {name};")
 control = [n for d, w, n in ports if d == "output" and (not w or re.search(r"(valid|ready)$", n))]
 outputs = {n for d, _, n in ports if d == "output"}
+if not control:
+    sys.exit(f"no control outputs on {unit}")
 connections = ",\n".join(f"    .{n}({n})" for _, _, n in ports)
 lines.append(f"  {unit} dut (\n{connections}\n  );")
 lines.append("  always #1280 clk = ~clk;")
