@@ -6,7 +6,8 @@ JFH_BUILD = layout
 
 # The detailed router keeps the routing grid of about a quarter of the die in memory at once,
 # which at 40 % utilisation with M7 would need about 34 GB for this unit. A denser core and
-# routing up to M6 (the global route put 0.8 % of its demand on M7) keep it near 16 GB.
+# routing up to M6 (the global route put 0.8 % of its demand on M7) keep the layout's peak
+# near 22 GB.
 export CORE_UTILIZATION = 65
 export MAX_ROUTING_LAYER = M6
 

@@ -196,9 +196,11 @@ the unit, which stands for the neighbour's launching or capturing flop. At
 a boundary between two units the maximum input delay and the maximum
 output delay sum to the period. Each side gets half by default, and the
 ports named in the file carry the arrival that their driving module shows
-in its own synthesis, each with its reason. The block's own ports (MAC,
-PTP, APB, record and request streams), rst_n inside a unit and the
-configuration outputs of `jfh_csr` arrive at a quarter period. The minimum
+in its own synthesis, with a margin, each with its reason. The block's own
+inputs (MAC, PTP, APB and the ready of the record and request streams),
+rst_n inside a unit and the configuration outputs of `jfh_csr` arrive at a
+quarter period, and the block's own outputs must arrive by three quarters of
+the period, so the logic outside keeps a quarter period on each side. The minimum
 input delay is 30 ps, the clock to Q of a DFFHQNx1 at the fast corner, and
 outputs are held from the clock edge. The clock carries 50 ps of setup and
 20 ps of hold uncertainty for the skew between the trees of two units,
@@ -282,8 +284,8 @@ slack is negative at the slow (WC) or the fast (BC) corner, its synthesized
 netlist leaves reset with every control output known when started from X in
 Icarus, and its routed netlist passes one top-level test in place of its
 RTL. `make pnr` prints each unit's figures and a summary line per unit, and
-fails if any unit fails. It needs up to 22 GB (the detailed route of
-`jfh_gapbuf`) and about 12 hours on 8 cores.
+fails if any unit fails. It needs up to 22.3 GB (the detailed route of
+`jfh_gapbuf`) and about 11.5 hours on 8 cores.
 
 Five units are laid out at the small build, with `basic` as their gate
 test. `jfh_arb` and `jfh_gapbuf` have about 487,000 and 326,000 cells at the
@@ -302,24 +304,28 @@ instance of its unit.
 | `jfh_out` | small | 14,380 | 1,736.9 | 42.4 % | +58.7 ps | +295.1 ps | +18.0 ps | +10.4 ps | 0 | 86 min, 4.5 GB | `basic` passed |
 | `jfh_csr` | small | 30,772 | 4,049.2 | 40.7 % | +206.1 ps | +422.4 ps | +4.0 ps | +2.3 ps | 0 | 171 min, 10.5 GB | `basic` passed |
 | `jfh_arb` | layout | 48,747 | 7,327.0 | 41.7 % | +52.4 ps | +302.5 ps | +20.6 ps | +4.4 ps | 0 | 138 min, 15.4 GB | `proof_dr2` passed |
-| `jfh_gapbuf` | layout | 77,013 | 16,459.5 | 66.4 % | +3.8 ps | +243.8 ps | +6.2 ps | -12.4 ps (missed) | 0 | 156 min, 21.7 GB | `proof_dr2` passed |
+| `jfh_gapbuf` | layout | 77,194 | 16,484.9 | 66.5 % | +0.8 ps | +239.8 ps | +44.2 ps | +7.5 ps | 0 | 131 min, 22.3 GB | `proof_dr2` passed |
 
 Every figure was printed by `make pnr UNIT=<unit>`, and every layout routes
 every net. The layouts of `jfh_req_tx`, `jfh_line_rx`, `jfh_out` and
 `jfh_csr` were made on an earlier revision whose sources of these units
-equal this release's, and their sign-off, reset and gate checks were run
-again on this release. `jfh_arb` was laid out on its present sources. The
-`jfh_gapbuf` layout was made before its emitter's drained feed was given a
-reset, so its synthesized netlist failed the reset check on that output
-(a single bit at two feeds). A fresh synthesis of the present
-`jfh_gapbuf` at the layout build passes the reset check, but the unit was
-not laid out again after that change. The five gate tests of `make gate`
-were not run on these netlists.
+equal this release's, and their sign-off and reset checks were run again on
+this release. `jfh_recover` was laid out before its two unused inputs were
+removed. `jfh_arb` and `jfh_gapbuf` were laid out on their present sources.
+The five gate tests of `make gate` were not run on these netlists.
 
 The detailed router keeps the routing grid of about a quarter of the die in
 memory at once, about 0.8 MB per um2 of die up to M7. `jfh_gapbuf` at 40 %
-utilisation was killed for memory in its first routing iteration twice, so it is laid out at 65 % utilisation and routed up to M6 (its global
-route had put 0.8 % of its demand on M7). `jfh_csr` and `jfh_recover` have
+utilisation was killed for memory in its first routing iteration twice, so
+it is laid out at 65 % utilisation and routed up to M6 (its global route had
+put 0.8 % of its demand on M7). The flow repairs hold at both corners after
+clock tree synthesis and again after global routing, on estimated
+parasitics. Repaired to no margin, the routed `jfh_gapbuf` missed hold at BC
+by 12.4 ps from the store's write data register (`bank_wdata_s1_q`) into the
+`wd_in` pin of its `fakeram7_256x256` macro, whose library hold time is
+50 ps at both corners, so the unit repairs hold to a 25 ps margin. Its worst
+setup path at WC, with +0.8 ps, runs from the emitter's read pointer to
+`gb_out_word`. `jfh_csr` and `jfh_recover` have
 about 5,000 ports each, so their dies are sized for their pins, with the
 pins on two metal layers each way. The `jfh_recover` layout repairs hold to
 a 10 ps margin.
@@ -426,17 +432,7 @@ failing.
   lane 7 alone at the large build missed by 177.3 ps from `rx_arb_hdr` into
   the decision's serial compares (`cmp_s2_q`). Release 1.0 is not named,
   because the requirements' release sign-off asks for the full-size design
-  synthesized and timed and for a passing layout of every unit.
-- `make pnr` fails on `jfh_gapbuf`. Its layout at the layout build routes
-  with no router DRC violation and meets setup at both corners and hold at
-  WC, but misses hold at BC by 12.4 ps, from the store's write data
-  register (`bank_wdata_s1_q`) into the `fakeram7_256x256` macro's `wd_in`,
-  whose library hold time is 50 ps. The flow repairs hold before routing
-  at WC only. A hold margin for the unit (as `jfh_recover` has) or a repair
-  at BC should close it, and has not been run, because one layout of this
-  unit takes about 2.5 hours and 22 GB. The same layout failed the reset
-  check on its drained feed output, which has since been given a reset (see
-  Layout).
+  synthesized and timed.
 - At the proof build's 8-bit sequence, F_fill stays at the end of the last
   kept hole to close while holes are not kept and the backlog never empties.
   Once D has drained 128 sequences past it, F = max(F_fill, D) compares the
