@@ -98,18 +98,13 @@ summary.
 
 All figures come from the runs named. The simulation, coverage, proof and
 mutant figures were measured in one `.ci/run` (`make ci`) on a clean clone
-with an empty HOME, on 8 cores beside a synthesis run and the unit
-testbench of `jfh_arb`, in 44 minutes: lint, elaboration and the proofs
-passed, 298 tests passed and 0 failed with 6 known failures, the mutants
-gave 28 killed and 2 waived, and the coverage report below passed.
-Three changes followed that run. The `jfh_arb` testbench now holds the cut
-start of a first frame to that frame's own start, and its unit tests then
-passed 62 of 62. The reference model dropped a check that it made twice.
-`jfh_arb_feed` no longer counts a heartbeat that starts a feed and ends bad
-among the buffered frames that ended bad, as it has no buffered entry. The
-top-level suite was run again on that final head. The unit tests and the
-syntheses were not run again after the last change. The synthesis and layout figures say which
-state of the design and which constraints they were taken on.
+with an empty HOME, on 8 cores beside a layout of `jfh_gapbuf`, in 62
+minutes: lint, elaboration and the proofs passed, 298 tests passed and 0
+failed with 6 known failures, the mutants gave 28 killed and 2 waived, and
+the coverage report below passed. The random runs over many seeds were made
+on the same design. Only the layout scripts and settings and this README
+changed after those runs. The synthesis and layout figures say which state
+of the design and which constraints they were taken on.
 
 | target | requirement | measured | make target, test |
 |---|---|---|---|
@@ -122,7 +117,7 @@ state of the design and which constraints they were taken on.
 | random mix, small build | every record and counter as the model | 30 of the 30 seeds of `RANDOM_SEEDS` passed in that run | `make test`, `random_s<n>` |
 | random mix over seeds 1 to 600, small build | every record and counter as the model | seeds 1 to 300 passed 300 of 300 on this release's design. Before its mends, seeds 301 to 600 passed 297 of 300: seeds 392 and 420 failed on the testbench's exact check of `FEED_GAPS` and `FEED_RECOVERED` where the interface specification leaves free the order of a deferred frame and a fresh frame of the other line, which was mended in the testbench, and seed 467 found a heartbeat decided after a later frame of the other line, mended in the design. All three are in `RANDOM_SEEDS` | `make random-seeds SEEDS=300`; seeds 301 to 600 ran with the same command line per seed outside make |
 | random unit tests, seeds 1 to 200 | every check and assertion passes | `gapbuf_random` 200 of 200 at the small build and 200 of 200 at the proof build, `arb_random` and `arb_random_recovery` 200 of 200 each at the small build, on this release's design. A first run failed `arb_random` at seed 189, where the testbench compared the cut start of a first frame that ended bad in that cycle with the stream position that the other line's frame had already taken; the testbench now holds a first frame to its own start | `make unit-seeds` |
-| line and branch coverage of `rtl/` | 90 % each | lines 99.5 % and branches 98.8 % (both met); 98 of 99 cover bins hit, and the one unreachable bin excluded with its reason | `make coverage` |
+| line and branch coverage of `rtl/` | 90 % each | lines 99.5 % and branches 98.9 % (both met); 98 of 99 cover bins hit, and the one unreachable bin excluded with its reason | `make coverage` |
 | toggle coverage of `rtl/` | none stated | 85.7 % over the first 46 small top-level tests, measured once outside CI on an earlier design | `make coverage-toggle` |
 | mutants | 30, each killed by its catching test | 28 killed, 2 waived (M05 and M20, see the known issues) | `make mutants` |
 
@@ -298,21 +293,22 @@ instance of its unit.
 
 | unit | build | cells | area (um2) | utilisation | setup WC | setup BC | hold WC | hold BC | router DRC | flow time, peak memory | gate test |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `jfh_req_tx` | small | 3,629 | 468.7 | 43.8 % | +483.6 ps | +886.8 ps | +35.4 ps | +14.0 ps | 0 | 28 min, 2.2 GB | `basic` passed |
-| `jfh_line_rx` | small | 7,776 | 962.6 | 43.9 % | +113.2 ps | +260.3 ps | +23.4 ps | +12.4 ps | 0 | 61 min, 4.1 GB | `basic` passed |
-| `jfh_recover` | small | 20,830 | 2,334.1 | 28.9 % | +64.3 ps | +176.9 ps | +27.8 ps | +11.9 ps | 0 | 70 min, 7.8 GB | `basic` passed |
-| `jfh_out` | small | 14,380 | 1,736.9 | 42.4 % | +58.7 ps | +295.1 ps | +18.0 ps | +10.4 ps | 0 | 86 min, 4.5 GB | `basic` passed |
+| `jfh_req_tx` | small | 3,629 | 468.7 | 43.8 % | +483.6 ps | +886.8 ps | +35.4 ps | +14.0 ps | 0 | 10 min, 2.5 GB | `basic` passed |
+| `jfh_line_rx` | small | 7,776 | 962.6 | 43.9 % | +113.2 ps | +260.3 ps | +23.4 ps | +12.4 ps | 0 | 19 min, 4.3 GB | `basic` passed |
+| `jfh_recover` | small | 20,830 | 2,334.1 | 28.9 % | +64.3 ps | +176.9 ps | +27.8 ps | +11.9 ps | 0 | 48 min, 7.6 GB | `basic` passed |
+| `jfh_out` | small | 14,380 | 1,736.9 | 42.4 % | +58.7 ps | +295.1 ps | +18.0 ps | +10.4 ps | 0 | 28 min, 5.0 GB | `basic` passed |
 | `jfh_csr` | small | 30,772 | 4,049.2 | 40.7 % | +206.1 ps | +422.4 ps | +4.0 ps | +2.3 ps | 0 | 171 min, 10.5 GB | `basic` passed |
 | `jfh_arb` | layout | 48,747 | 7,327.0 | 41.7 % | +52.4 ps | +302.5 ps | +20.6 ps | +4.4 ps | 0 | 138 min, 15.4 GB | `proof_dr2` passed |
 | `jfh_gapbuf` | layout | 77,194 | 16,484.9 | 66.5 % | +0.8 ps | +239.8 ps | +44.2 ps | +7.5 ps | 0 | 131 min, 22.3 GB | `proof_dr2` passed |
 
 Every figure was printed by `make pnr UNIT=<unit>`, and every layout routes
-every net. The layouts of `jfh_req_tx`, `jfh_line_rx`, `jfh_out` and
-`jfh_csr` were made on an earlier revision whose sources of these units
-equal this release's, and their sign-off and reset checks were run again on
-this release. `jfh_recover` was laid out before its two unused inputs were
-removed. `jfh_arb` and `jfh_gapbuf` were laid out on their present sources.
-The five gate tests of `make gate` were not run on these netlists.
+every net. `jfh_req_tx`, `jfh_line_rx`, `jfh_recover`, `jfh_out` and
+`jfh_gapbuf` were laid out on this release, two or three units at a time on
+8 cores, which sets their flow times. `jfh_csr` was laid out on an earlier
+revision whose sources of that unit equal this release's, and its sign-off
+and reset checks were run again on this release. `jfh_arb` was laid out on
+its present sources. The five gate tests of `make gate` were not run on
+these netlists.
 
 The detailed router keeps the routing grid of about a quarter of the die in
 memory at once, about 0.8 MB per um2 of die up to M7. `jfh_gapbuf` at 40 %
@@ -335,9 +331,9 @@ platform's Liberty functions, because Verilator updates the platform's
 flop primitives with blocking assignments and in a large netlist ordered a
 flop ahead of the flop that samples its output. With those primitives the
 `jfh_arb` netlist failed `proof_dr2` and `proof_switch`, with buffered
-frames never leaving the line buffers, while the RTL passed. The `basic` gate tests of the five
-units of the small build ran with the platform's flop primitives, before
-this change, and were not run again.
+frames never leaving the line buffers, while the RTL passed. The `basic` gate test of `jfh_csr` ran
+with the platform's flop primitives, before this change. With flops from
+Liberty it passed on the unit's synthesized netlist, not on the routed one.
 
 ## Known issues
 
