@@ -297,17 +297,15 @@ instance of its unit.
 | `jfh_line_rx` | small | 7,776 | 962.6 | 43.9 % | +113.2 ps | +260.3 ps | +23.4 ps | +12.4 ps | 0 | 19 min, 4.3 GB | `basic` passed |
 | `jfh_recover` | small | 20,830 | 2,334.1 | 28.9 % | +64.3 ps | +176.9 ps | +27.8 ps | +11.9 ps | 0 | 48 min, 7.6 GB | `basic` passed |
 | `jfh_out` | small | 14,380 | 1,736.9 | 42.4 % | +58.7 ps | +295.1 ps | +18.0 ps | +10.4 ps | 0 | 28 min, 5.0 GB | `basic` passed |
-| `jfh_csr` | small | 30,772 | 4,049.2 | 40.7 % | +206.1 ps | +422.4 ps | +4.0 ps | +2.3 ps | 0 | 171 min, 10.5 GB | `basic` passed |
+| `jfh_csr` | small | 30,772 | 4,049.2 | 40.7 % | +206.1 ps | +422.4 ps | +4.0 ps | +2.3 ps | 0 | 54 min, 11.1 GB | `basic` passed |
 | `jfh_arb` | layout | 48,747 | 7,327.0 | 41.7 % | +52.4 ps | +302.5 ps | +20.6 ps | +4.4 ps | 0 | 138 min, 15.4 GB | `proof_dr2` passed |
 | `jfh_gapbuf` | layout | 77,194 | 16,484.9 | 66.5 % | +0.8 ps | +239.8 ps | +44.2 ps | +7.5 ps | 0 | 131 min, 22.3 GB | `proof_dr2` passed |
 
 Every figure was printed by `make pnr UNIT=<unit>`, and every layout routes
-every net. `jfh_req_tx`, `jfh_line_rx`, `jfh_recover`, `jfh_out` and
-`jfh_gapbuf` were laid out on this release, two or three units at a time on
-8 cores, which sets their flow times. `jfh_csr` was laid out on an earlier
-revision whose sources of that unit equal this release's, and its sign-off
-and reset checks were run again on this release. `jfh_arb` was laid out on
-its present sources. The five gate tests of `make gate` were not run on
+every net. `jfh_req_tx`, `jfh_line_rx`, `jfh_recover`, `jfh_out`, `jfh_csr`
+and `jfh_gapbuf` were laid out on this release, two or three units at a
+time on 8 cores, which sets their flow times. `jfh_arb` was laid out on its
+present sources with the sign-off script before its last change. The five gate tests of `make gate` were not run on
 these netlists.
 
 The detailed router keeps the routing grid of about a quarter of the die in
@@ -331,9 +329,7 @@ platform's Liberty functions, because Verilator updates the platform's
 flop primitives with blocking assignments and in a large netlist ordered a
 flop ahead of the flop that samples its output. With those primitives the
 `jfh_arb` netlist failed `proof_dr2` and `proof_switch`, with buffered
-frames never leaving the line buffers, while the RTL passed. The `basic` gate test of `jfh_csr` ran
-with the platform's flop primitives, before this change. With flops from
-Liberty it passed on the unit's synthesized netlist, not on the routed one.
+frames never leaving the line buffers, while the RTL passed.
 
 ## Known issues
 
