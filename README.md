@@ -98,12 +98,11 @@ summary.
 
 All figures come from the runs named. The simulation, coverage, proof and
 mutant figures were measured in one `.ci/run` (`make ci`) on a clean clone
-with an empty HOME, on 8 cores beside a layout of `jfh_gapbuf`, in 62
-minutes: lint, elaboration and the proofs passed, 298 tests passed and 0
-failed with 6 known failures, the mutants gave 28 killed and 2 waived, and
-the coverage report below passed. The random runs over many seeds were made
-on the same design. Only the layout scripts and settings and this README
-changed after those runs. The synthesis and layout figures say which state
+with an empty HOME, on 8 cores beside the layouts of `jfh_csr` and
+`jfh_arb`, in 68 minutes: lint, elaboration and the proofs passed, 298
+tests passed and 0 failed with 6 known failures, the mutants gave 28 killed
+and 2 waived, and the coverage report below passed. The random runs over
+many seeds were made on the same design. The synthesis and layout figures say which state
 of the design and which constraints they were taken on.
 
 | target | requirement | measured | make target, test |
