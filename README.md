@@ -279,7 +279,7 @@ netlist leaves reset with every control output known when started from X in
 Icarus, and its routed netlist passes one top-level test in place of its
 RTL. `make pnr` prints each unit's figures and a summary line per unit, and
 fails if any unit fails. It needs up to 22.3 GB (the detailed route of
-`jfh_gapbuf`) and about 11.5 hours on 8 cores.
+`jfh_gapbuf`) and about 7 hours on 8 cores.
 
 Five units are laid out at the small build, with `basic` as their gate
 test. `jfh_arb` and `jfh_gapbuf` have about 487,000 and 326,000 cells at the
@@ -297,14 +297,12 @@ instance of its unit.
 | `jfh_recover` | small | 20,830 | 2,334.1 | 28.9 % | +64.3 ps | +176.9 ps | +27.8 ps | +11.9 ps | 0 | 48 min, 7.6 GB | `basic` passed |
 | `jfh_out` | small | 14,380 | 1,736.9 | 42.4 % | +58.7 ps | +295.1 ps | +18.0 ps | +10.4 ps | 0 | 28 min, 5.0 GB | `basic` passed |
 | `jfh_csr` | small | 30,772 | 4,049.2 | 40.7 % | +206.1 ps | +422.4 ps | +4.0 ps | +2.3 ps | 0 | 54 min, 11.1 GB | `basic` passed |
-| `jfh_arb` | layout | 48,747 | 7,327.0 | 41.7 % | +52.4 ps | +302.5 ps | +20.6 ps | +4.4 ps | 0 | 138 min, 15.4 GB | `proof_dr2` passed |
+| `jfh_arb` | layout | 48,747 | 7,327.0 | 41.7 % | +52.4 ps | +302.5 ps | +20.6 ps | +4.4 ps | 0 | 116 min, 15.2 GB | `proof_dr2` passed |
 | `jfh_gapbuf` | layout | 77,194 | 16,484.9 | 66.5 % | +0.8 ps | +239.8 ps | +44.2 ps | +7.5 ps | 0 | 131 min, 22.3 GB | `proof_dr2` passed |
 
 Every figure was printed by `make pnr UNIT=<unit>`, and every layout routes
-every net. `jfh_req_tx`, `jfh_line_rx`, `jfh_recover`, `jfh_out`, `jfh_csr`
-and `jfh_gapbuf` were laid out on this release, two or three units at a
-time on 8 cores, which sets their flow times. `jfh_arb` was laid out on its
-present sources with the sign-off script before its last change. The five gate tests of `make gate` were not run on
+every net. Every unit was laid out on this release, two or three units at a
+time on 8 cores, which sets their flow times. The five gate tests of `make gate` were not run on
 these netlists.
 
 The detailed router keeps the routing grid of about a quarter of the die in
