@@ -102,8 +102,8 @@ with an empty HOME, on 8 cores beside the layouts of `jfh_csr` and
 `jfh_arb`, in 68 minutes: lint, elaboration and the proofs passed, 298
 tests passed and 0 failed with 6 known failures, the mutants gave 28 killed
 and 2 waived, and the coverage report below passed. The random runs over
-many seeds were made on the same design. The synthesis and layout figures say which state
-of the design and which constraints they were taken on.
+many seeds were made on the same design. The synthesis and layout figures
+say which state of the design and which constraints they were taken on.
 
 | target | requirement | measured | make target, test |
 |---|---|---|---|
@@ -279,7 +279,9 @@ netlist leaves reset with every control output known when started from X in
 Icarus, and its routed netlist passes one top-level test in place of its
 RTL. `make pnr` prints each unit's figures and a summary line per unit, and
 fails if any unit fails. It needs up to 22.3 GB (the detailed route of
-`jfh_gapbuf`) and about 7 hours on 8 cores.
+`jfh_gapbuf`). The seven layouts below took about 7 hours of flow time
+between them, run two or three at a time on 8 cores, and were not timed
+one after another.
 
 Five units are laid out at the small build, with `basic` as their gate
 test. `jfh_arb` and `jfh_gapbuf` have about 487,000 and 326,000 cells at the
@@ -302,8 +304,8 @@ instance of its unit.
 
 Every figure was printed by `make pnr UNIT=<unit>`, and every layout routes
 every net. Every unit was laid out on this release, two or three units at a
-time on 8 cores, which sets their flow times. The five gate tests of `make gate` were not run on
-these netlists.
+time on 8 cores, which sets their flow times. The five gate tests of
+`make gate` were not run on these netlists.
 
 The detailed router keeps the routing grid of about a quarter of the die in
 memory at once, about 0.8 MB per um2 of die up to M7. `jfh_gapbuf` at 40 %
