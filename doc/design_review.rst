@@ -614,7 +614,7 @@ interface specification, the register reference and the microarchitecture
 manual before and after them: a heartbeat decided at its word 7 with its
 outcome speculative until its END, and a disable close that waits until the
 drain has reached the feed's epoch. The reader read no RTL or testbench and
-ran nothing. HB-2 and HB-4 are open.
+ran nothing. HB-4 is open.
 
 .. list-table::
    :header-rows: 1
@@ -646,8 +646,9 @@ ran nothing. HB-2 and HB-4 are open.
      - document
      - Bound BUSY also from the ``tlast`` of a lock holder of the feed that
        is arriving at the write.
-     - open, listed in the README's known issues. Top-level ``review_hb2``
-       checks what the paragraph binds
+     - mended in the register reference, with a bound of 20 cycles from
+       that ``tlast``, and 28 for a frame that was going to the buffer.
+       Top-level ``review_hb2``
    * - HB-3
      - Feed 0 is enabled. Line A sends a first-frame heartbeat of session
        0x55 with an FCS error. After its END ``FEED_SESSION`` reads 0x55,

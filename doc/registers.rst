@@ -196,16 +196,21 @@ holds a lock, has frames or markers in the buffer or on their way to it, has
 a frame still to be decided with the enable it had before a disable, has a
 loss or disable drain pending, or has a record on its way to its pair's
 output or waiting there for ``app_fh_tready``. It also stays set while the
-units pick up a cleared enable. When the feed has nothing to deliver, no
-frame of any feed is waiting for its decision, and its pair's drain has no
-other work, an access whose setup phase falls 17 or more cycles after the
-access phase of the write that cleared enable sees the feed idle. A frame
-waits for its decision while it is deferred until another frame's END, and
-so do the frames queued behind it in its line buffer. When such frames were
-waiting at the write, the same holds for an access that also falls 200 or
-more cycles after the ``tlast`` of the frame whose END they wait for. A busy
-feed keeps its floor reserved. Configuration writes are
-refused while a feed is enabled or busy.
+units pick up a cleared enable. When the feed has nothing to deliver, holds
+no lock, no frame of any feed is waiting for its decision, and its pair's
+drain has no other work, an access whose setup phase falls 17 or more cycles
+after the access phase of the write that cleared enable sees the feed idle.
+When a frame or heartbeat holding a lock of the feed is arriving at the
+write and the feed has nothing to deliver after its END, the same holds for
+an access that also falls 20 or more cycles after that frame's ``tlast``. A
+frame that was going to the buffer returns its pages first, so for it the
+figure is 28 cycles while no other feed has frames going to the buffer or
+leaving it. A frame waits for its decision while it is deferred until
+another frame's END, and so do the frames queued behind it in its line
+buffer. When such frames were waiting at the write, the same holds for an
+access that also falls 200 or more cycles after the ``tlast`` of the frame
+whose END they wait for. A busy feed keeps its floor reserved. Configuration
+writes are refused while a feed is enabled or busy.
 
 ====================================  ========================  ==========================
 write                                 feed state                outcome

@@ -997,10 +997,14 @@ review_hb1            a first-frame heartbeat at 1000. ``FEED_STATUS`` 50 cycles
                       and after its END STARTED, no lock, the session and
                       ``FEED_EXPECTED`` 1000. [1000, 1002) is then delivered
 review_hb2            the same heartbeat with ENABLE cleared 10 cycles after its      BUSY, Enable and
-                      word 7. BUSY clears within 200 cycles of its ``tlast``, after   disable
-                      line A's counters have moved, the feed leaves no record, and
-                      [2000, 2002) is delivered after a new enable. BUSY 17 cycles
-                      after the write is logged, as the paragraph does not bind it
+                      word 7. BUSY is still set 17 cycles after the write, and the    disable
+                      first read 20 or more cycles after the ``tlast`` shows it
+                      clear, after line A's counters have moved. The feed leaves no
+                      record, and [2000, 2002) is delivered after a new enable.
+                      Then a 1,514-byte [2012, 2057) past the hole [2002, 2012)
+                      ends with an FCS error and is disabled the same way, and
+                      the first read 28 or more cycles after its ``tlast`` must
+                      show the feed idle with no further record
 review_hb3            a first-frame heartbeat of session 0x55 and a first in-order    Decisions,
                       frame [600, 603) of session 0x56, each ending with an FCS       FEED_SESSION
                       error. After each END ``FEED_SESSION`` reads 0,

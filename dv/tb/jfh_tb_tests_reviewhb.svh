@@ -5,9 +5,13 @@
   // The interface specification gives no figure for FEED_STATUS to follow a frame's END, so the
   // reads after an END allow this many cycles from its tlast.
   localparam longint HB_SETTLE = 32;
-  // cycles after a tlast within which the register reference lets the END's effects on BUSY
-  // settle, the figure it gives for frames that wait for an END at a disable
-  localparam longint HB_END_BUSY = 200;
+  // cycles after the tlast of a lock holder arriving at a disable from which the register
+  // reference makes the feed read idle when it has nothing to deliver, and the figure for a
+  // frame that was going to the buffer
+  localparam longint HB_HOLDER_IDLE = 20;
+  localparam longint HB_BUFFERED_IDLE = 28;
+  // 30-byte messages that fill a 1,514-byte frame
+  localparam int HB_BUFFERED_COUNT = 45;
 
   // a heartbeat of feed f in session at s, padded after the IP total length to bytes
   function automatic jfh_frame hb_heartbeat(int f, u64_t session, u64_t s, int bytes);
@@ -157,51 +161,38 @@
     finish_checks();
   endtask
 
-  // HB-2. The padded first heartbeat of HB-1, and a FEED_CTRL write clearing ENABLE with its
-  // access phase in cycle W, 10 cycles after the heartbeat's word 7. The heartbeat was decided
-  // with the old enable. The register reference makes BUSY set while the feed holds a lock, and
-  // the heartbeat holds the first frame's locks until its END, so its 17-cycle bound does not
-  // fix BUSY at W+17, which is only noted. The feed must be idle once the END has settled, line
-  // A's frame must be counted by then, no record of the feed may appear, and a new enable then
-  // starts the feed afresh.
-  task automatic test_review_hb2();
-    int f = HB_FEED;
-    int from;
-    u64_t session = FAULT_SESSION + u64_t'(f);
+  // A frame of feed f played on line A at the start of a round, and a FEED_CTRL write clearing
+  // ENABLE with its access phase 10 cycles after the frame's word 7. The frame was decided with
+  // the old enable and holds a lock until its END, so BUSY is still set 17 cycles after the
+  // write. The first read with its setup idle_after or more cycles after the tlast must show the
+  // feed idle, with line A's frame counted by then.
+  task automatic hb_disable_arriving(string round, int f, jfh_frame proto, bit fcs,
+                                     longint idle_after, line_counts_t counted);
     longint word7;
     longint tlast;
     longint write_access;
     longint idle_setup;
     logic [31:0] status;
     line_counts_t start_a;
-    jfh_frame heartbeat;
-    jfh_frame beat_proto;
-    string round = "review_hb2";
+    jfh_frame frame;
 
-    review2_setup(2000, 1, 4000, 1'b0);
-    review2_restart(f);
-    fault_publish(f, 2000, 2, 20, 1'b0);
-    from = env.outs[0].records.size();
     line_read_counts(0, start_a);
-
     line_round();
-    beat_proto = hb_heartbeat(f, session, 1000, HB_PADDED_BYTES);
-    heartbeat = review2_put(0, 0, beat_proto);
+    frame = review2_put(0, 0, proto, fcs);
     word7 = line_word7(0);
-    tlast = line_base + random_beats(beat_proto);
+    tlast = line_base + random_beats(proto);
     write_access = word7 + 10;
     review2_feed_write_at(f, 1'b0, write_access, round);
 
     hb_read_at(env.feed_reg(f, FEED_STATUS), write_access + 17, status, round);
     note($sformatf("%s: FEED_STATUS %s with setup 17 cycles after the write, %0d cycles before the tlast",
                    round, hb_status_text(status), tlast - (write_access + 17)));
-    if (status[STATUS_ENABLED_BIT])
-      fail($sformatf("%s: FEED_STATUS %s after the write, expected ENABLED clear", round,
-                     hb_status_text(status)));
+    if (status[STATUS_ENABLED_BIT] || !status[STATUS_BUSY_BIT])
+      fail($sformatf("%s: FEED_STATUS %s after the write, expected ENABLED clear and BUSY set",
+                     round, hb_status_text(status)));
 
-    // idle once the END has settled
     idle_setup = -1;
-    while (env.apb.setup_cycle < tlast + HB_END_BUSY) begin
+    while (env.apb.setup_cycle < tlast + idle_after) begin
       env.feed_status(f, status);
       if (!status[STATUS_BUSY_BIT]) begin
         idle_setup = env.apb.setup_cycle;
@@ -214,8 +205,7 @@
     end else begin
       note($sformatf("%s: first idle read with setup %0d cycles after the write, %0d after the tlast",
                      round, idle_setup - write_access, idle_setup - tlast));
-      // a frame decided with the old enable is counted before BUSY clears
-      hb_line_check(round, 0, start_a, line_counts_t'{1, 0, 0, 0, 0});
+      hb_line_check(round, 0, start_a, counted);
       for (int k = 0; k < 4; k++) begin
         repeat (50) @(negedge env.vif.clk);
         env.feed_status(f, status);
@@ -224,17 +214,42 @@
       end
     end
 
+    if (frame.word7_cycle != word7 || frame.last_cycle != tlast)
+      fail($sformatf("%s: stimulus: the frame's word 7 at %0d and tlast at %0d, wanted %0d and %0d",
+                     round, frame.word7_cycle, frame.last_cycle, word7, tlast));
+  endtask
+
+  // HB-2. The padded first heartbeat of HB-1 is disabled while it arrives. It leaves no record,
+  // and a new enable then starts the feed afresh at [2000,2002). The largest frame going to the
+  // buffer, [2012,2057) past the hole [2002,2012), is then disabled while it arrives and ends
+  // with an FCS error, which leaves the feed with nothing to deliver.
+  task automatic test_review_hb2();
+    int f = HB_FEED;
+    int from;
+    u64_t session = FAULT_SESSION + u64_t'(f);
+    string round = "review_hb2";
+
+    review2_setup(2000, 1, 4000, 1'b0);
+    review2_restart(f);
+    fault_publish(f, 2000, 2, 20, 1'b0);
+    fault_publish(f, 2012, HB_BUFFERED_COUNT, 30, 1'b0);
+    from = env.outs[0].records.size();
+
+    hb_disable_arriving(round, f, hb_heartbeat(f, session, 1000, HB_PADDED_BYTES), 1'b0,
+                        HB_HOLDER_IDLE, line_counts_t'{1, 0, 0, 0, 0});
     env.drain(500, 20000);
     hb_expect_records(round, f, from, "");
-    if (heartbeat.word7_cycle != word7 || heartbeat.last_cycle != tlast)
-      fail($sformatf("%s: stimulus: the heartbeat's word 7 at %0d and tlast at %0d, wanted %0d and %0d",
-                     round, heartbeat.word7_cycle, heartbeat.last_cycle, word7, tlast));
 
     // enabled again, the feed starts at its next frame
     env.wait_feed_idle(f, 20000);
     env.enable_feed(f, 1'b1);
     line_round();
     void'(review2_put(0, 0, fault_frame(f, 2000, 2)));
+    env.drain(500, 20000);
+    hb_expect_records(round, f, from, "M2000 M2001 E2000g");
+
+    hb_disable_arriving(round, f, fault_frame(f, 2012, HB_BUFFERED_COUNT), 1'b1,
+                        HB_BUFFERED_IDLE, line_counts_t'{1, 0, 0, 1, 0});
     env.drain(500, 20000);
     hb_expect_records(round, f, from, "M2000 M2001 E2000g");
     finish_checks();

@@ -376,12 +376,12 @@ failing.
   in which both kept holes are declared but not yet removed opens no hole,
   where the reference model would open one (found by reasoning; no seed of
   the random mix reached it).
-- A heartbeat or frame that holds a lock of the feed keeps `FEED_STATUS.BUSY`
-  set until its END, so a disable written while a long heartbeat that
-  starts the feed is arriving leaves the feed busy past the 17 cycles that
-  the register reference gives when the feed has nothing to deliver (about
-  155 cycles in `review_hb2`, design review HB-2). The paragraph needs a
-  bound from the `tlast` of such a frame, which is the owner's decision.
+- The register reference bounds `FEED_STATUS.BUSY` after a disable for a
+  frame that was going to the buffer and ends bad only while no other
+  feed's frames go to the buffer or leave it (28 cycles from its tlast in
+  `review_hb2`). Its pages share the buffer's one page return per cycle with
+  those of other feeds, so other traffic can lengthen the wait, and no
+  figure for that case is given or measured (found by reasoning).
 - A frame that waited for a lock holder's END and then for the SES record
   of that session change is decided again with the enable of the lock
   holder's END, so a disable whose access phase falls between that END and
